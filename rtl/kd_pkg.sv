@@ -413,11 +413,12 @@ package kd_pkg;
     logic   issued;
   } kd_wb_match_t;
 
-  // MSHR forward request to kd_evict
+  // MSHR forward request to kd_evict (sys marks a system-scope request)
   typedef struct packed {
     mshr_id_t   mshr;
     wb_id_t     id;
     line_addr_t addr;
+    logic       sys;
   } kd_fwd_req_t;
 
   // --------------------------------------------------------------------------
@@ -457,6 +458,9 @@ package kd_pkg;
   // Address map
   // --------------------------------------------------------------------------
 
+  // Each function reads only the address bits it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // XOR of the line address folded SLICE_BITS at a time
   function automatic slice_id_t slice_fold(line_addr_t line);
     slice_id_t folded;
@@ -491,7 +495,7 @@ package kd_pkg;
           | (line_addr_t'(set) << SLICE_BITS);
     line  = upper;
     if (SLICE_BITS > 0) begin
-      line = upper | line_addr_t'(slice ^ slice_fold(upper));
+      line = upper | line_addr_t'(slice_id_t'(slice ^ slice_fold(upper)));
     end
     return line;
   endfunction
@@ -517,6 +521,8 @@ package kd_pkg;
   function automatic logic [L1_TAG_W-1:0] l1_tag_of(line_addr_t line);
     return line[LINE_ADDR_W-1:L1_SET_W];
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Atomic operand checks

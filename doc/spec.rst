@@ -1,0 +1,716 @@
+=======================
+Kaduna-L2 Specification
+=======================
+
+1 Design
+========
+
+Kaduna-L2 is built from per-core groups, one crossbar, a set of L2 slices and
+one register block, all on one clock. Each core has a fence sequencer
+(``kd_scope``) and a write-through L1 (``kd_l1d``). The crossbar (``kd_xbar``)
+carries requests from the cores to the home slices and responses back. Each L2
+slice (``kd_l2slice``) is a write-back cache with its own MSHRs, write-back
+buffer, journal, epoch and AXI4 master. The register block (``kd_csr``) starts
+the maintenance commands and collects errors and counters. What is visible at
+the ports is specified in the Kaduna-L2 Interface Specification, and this
+document gives the structure that produces it.
+
+The following table lists the units and their instances in the full build.
+
+===============  ==============  ======================================================
+Unit             Instances       Contents
+===============  ==============  ======================================================
+``kd_top``       1               Reset synchronizer, unit instances, enable to the cores
+``kd_scope``     8               Outstanding-request counters, fence sequencing,
+                                 release-latency measurement
+``kd_l1d``       8               L1 tags, valid bits, data, 16 MSHRs, response buffer
+``kd_xbar``      1               8x4 request and 4x8 response crossbars, credits
+``kd_l2slice``   4               Ingress, op arbitration, pipeline control, response
+                                 queue
+``kd_l2tag``     1 per slice     Tag array, tree PLRU, lookup stages, set-conflict check
+``kd_l2data``    1 per slice     Data and dirty-mask banks, byte merging
+``kd_mshr``      1 per slice     48 MSHRs, ordered target lists, fill merge
+``kd_evict``     1 per slice     Write-back and write-combining buffer, forwarding
+``kd_axi``       1 per slice     AXI4 master, read-beat collection, write responses
+``kd_journal``   1 per slice     Dirty-line journal, release drains, tag walks
+``kd_epoch``     1 per slice     Slice epoch, scrubber
+``kd_atomic``    1 per slice     Atomic ALU, far-atomic channel
+``kd_csr``       1               APB registers, commands, error log, counters
+===============  ==============  ======================================================
+
+1.1 Configuration
+-----------------
+
+The build is chosen by a define (none for the full build, ``KD_CFG_FORMAL`` or
+``KD_CFG_REDUCED``) and not by top-level parameters, because the widths of the
+packed structs in ``kd_pkg`` follow it. Every unit must elaborate in all three
+builds. The sizes of each build are listed in the Kaduna-L2 Interface
+Specification, section 1.1.
+
+1.2 Primitives
+--------------
+
+Queues, arbiters and credit counters use the shared primitives ``kd_fifo``,
+``kd_rr_arb``, ``kd_prio_enc`` and ``kd_credit``. Every array of more than
+4,096 bits sits behind ``kd_ram_sp`` or ``kd_ram_1r1w``, whose behavioral
+models are used in simulation and whose ASAP7 versions tile the platform's SRAM
+macros. The reset synchronizer is ``kd_rst_sync``. The RAM build is chosen by
+the file list, so the design itself has no mode for it.
+
+2 Address Map
+=============
+
+The package functions ``slice_of``, ``set_of`` and ``tag_of`` split a line
+address into home slice, set and tag, and ``line_of`` rebuilds it from the
+three. The slice is the XOR of the line address folded ``SLICE_BITS`` at a
+time. The set is taken from the bits above the low ``SLICE_BITS``, which are
+not stored because ``line_of`` recovers them from the slice number. The
+resulting bit positions are listed in the Kaduna-L2 Interface Specification,
+section 4. The L1 indexes its sets with the low ``L1_SET_W`` bits of the line
+address (``l1_set_of``).
+
+``xreq_slice`` gives the destination of a crossbar request. It is the home
+slice for reads, writes and atomics, and the low address bits for
+``XOP_SYS_REL`` and ``XOP_SYS_ACQ``, which ``kd_scope`` sends once to every
+slice.
+
+3 Core Group
+============
+
+3.1 L1 Organization
+-------------------
+
+The L1 holds 64 sets of 4 ways with 64-byte lines. Tags and valid bits are
+flops, so every valid bit can be cleared in one cycle. The data array is one
+single-port ``kd_ram_sp`` of 256 rows of 512 bits, with the row given by set
+and way. A fill that is installed takes the data port for one cycle and holds
+the core off for that cycle.
+
+The L1 accepts one request per cycle. Its lookup is pipelined over two or
+three stages, so that the 4-way tag compare, the MSHR address match and the
+SRAM read (about 220 ps from clock to data) never share a cycle with the
+response mux. The core response is registered.
+
+3.2 Scope Rules
+---------------
+
+Only workgroup-scope loads may hit in the L1 or allocate in it. The following
+table gives the L1 action for each request.
+
+==============================  ===================================================================
+Request                         L1 action
+==============================  ===================================================================
+Workgroup load, hit             Data returned from the L1
+Workgroup load, miss            Joins an open MSHR of the line (up to 4 targets) or allocates one.
+                                When neither is possible it is sent as a non-allocating read
+Device or system load           Invalidates the L1 copy, closes any open MSHR of the line, never
+                                joins one, and is sent to the L2. Its data is returned and not
+                                installed
+Store (any scope)               Written through with no allocation. Invalidates the L1 copy and
+                                closes any open MSHR of the line
+Atomic (any scope)              As a store
+==============================  ===================================================================
+
+A closed MSHR still delivers its fill to its own targets, but the fill is not
+installed and later loads do not join it. The non-allocating read exists
+because the 8 x 16 L1 MSHRs cannot hold the roughly 180 lines in flight that
+streaming from memory needs.
+
+3.3 Acquire Epoch
+-----------------
+
+Every L1 miss carries the L1 acquire epoch (``L1_EPOCH_W`` bits) in its source
+tag, and its fill returns it. A device or system acquire clears every valid
+bit and advances the epoch. A fill is installed only if its epoch equals the
+current epoch, its MSHR was not closed and its ``err`` bit is clear. Otherwise
+it is delivered to its targets and dropped. A load joins an open MSHR only if
+the MSHR was opened in the current epoch and is not closed, so a load accepted
+after an acquire never takes data from a read issued before it.
+
+An acquire that would advance the epoch onto a value still held by an
+outstanding MSHR waits until that MSHR has been freed, so the epoch compare
+cannot alias. An ``inval_all_i`` pulse from the register block clears every
+valid bit and closes every open MSHR in the cycle after the pulse.
+
+3.4 Source Tag and Response Buffer
+----------------------------------
+
+The L1 puts into the opaque source tag (``SRC_TAG_W`` = 24 bits) everything it
+needs to route the response: the request id, the MSHR index, the epoch and the
+request kind (allocating, non-allocating, bypassing, store or atomic). The
+slices return the tag unchanged.
+
+The response buffer holds ``L1_RSP_DEPTH`` (8) crossbar responses. Each freed
+entry returns one credit pulse on ``xrsp_credit_o``, and after reset the L1
+sends its 8 initial credits as pulses, one per cycle. Hits and buffered
+responses share the core port, and the L1 holds the core off as needed so that
+no response is dropped. Since the core never back-pressures, the L1 always
+drains its buffer, and the response network always makes progress.
+
+3.5 Fence Sequencer
+-------------------
+
+``kd_scope`` takes the core request port. It passes loads, stores and atomics to
+``kd_l1d`` and runs fences itself. It counts outstanding writes (stores and
+atomics) per slice and outstanding reads (allocating, non-allocating and
+bypassing loads, and atomics) for the core. A counter at ``SCOPE_CNT_MAX`` (63)
+holds off new requests of its kind.
+
+Malformed requests are answered inside the core group with ``err`` set and
+are neither forwarded nor logged. ``kd_scope`` rejects fences with scope 3 or
+kind 0, and ``kd_l1d`` rejects other requests with scope 3 and atomics whose
+code is reserved (``amo_op_ok``) or whose byte enable is not one aligned group
+(``amo_be_ok``).
+
+A fence holds ``core_req_ready_o`` low from its acceptance until it completes.
+The steps are listed in the following table.
+
+===========================  ============================================================================
+Fence                        Steps
+===========================  ============================================================================
+Workgroup, any kind          Completes at once
+Device release               Waits until the read and write counters are zero
+Device acquire               Waits until the read counter is zero, then clears the L1 and advances its
+                             epoch
+System release               As device release, then sends ``XOP_SYS_REL`` to every slice and waits for
+                             an ``XRSP_FENCE`` from each
+System acquire               As device acquire, then sends ``XOP_SYS_ACQ`` to every slice and waits for
+                             an ``XRSP_FENCE`` from each
+``FENCE_ACQREL``             The release steps, then the acquire steps
+===========================  ============================================================================
+
+The fence messages use the crossbar request port of the group, so each enters
+its slice's stream behind the core's earlier requests. An acknowledgement with
+``err`` set completes the fence with ``err``. For every system release
+(``FENCE_REL`` or ``FENCE_ACQREL`` at system scope), ``kd_scope`` pulses
+``rel_done_o`` in the cycle of the fence's response and gives on
+``rel_cycles_o`` the cycles from its acceptance to that response, saturating at
+2^32 - 1.
+
+4 Crossbar
+==========
+
+Each direction is a buffered crossbar. Every input has a shared buffer of
+``XBAR_IN_DEPTH`` (8) entries, and entries for one output leave an input in
+arrival order. A separable round-robin allocator matches inputs to outputs
+every cycle. Each output picks one input with an eligible entry, and each
+input accepts one grant. Shared input buffers avoid the head-of-line blocking
+of a plain FIFO input, which would cap a slice near 0.8 requests per cycle
+under uniform traffic.
+
+The switch has two stages. The allocator registers its grants and takes the
+output credit in one cycle, and the payload (711 bits on the request side)
+moves through the selected mux in the next. Arbitration and the fan-out of a
+wide select do not fit one 1,876 ps cycle together. Outputs are registered.
+
+The request side has 8 inputs and 4 outputs. Each output holds credits for its
+slice's ingress FIFO of ``INGRESS_DEPTH`` (16) entries. The counter resets to
+zero and the slice returns its 16 credits once its tags are initialized. The
+response side has 4 inputs, fed from the slice response queues with a
+valid/ready handshake, and 8 outputs, each holding credits for one L1 response
+buffer. The target is at least 0.92 transfers per output per cycle under
+uniform random saturated traffic in both directions.
+
+Because per-source order to each slice is FIFO and each line has one home
+slice, per-source same-address order holds across the crossbar. The two
+networks are independent. The L1 always drains its responses, so the response
+network always drains, the slices always make progress and the request network
+drains in turn.
+
+5 L2 Slice
+==========
+
+5.1 Line State and Freshness
+----------------------------
+
+Each way has a tag entry (``kd_l2_tag_entry_t``, 32 bits in the full build) and
+a 64-bit dirty byte mask, which sits in the mask array beside the data. The
+following table lists the tag entry fields.
+
+=============  ====  ==============================================================
+Field          Bits  Meaning
+=============  ====  ==============================================================
+``tag``        23    Tag
+``valid``      1     V, the way holds a line
+``full``       1     F, all 64 bytes were valid when the line was filled
+``sys``        1     S, a system-scope request has touched the line
+``dirty``      1     D, the mask has a bit set
+``journaled``  1     J, the line has a journal entry
+``epoch``      4     E, slice epoch when the line was filled or last lost F
+=============  ====  ==============================================================
+
+A line is fresh for a request when it is not S and the request is not at
+system scope, or when it is S and E equals the slice epoch. The valid bytes of
+a line are all 64 when F is set and the line is fresh, and otherwise only its
+dirty bytes. A system-scope request that finds a non-S line treats it as not
+fresh and makes it S, so clean data filled before the last system acquire is
+never promoted to fresh S data.
+
+A line allocated or filled for a system-scope request is installed S. A
+system-scope store or atomic that turns a line from non-S to S clears F in the
+same tag write, so only its dirty bytes stay valid. Without this, an old clean
+byte of a non-S line could become fresh S data when E happens to match the
+slice epoch again after a wrap. For the same reason a store writes E only when
+it also clears F.
+
+The following table lists the action for each request at P3.
+
+=================  ==================================================  ================================================
+Request            Line present and holding the needed bytes           Otherwise
+=================  ==================================================  ================================================
+Load               Hit, line returned                                  MSHR allocated or joined, fill merged under
+                                                                       the mask
+Store              Bytes merged, D set, acknowledged                   Line allocated without a read (V = 1, F = 0),
+                                                                       bytes written, acknowledged
+Device atomic      Performed in the slice, old value returned          MSHR, performed after the fill
+(and workgroup)
+System atomic      Dirty bytes written back, line invalidated, far     The same without the write-back
+                   atomic sent
+=================  ==================================================  ================================================
+
+A load or atomic needs the line full and fresh, and a store needs only the line
+to be present. A load or atomic always fetches when the line is not full and
+fresh, even if the bytes it needs happen to be dirty, so the lookup needs only
+the summary bit D.
+
+5.2 Pipeline
+------------
+
+Every operation on slice state passes through one in-order pipeline at one
+operation per cycle. The following table lists the op sources in priority
+order.
+
+========  ============================================  ====================================
+Priority  Source                                        Note
+========  ============================================  ====================================
+1         Fills (from ``kd_axi`` or forwarded)
+2         Re-issued MSHR targets, far-atomic results
+3         Release drain and walk operations
+4         Core requests from the ingress FIFO
+5         Scrubber                                      Above core requests near epoch wrap
+========  ============================================  ====================================
+
+The following table lists the stages.
+
+=======  ===================================================================================
+Stage    Work
+=======  ===================================================================================
+P0       Arbitration, set index, set-conflict check
+P1       Tag read (1R1W register file), PLRU read (flops), MSHR and write-back address match
+P2       Tag compare, freshness, victim choice
+P3       Action and replay decision, write-back credit
+P4       Tag and PLRU write, MSHR allocate or join, journal append, write-back allocation
+D0-D2    Data and mask bank access, merge, atomic ALU, data write, response
+=======  ===================================================================================
+
+The compare and victim choice after a register-file read, and the action that
+depends on the victim, do not fit one cycle together (about 2.1 ns), so they
+sit in P2 and P3. The tag array is a 1R1W register file, so a tag write in P4
+never blocks a read in P1. The set-conflict check holds an op in P0 while an
+older op that will write the same set is in P1 to P4.
+
+The victim is the first invalid way, or else the tree-PLRU choice among the
+unlocked ways. A way is locked while an MSHR holds it or a write-back read of
+it is pending, and a locked way is never chosen. The data and mask arrays are
+single-port without a write mask, so they are split into four banks by the low
+set bits. A partial store, or a fill with a nonzero merge mask, is a
+read-modify-write of two bank cycles. A bank conflict stalls the data stage.
+
+The slice holds a ``kd_credit`` counter for the write-back buffer and takes one
+credit at P3 for any op that may allocate a write-back.
+
+5.3 Ingress and Replay
+----------------------
+
+Core requests wait in the ingress FIFO (``INGRESS_DEPTH``, 16 entries) and
+retire in arrival order. A core request that cannot complete at P3 is
+replayed. It and every younger core request in the pipeline are cancelled, and
+the ingress re-issues them from its head. The causes are MSHRs full, target
+list full, write-back credits short and every way of the set locked. Internal
+ops are never cancelled, so fills keep freeing MSHRs while core requests wait.
+
+The ingress keeps an entry until its request passes P3, the last replay point,
+then frees it and returns its credit. The credit loop (grant, payload, output
+register, ingress write, P0 to P3, credit return) is about 10 cycles, and the
+L2-resident stream needs 0.9 requests per cycle per slice, hence 16 entries.
+
+Responses leave through a response queue toward the crossbar. A full queue
+stalls the pipeline.
+
+5.4 MSHRs and Target Lists
+--------------------------
+
+A slice has ``L2_MSHRS`` (48) entries with an address match in flops and
+ordered target lists of ``L2_TARGETS`` (8). The store data, byte enables and
+compare values of the targets sit in a 1R1W RAM beside the list. The MSHR
+index is the AXI read id.
+
+A load or atomic miss allocates an entry and reserves its way in P4. The victim
+is evicted then, through ``kd_evict`` if it is dirty. A store that misses with
+no entry for its line allocates the line without a read. Every later request to
+a line with an entry joins its target list, whatever its op, and stores that
+join are applied and acknowledged only when their turn comes. This keeps
+per-source same-address order, and a release, which starts only after the
+core's stores are acknowledged, never misses a store held in a list. Joins and
+the close of a list are decided in the same stage (P4), so a request either
+joins or sees the installed line.
+
+Each time an entry issues a read, it takes the line's valid bytes at that
+moment as its merge mask. The mask is empty for an absent or invalidated line
+and is the dirty mask, with any applied target stores, for a partial or stale
+line. A read is issued only when ``kd_evict`` holds no entry for the line
+(``check_hit_o`` low), or it is served by a forward (section 5.5).
+
+Each entry has a current bit. It is set when the entry issues its read and is
+cleared by every slice epoch advance. A request joins plainly while the read is
+not yet issued or the bit is set, and otherwise joins with a refetch mark. A
+system-scope request joins plainly only if the entry's fill will be fresh for
+system scope, which means the read was issued since the last epoch advance, or
+it is not issued yet and will not be forwarded from a non-S or non-current
+write-back entry. Otherwise it joins with a refetch mark. The entry issues a
+new read for a refetch-marked target once the targets ahead of it are served.
+
+The fill op merges memory data under the merge mask (a plain write when the
+mask is empty), installs the line with E set to the slice epoch and answers the
+leading loads from the merged line. The targets from the first store or atomic
+on are re-issued in order as internal ops through the normal pipeline and ALU.
+A chain of atomics in one fill op would need six or more ALU stages, which is
+why they are re-issued. Re-issued targets without a refetch mark treat the
+entry's line as full and fresh whatever the epoch. If the entry's current bit
+was clear at the fill, F is cleared in the op that serves the last of them.
+Until then the entry keeps its way locked, and neither the scrubber nor an
+invalidate walk touches the way. Drains and flush walks may still write back
+its dirty bytes. The entry keeps taking joins until its list is empty.
+
+The lifetime of an entry outside the memory latency (allocation to AR
+handshake, last R beat to free, free to reallocation) is budgeted at 12
+cycles. At 80 cycles of latency, 48 entries then sustain 0.51 lines per cycle
+per slice against the 0.45 that streaming from memory needs.
+
+5.5 Write-Back Buffer
+---------------------
+
+All writes to memory pass through ``kd_evict``: evictions, release drains,
+flush and invalidate walks, and the write-back before a system atomic. It has
+``WB_ENTRIES`` (32) entries. An entry holds the line address, 64 bytes of data,
+the strobes (the dirty mask) and the flags full, sys and current. The current
+bit is set at allocation and cleared by every epoch advance. The entry index is
+the AXI write id, and the entry is freed by its write response. The data (32 x
+512 bits) sits in a RAM wrapper. The following rules keep memory order, since
+AXI orders nothing between different ids.
+
+1. A write-back to a line whose entry has not yet been sent to ``kd_axi``
+   combines into it. The new bytes replace the old and the strobes are ORed. A
+   full new line also replaces the entry's full, sys and current flags, and a
+   partial one leaves them as they were.
+2. A write-back to a line whose entry has been sent takes a new entry, which is
+   held until the older one retires. One write per line is on AXI at a time.
+3. Entries are sent oldest first among those not held.
+4. A read of a line with an entry waits for the entry's write response, unless
+   the entry can forward. A forward needs the entry to hold the line with all
+   64 bytes valid, and either a non-S entry and a request below system scope,
+   or an S entry with its current bit set. ``kd_evict`` checks this again when
+   the forward happens and refuses it otherwise, and an epoch advance in the
+   same cycle counts as earlier. A refused MSHR waits for the write response
+   and reads memory.
+5. A fill whose read was issued before a write-back of its own line is still
+   correct, because it merges under the merge mask, which covers every byte the
+   write-back carries.
+
+Allocations are never refused, because the slice takes a credit first.
+``alloc_credit_o`` pulses once per freed entry and once per allocation that
+combined into an existing entry, and ``WB_ENTRIES`` times after reset.
+
+5.6 AXI Master
+--------------
+
+``kd_axi`` reads a line as an INCR burst of two 32-byte beats with the MSHR
+index as ARID. Beats of different ids may interleave, so the first beat of
+each read is kept in a 64 x 256-bit 1R1W RAM indexed by id until the second
+arrives. The fill carries ``err`` if either beat had a response other than
+``OKAY``. Fills leave through a small FIFO, and ``RREADY`` is lowered only when
+that FIFO is full.
+
+A write sends AW and the W beats as independent handshakes. A line with strobes
+in both halves is a two-beat burst at the line address. A line with strobes in
+one half only is a one-beat burst at that half's address. ``BREADY`` is high out
+of reset, and each B response gives one ``wr_rsp`` pulse with ``err`` set for a
+response other than ``OKAY``. The port's field values are listed in the
+Kaduna-L2 Interface Specification, section 7.
+
+5.7 Journal and Release
+-----------------------
+
+The journal holds up to ``JOURNAL_DEPTH`` (1,024) set and way pairs per slice.
+Whenever any op (store, atomic, load or its fill, re-issued target) leaves a
+line S and dirty with J clear, the slice appends the line to the journal and
+sets J. A device-scope store followed by a system-scope load of the same line
+is therefore journaled too, and the journal and the tag walk agree on what a
+release writes.
+
+When the journal holds ``JOURNAL_LIMIT`` entries, the overflow flag is set
+instead of appending, and later appends are dropped until the next walk. When
+it holds ``JOURNAL_WATERMARK`` entries (0 disables this), the slice starts a
+drain with no release waiting, so that lines reach memory early and fewer
+releases fall back to the walk.
+
+The slice serves releases one drain at a time. A drain starts with a snapshot
+of the journal tail, or with a full tag walk when the overflow flag is set. The
+walk clears the journal and the flag when it starts, so lines dirtied behind it
+are journaled again. For each entry the drain sends a write-back op down the
+pipeline. If the way is valid, S and D, its data and mask go to ``kd_evict``
+and D, J and the mask are cleared in the same op, so a store to the line cannot
+fall between the read and the clear. A way whose line has changed since it was
+journaled is still correct to write back, and a clean way is skipped. A partial
+line with no MSHR is invalidated after its write-back, because it has no valid
+bytes left. After the last entry, the drain takes a snapshot of the occupied
+``kd_evict`` entries (``busy_o``) and is complete when all of them have
+retired. Every release that arrived before the drain started is then
+acknowledged, with ``err`` set if one of those entries retired with an error.
+Releases that arrive later wait for the next drain.
+
+The budget for 64 lines per slice is about 10 cycles to reach the slices, one
+pipeline op and one or two W beats per line, 32 write ids at 80 cycles of
+response latency, and the last response, which comes to about 280 cycles
+against the 400 required.
+
+5.8 Flush and Invalidate Walks
+------------------------------
+
+A ``flush_req_i`` pulse starts a tag walk that writes back every dirty way,
+whether S or not, in the same way as a release walk. An ``inval_req_i`` pulse
+starts a walk that first clears the current bit of every MSHR, as an epoch
+advance does, without changing the epoch. It writes back every dirty way and
+invalidates every way that no MSHR holds. A way held by an MSHR is left to its
+entry, which then installs its fill not full. Walk ops have the priority of
+release ops. ``walk_busy_o`` is high from the cycle after the pulse until the
+walk has finished and every ``kd_evict`` entry occupied at its end has retired.
+
+5.9 Epoch and Scrubber
+----------------------
+
+A system acquire at a slice increments the slice epoch (``EPOCH_W`` bits) and
+pulses ``epoch_adv``, which clears the current bits of the MSHRs and of the
+write-back entries. That one step makes every clean S line stale. The slice
+then answers with ``XRSP_FENCE``.
+
+The scrubber walks the sets in idle pipeline slots and retires S lines whose E
+differs from the slice epoch. A dirty line loses F and a clean one is
+invalidated, and a way held by an MSHR is skipped. The slice tracks the floor,
+which is the epoch at which the last complete scrub pass started. An acquire
+that would advance the epoch to the floor value (modulo 16 in the full build)
+waits until a pass completes, so a stale line can never look fresh after a
+wrap.
+While an acquire waits for it, the scrubber runs above core requests.
+
+5.10 Atomics
+------------
+
+Workgroup- and device-scope atomics are performed in the slice on a full,
+fresh line. ``kd_atomic`` implements the operations of the Kaduna-L2 Interface
+Specification, section 5.5, in two pipeline stages of the data path, because a
+64-bit add does not fit one cycle with its muxing. A following op to the same
+line waits on the set-conflict check. The slice checks the code and byte
+enable again and answers a malformed atomic with ``err`` and ``ERR_REQUEST``,
+although the L1 never sends one.
+
+A system atomic never executes in the slice, wherever it sits. When it reaches
+the head of a target list, or finds no entry for its line, the entry runs the
+following sequence.
+
+1. Write back the line's dirty bytes through ``kd_evict`` and invalidate the
+   line.
+2. Wait until ``kd_evict`` holds no entry for the line (``check_hit_o`` low),
+   whether or not this sequence created it. A far atomic that overtook an
+   earlier write of the line would be overwritten at memory by it.
+3. Send the far request with the MSHR index as id, the word's byte address and
+   the operand and compare value moved to the low bits.
+4. On the far response, answer the core with the old value placed at the
+   atomic's byte lanes, and log ``ERR_FAR`` if ``err`` is set.
+5. Serve the targets behind it by re-arming the entry as a fill with an empty
+   merge mask.
+
+6 Register Block
+================
+
+``kd_csr`` implements the register map of the Kaduna-L2 Interface
+Specification, section 9. A write of ``CTRL.FLUSH`` or ``CTRL.INVAL`` pulses
+``flush_req_i`` or ``inval_req_i`` of every slice and sets the matching busy
+bit. The busy bit clears when every slice's ``walk_busy_o`` has fallen, and
+``walk_busy_o`` is sampled from the second cycle after the pulse. For an
+invalidate-all, ``kd_csr`` then pulses ``inval_all_i`` of every L1 and clears
+``INVAL_BUSY`` two cycles later. ``INIT_BUSY`` is the inverse of the registered
+AND of the slices' ``init_done_o``.
+
+The counters take one-cycle pulses: ``stat_hit_o``, ``stat_miss_o`` and
+``stat_wb_o`` from each slice, and ``rel_done_o`` with ``rel_cycles_o`` from
+each ``kd_scope``. Up to ``CORES`` releases can complete in one cycle, so the
+release sum is pipelined over at most 4 cycles. Each slice reports errors on
+``err_valid_o``, ``err_kind_o`` and ``err_addr_o``, one per cycle. It keeps one
+pending event per kind and drops a later event of a kind already pending,
+which loses nothing that the log records.
+
+7 Errors
+========
+
+The following table lists where each error is detected and how it travels.
+
+===========================  ======================  ====================================================
+Error                        Detected in             Handling
+===========================  ======================  ====================================================
+Scope 3, fence kind 0,       ``kd_scope``,           Answered at once with ``err``, not forwarded,
+reserved atomic code,        ``kd_l1d``              not logged
+misaligned atomic
+Op the slice cannot perform  Home slice              ``XRSP_DATA``, ``XRSP_ACK`` or ``XRSP_FENCE`` with
+                                                     ``err``, no state change, ``ERR_REQUEST``
+Read error                   ``kd_axi``              The fill carries ``err``. The line is not merged,
+                                                     every target of the entry is answered with ``err``
+                                                     and no effect, and the entry is freed. The L1
+                                                     delivers such a response but never installs it.
+                                                     ``ERR_RRESP``
+Write error                  ``kd_axi``              The entry retires as done with ``err``. A drain
+                                                     that waited on it acknowledges its releases with
+                                                     ``err``. ``ERR_BRESP``
+Far-atomic error             ``kd_atomic``           The atomic is answered with ``err``. ``ERR_FAR``
+===========================  ======================  ====================================================
+
+8 Reset
+=======
+
+``rst_ni`` enters ``kd_top`` through ``kd_rst_sync``, whose two flops release
+the internal reset on the second clock edge after ``rst_ni`` rises. Every unit
+uses the synchronized reset, and every control flop is reset. RAM contents are
+not reset.
+
+After reset each slice writes every tag row invalid, one row per cycle, before
+it returns its ingress credits and raises ``init_done_o``. ``kd_top`` registers
+the AND of all ``init_done_o`` and drives it to ``enable_i`` of every core group,
+which holds ``core_req_ready_o`` low until it rises. Synchronizer, ``L2_SETS``
+rows, the credit pulses and the registers together stay within ``L2_SETS`` + 64
+cycles. Until a slice returns its credits, the crossbar holds its requests, so
+no request sees the power-up contents of the arrays.
+
+Every allocation writes the whole mask row of its way, and the data of a byte
+is read only while its line is valid with that byte valid. The power-up
+contents of the data, mask, journal and target RAMs are therefore never used.
+
+9 Unit Interfaces
+=================
+
+Types are those of ``kd_pkg``. Every unit also has ``clk_i`` and ``rst_ni``.
+
+9.1 Core Group
+--------------
+
+One ``kd_scope`` and one ``kd_l1d`` form each core group. Their mutual ports
+belong to the group, and the following table lists the group's outer
+connections. The core request and response ports are those of ``kd_top``.
+
+=====================  ===  ==============  ===============================================================
+Port                   Dir  Type            Description
+=====================  ===  ==============  ===============================================================
+``xreq_valid_o``       out  logic           Crossbar request valid, into the crossbar input buffer
+``xreq_ready_i``       in   logic           Crossbar request ready
+``xreq_o``             out  ``kd_xreq_t``   Request, ``src`` = core index. Fence messages use the same port
+``xrsp_valid_i``       in   logic           Crossbar response valid
+``xrsp_i``             in   ``kd_xrsp_t``   Response
+``xrsp_credit_o``      out  logic           One pulse per freed response-buffer entry, 8 after reset
+``enable_i``           in   logic           Low until every slice has initialized its tags
+``inval_all_i``        in   logic           Pulse, clear the L1 and close its MSHRs
+``rel_done_o``         out  logic           Pulse, a system release was answered
+``rel_cycles_o``       out  32 bits         Cycles from that release's acceptance to its response
+=====================  ===  ==============  ===============================================================
+
+9.2 Crossbar
+------------
+
+The following table lists the ports of ``kd_xbar``. Its sizes come from the
+package (``CORES``, ``SLICES``, ``XBAR_IN_DEPTH``, ``INGRESS_DEPTH``,
+``L1_RSP_DEPTH``).
+
+==========================================  ===  ==============  ==============================================
+Port                                        Dir  Type            Description
+==========================================  ===  ==============  ==============================================
+``req_valid_i``, ``req_ready_o`` [CORES]    in   logic           Handshake into the input buffer
+``req_i`` [CORES]                           in   ``kd_xreq_t``   Request, routed by ``xreq_slice``
+``slv_req_valid_o`` [SLICES]                out  logic           Registered request to the slice ingress
+``slv_req_o`` [SLICES]                      out  ``kd_xreq_t``   Request
+``slv_req_credit_i`` [SLICES]               in   logic           One pulse per freed ingress entry
+``slv_rsp_valid_i``, ``slv_rsp_ready_o``    in   logic           Handshake from the slice response queue
+[SLICES]
+``slv_rsp_i`` [SLICES]                      in   ``kd_xrsp_t``   Response, routed by ``dst``
+``rsp_valid_o`` [CORES]                     out  logic           Registered response to the L1 buffer
+``rsp_o`` [CORES]                           out  ``kd_xrsp_t``   Response
+``rsp_credit_i`` [CORES]                    in   logic           One pulse per freed L1 response-buffer entry
+==========================================  ===  ==============  ==============================================
+
+Both credit counters reset to zero and are filled by the receivers' initial
+pulses.
+
+9.3 L2 Slice
+------------
+
+The following table lists the ports of ``kd_l2slice``.
+
+========================================================  =======  ==================================================
+Port                                                      Dir      Description
+========================================================  =======  ==================================================
+``slice_id_i``                                            in       ``slice_id_t``, constant per instance
+``req_valid_i``, ``req_i``                                in       Request from the crossbar (``kd_xreq_t``)
+``req_credit_o``                                          out      Pulse per freed ingress entry, 16 after
+                                                                   initialization
+``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``               out/in   Response to the crossbar (``kd_xrsp_t``)
+``m_axi_*``                                               both     AXI4 master, the five channels with the
+                                                                   package structs
+``far_req_valid_o``, ``far_req_ready_i``, ``far_req_o``   out/in   Far-atomic request (``kd_far_req_t``)
+``far_rsp_valid_i``, ``far_rsp_ready_o``, ``far_rsp_i``   in/out   Far-atomic response (``kd_far_rsp_t``)
+``init_done_o``                                           out      Tag initialization finished
+``journal_limit_i``, ``journal_watermark_i``              in       ``journal_count_t`` from ``kd_csr``
+``flush_req_i``, ``inval_req_i``                          in       Pulse, start a flush or invalidate walk
+``walk_busy_o``                                           out      A walk or its write responses are pending
+``stat_hit_o``, ``stat_miss_o``, ``stat_wb_o``            out      Counter pulses, at most one each per cycle
+``err_valid_o``, ``err_kind_o``, ``err_addr_o``           out      Error event (``kd_err_e``, ``paddr_t``)
+========================================================  =======  ==================================================
+
+9.4 Write-Back Buffer
+---------------------
+
+The following table lists the ports of ``kd_evict``.
+
+=========================================================  ====  ========================================================
+Port                                                       Dir   Description
+=========================================================  ====  ========================================================
+``alloc_valid_i``, ``alloc_i``                             in    Write-back from the data stage (``kd_wb_alloc_t``),
+                                                                 never refused
+``alloc_credit_o``                                         out   Pulse per freed entry and per combined allocation,
+                                                                 ``WB_ENTRIES`` after reset
+``lookup_addr_i``                                          in    Line address from P1
+``lookup_hit_o``, ``lookup_o``                             out   Combinational, an entry holds the line, and the state
+                                                                 of the youngest such entry (``kd_wb_match_t``)
+``check_addr_i``                                           in    Second lookup, for MSHR read issue and system atomics
+``check_hit_o``                                            out   Combinational, any entry holds the line, sent or not
+``fwd_req_valid_i``, ``fwd_req_ready_o``, ``fwd_req_i``    in    Forward request (``kd_fwd_req_t``, with ``sys`` set
+                                                                 for a system-scope requester)
+``fwd_rsp_valid_o``, ``fwd_rsp_o``, ``fwd_rsp_ok_o``       out   The line as a fill (``kd_fill_t``), or a refusal when
+                                                                 ``ok`` is low
+``epoch_adv_i``                                            in    Pulse, clear every current bit
+``wr_req_valid_o``, ``wr_req_ready_i``, ``wr_req_o``       out   Write to ``kd_axi`` (``kd_wr_req_t``)
+``wr_rsp_valid_i``, ``wr_rsp_i``                           in    Write response from ``kd_axi`` (``kd_wr_rsp_t``)
+``busy_o`` [WB_ENTRIES]                                    out   Occupied entries, for the drain snapshot
+``done_valid_o``, ``done_o``, ``done_addr_o``              out   Entry retired by its write response
+=========================================================  ====  ========================================================
+
+9.5 AXI Master
+--------------
+
+The following table lists the ports of ``kd_axi``.
+
+=========================================================  ====  ========================================================
+Port                                                       Dir   Description
+=========================================================  ====  ========================================================
+``rd_req_valid_i``, ``rd_req_ready_o``, ``rd_req_i``       in    Read a line (``kd_rd_req_t``), id = MSHR index = ARID
+``fill_valid_o``, ``fill_ready_i``, ``fill_o``             out   Whole line with both beats collected (``kd_fill_t``)
+``wr_req_valid_i``, ``wr_req_ready_o``, ``wr_req_i``       in    Write a line with strobes (``kd_wr_req_t``)
+``wr_rsp_valid_o``, ``wr_rsp_o``                           out   One pulse per B response (``kd_wr_rsp_t``)
+``m_axi_*``                                                both  AXI4 master channels
+=========================================================  ====  ========================================================
