@@ -1,0 +1,84 @@
+# ============================================================================
+# Makefile
+# Lint, elaboration, tests and synthesis of Kaduna-L2
+# ============================================================================
+
+SHELL := bash
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+PRIM_TOPS := kd_fifo kd_rr_arb kd_credit kd_prio_enc kd_rst_sync kd_ram_sp kd_ram_1r1w
+LINT_TOPS ?= $(if $(wildcard rtl/kd_top.sv),kd_top,$(PRIM_TOPS))
+ELAB_TOPS ?= $(LINT_TOPS)
+UNITS_F   := $(wildcard rtl/kd_units.f)
+
+DESIGN_FILES = -f rtl/kd_prim.f -f rtl/kd_ram_$(1).f $(if $(UNITS_F),-f $(UNITS_F))
+SV_SOURCES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh')
+
+# ----------------------------------------------------------------------------
+# Checks
+# ----------------------------------------------------------------------------
+
+.PHONY: lint elab test ci format synth
+
+lint:
+	LINT_TOPS="$(LINT_TOPS)" scripts/lint.sh
+
+# Both RAM builds, full size
+elab:
+	@mkdir -p build/elab
+	@status=0; \
+	for ram in sim asap7; do \
+	  for top in $(ELAB_TOPS); do \
+	    files="$(call DESIGN_FILES,$$ram)"; \
+	    log=build/elab/$$top.$$ram.log; \
+	    if slang -q -DSYNTHESIS -Werror=unassigned-variable -Werror=undriven-port $$files --top $$top > $$log 2>&1 && \
+	       ELAB_TOP=$$top ELAB_ARGS="$$files" yosys -q -l $$log -c scripts/elab.tcl > /dev/null 2>&1; then \
+	      printf 'elab    %-6s %-24s ok\n' $$ram $$top; \
+	    else \
+	      printf 'elab    %-6s %-24s FAILED, see %s\n' $$ram $$top $$log; status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+
+test:
+	python3 scripts/run_tests.py $(TESTS)
+
+# Test runs last, so its summary closes the output
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	exit $$status
+
+format:
+	verible-verilog-format --flagfile=.verible-format --inplace $(SV_SOURCES)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+SYN_DESIGN      ?= kd_top
+SYN_FILE_LISTS  ?= rtl/kd_prim.f rtl/kd_ram_asap7.f rtl/kd_units.f
+SYN_EXTRA_FILES ?=
+SYN_DEFINES     ?=
+SYN_WORK         = build/syn/$(SYN_DESIGN)
+SYN_RESULTS      = $(SYN_WORK)/results/asap7/$(SYN_DESIGN)/base
+FLOW_MAKE        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                   DESIGN_CONFIG=$(CURDIR)/syn/config.mk KD_ROOT=$(CURDIR) \
+                   DESIGN_NAME=$(SYN_DESIGN) SYN_FILE_LISTS="$(SYN_FILE_LISTS)" \
+                   SYN_EXTRA_FILES="$(abspath $(SYN_EXTRA_FILES))" VERILOG_DEFINES="$(SYN_DEFINES)"
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	mkdir -p $(SYN_WORK)
+	cd $(SYN_WORK) && $(FLOW_MAKE) WORK_HOME=. synth
+	cd $(SYN_WORK) && SYN_TOP=$(SYN_DESIGN) SYN_NETLIST=$(abspath $(SYN_RESULTS))/1_2_yosys.v \
+	  SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_LIBS="$$($(FLOW_MAKE) WORK_HOME=. print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit $(CURDIR)/scripts/syn_timing.tcl > timing.rpt 2>&1
+	python3 scripts/syn_report.py $(SYN_WORK)/timing.rpt

@@ -1,0 +1,44 @@
+// ============================================================================
+// kd_ram_1r1w.sv
+// One-read one-write RAM, behavioral model
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_ram_1r1w #(
+  parameter int unsigned WIDTH = 32,
+  parameter int unsigned DEPTH = 64
+) (
+  input  logic                                         clk_i,
+  input  logic                                         re_i,
+  input  logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] raddr_i,
+  output logic [                            WIDTH-1:0] rdata_o,
+  input  logic                                         we_i,
+  input  logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] waddr_i,
+  input  logic [                            WIDTH-1:0] wdata_i
+);
+
+  logic [WIDTH-1:0] memory_q[DEPTH];
+  logic [WIDTH-1:0] rdata_q;
+
+  // A read of the row written in the same cycle returns the old contents here.
+  // The macros leave it undefined, so callers must bypass.
+  always_ff @(posedge clk_i) begin
+    if (re_i) begin
+      rdata_q <= memory_q[raddr_i];
+    end
+    if (we_i) begin
+      memory_q[waddr_i] <= wdata_i;
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+  // ----------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------
+
+  `KD_ASSERT_CLK(ReadInRange_A, re_i |-> 32'(raddr_i) < DEPTH, clk_i, 1'b1)
+  `KD_ASSERT_CLK(WriteInRange_A, we_i |-> 32'(waddr_i) < DEPTH, clk_i, 1'b1)
+
+endmodule

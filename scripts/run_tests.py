@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py
+# Build and run the Verilator tests in dv/tests.list
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import shlex
+import subprocess
+import sys
+import time
+import zlib
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD_ROOT = os.path.join(ROOT, "build", "test")
+
+# Common to every build: assertions on, random initial state for X and flops.
+# Warnings are left to make lint, so a width warning does not stop a test.
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-j", "2", "+incdir+rtl", "lint/verilator.vlt",
+]
+PASS_LINE = "TEST PASSED"
+ERROR_MARKS = ("%Error", "$error")
+
+
+# ----------------------------------------------------------------------------
+# Test list
+# ----------------------------------------------------------------------------
+
+def read_list(path, builds=None, tests=None):
+    top = builds is None
+    builds = {} if builds is None else builds
+    tests = [] if tests is None else tests
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = shlex.split(line.split("#", 1)[0])
+            if not words:
+                continue
+            where = f"{path}:{number}"
+            if words[0] == "include" and len(words) == 2:
+                read_list(os.path.join(ROOT, words[1]), builds, tests)
+            elif words[0] == "build" and len(words) >= 4:
+                builds[words[1]] = {"top": words[2], "files": words[3].split(","),
+                                    "flags": words[4:], "where": where}
+            elif words[0] == "test" and len(words) >= 3:
+                tests.append({"name": words[1], "build": words[2], "args": words[3:],
+                              "where": where})
+            else:
+                sys.exit(f"{where}: cannot parse '{line.strip()}'")
+    if not top:
+        return builds, tests
+    for test in tests:
+        if test["build"] not in builds:
+            sys.exit(f"{test['where']}: unknown build '{test['build']}'")
+    return builds, tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split(None, 1)
+                if words:
+                    known[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return known
+
+
+# ----------------------------------------------------------------------------
+# Build and run
+# ----------------------------------------------------------------------------
+
+def compile_build(name, build):
+    folder = os.path.join(BUILD_ROOT, name)
+    os.makedirs(folder, exist_ok=True)
+    command = ["verilator"] + VERILATOR_FLAGS
+    for item in build["files"]:
+        command += ["-f", item] if item.endswith(".f") else [item]
+    command += build["flags"] + ["--top-module", build["top"], "--Mdir", folder, "-o", "sim"]
+    started = time.time()
+    with open(os.path.join(folder, "build.log"), "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    return result.returncode == 0, time.time() - started
+
+
+def run_test(test, timeout):
+    folder = os.path.join(BUILD_ROOT, test["build"])
+    log_path = os.path.join(BUILD_ROOT, "logs", test["name"] + ".log")
+    args = list(test["args"])
+    if not any(arg.startswith("+verilator+seed+") for arg in args):
+        args.append(f"+verilator+seed+{zlib.crc32(test['name'].encode()) % 1000000 + 1}")
+    if not any(arg.startswith("+verilator+rand+reset+") for arg in args):
+        args.append("+verilator+rand+reset+2")
+    started = time.time()
+    try:
+        result = subprocess.run([os.path.join(folder, "sim")] + args, cwd=ROOT,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                timeout=timeout)
+        output = result.stdout.decode(errors="replace")
+        status = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace")
+        output += f"\ntimeout after {timeout} s\n"
+        status = None
+    with open(log_path, "w") as log:
+        log.write(" ".join(args) + "\n" + output)
+    lines = [line.strip() for line in output.splitlines()]
+    if status is None:
+        reason = "timeout"
+    elif any(mark in output for mark in ERROR_MARKS):
+        reason = "error reported"
+    elif status != 0:
+        reason = f"exit status {status}"
+    elif PASS_LINE not in lines:
+        reason = "no pass line"
+    else:
+        reason = ""
+    return reason, time.time() - started
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("patterns", nargs="*", help="test names or glob patterns")
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=600)
+    options = parser.parse_args()
+
+    builds, tests = read_list(options.list)
+    known = read_known(options.known)
+    if options.patterns:
+        tests = [test for test in tests
+                 if any(fnmatch.fnmatch(test["name"], pattern) for pattern in options.patterns)]
+    os.makedirs(os.path.join(BUILD_ROOT, "logs"), exist_ok=True)
+
+    # Each build compiles with two threads, so half as many builds run at once
+    needed = sorted({test["build"] for test in tests})
+    built = {}
+    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2)) as pool:
+        futures = {pool.submit(compile_build, name, builds[name]): name for name in needed}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            built[name], seconds = future.result()
+            state = "built" if built[name] else "BUILD FAILED"
+            print(f"{state:14} {name:32} {seconds:7.1f} s", flush=True)
+
+    passed = failed = known_count = 0
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        futures = {}
+        for test in tests:
+            if built[test["build"]]:
+                futures[pool.submit(run_test, test, options.timeout)] = test
+            else:
+                done = concurrent.futures.Future()
+                done.set_result(("build failed", 0.0))
+                futures[done] = test
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            reason, seconds = future.result()
+            if test["name"] in known:
+                known_count += 1
+                state = "known failure" if reason else "known, passed"
+                reason = reason or "remove it from the known failures"
+            elif reason:
+                failed += 1
+                state = "FAIL"
+            else:
+                passed += 1
+                state = "pass"
+            detail = f"  ({reason})" if reason else ""
+            print(f"{state:14} {test['name']:32} {seconds:7.1f} s{detail}", flush=True)
+
+    if known_count:
+        print(f"{known_count} known failures, counted apart")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
