@@ -21,7 +21,7 @@ SV_SOURCES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 # Checks
 # ----------------------------------------------------------------------------
 
-.PHONY: lint elab test ci format synth
+.PHONY: lint elab test mutants ci format synth
 
 lint:
 	LINT_TOPS="$(LINT_TOPS)" scripts/lint.sh
@@ -47,11 +47,20 @@ elab:
 test:
 	python3 scripts/run_tests.py $(TESTS)
 
+# Units whose share of the mutant table runs in CI
+MUTANT_UNITS ?=
+MUTANT_TABLE ?= dv/mutants.tsv
+MUTANT_JOBS  ?= 4
+
+mutants:
+	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
+
 # Test runs last, so its summary closes the output
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
+	$(if $(MUTANT_UNITS),$(MAKE) --no-print-directory mutants || status=1;) \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 
