@@ -1,0 +1,13 @@
+// ============================================================================
+// tb_kd_evict.f
+// Sources of the kd_evict testbench
+// ============================================================================
+
++incdir+rtl
+-f rtl/kd_prim.f
+-f rtl/kd_ram_sim.f
+rtl/l2/kd_evict.sv
+rtl/l2/kd_axi.sv
+dv/unit/axi/tb_axi_pkg.sv
+dv/unit/axi/tb_axi_mem.sv
+dv/unit/evict/tb_kd_evict.sv

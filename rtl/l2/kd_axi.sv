@@ -1,0 +1,363 @@
+// ============================================================================
+// kd_axi.sv
+// AXI4 memory master of one L2 slice
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_axi
+  import kd_pkg::*;
+(
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  logic       rd_req_valid_i,
+  output logic       rd_req_ready_o,
+  input  kd_rd_req_t rd_req_i,
+  output logic       fill_valid_o,
+  input  logic       fill_ready_i,
+  output kd_fill_t   fill_o,
+  input  logic       wr_req_valid_i,
+  output logic       wr_req_ready_o,
+  input  kd_wr_req_t wr_req_i,
+  output logic       wr_rsp_valid_o,
+  output kd_wr_rsp_t wr_rsp_o,
+  output logic       m_axi_aw_valid_o,
+  input  logic       m_axi_aw_ready_i,
+  output kd_axi_aw_t m_axi_aw_o,
+  output logic       m_axi_w_valid_o,
+  input  logic       m_axi_w_ready_i,
+  output kd_axi_w_t  m_axi_w_o,
+  input  logic       m_axi_b_valid_i,
+  output logic       m_axi_b_ready_o,
+  input  kd_axi_b_t  m_axi_b_i,
+  output logic       m_axi_ar_valid_o,
+  input  logic       m_axi_ar_ready_i,
+  output kd_axi_ar_t m_axi_ar_o,
+  input  logic       m_axi_r_valid_i,
+  output logic       m_axi_r_ready_o,
+  input  kd_axi_r_t  m_axi_r_i
+);
+
+  localparam int unsigned ArDepth = 2;
+  localparam int unsigned AwDepth = 2;
+  localparam int unsigned WDepth = 2;
+  localparam int unsigned FillDepth = 2;
+  localparam int unsigned FillCountWidth = $clog2(FillDepth + 1);
+  localparam int unsigned HalfBytes = LINE_BYTES / 2;
+  localparam int unsigned HalfBits = LINE_W / 2;
+
+  // Normal non-cacheable bufferable memory
+  localparam logic [3:0] AxiCache = 4'b0011;
+  localparam logic [7:0] LenOneBeat = 8'd0;
+  localparam logic [7:0] LenTwoBeats = 8'd1;
+  localparam paddr_t UpperHalfOffset = paddr_t'(HalfBytes);
+
+  typedef struct packed {
+    line_data_t data;
+    byte_mask_t strb;
+    logic       two_beats;
+    logic       upper_only;
+  } w_line_t;
+
+  typedef logic [L2_MSHRS-1:0] read_vec_t;
+  typedef logic [WB_ENTRIES-1:0] write_vec_t;
+
+  // Ready outputs toward memory stay low until the first cycle out of reset
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Read address
+  // ----------------------------------------------------------------------------
+
+  kd_axi_ar_t                         ar_push;
+  logic       [$clog2(ArDepth+1)-1:0] ar_count;
+
+  always_comb begin
+    ar_push       = '0;
+    ar_push.id    = AXI_RID_W'(rd_req_i.id);
+    ar_push.addr  = {rd_req_i.addr, OFFSET_W'(0)};
+    ar_push.len   = LenTwoBeats;
+    ar_push.size  = AXI_SIZE_BEAT;
+    ar_push.burst = AXI_BURST_INCR;
+    ar_push.cache = AxiCache;
+  end
+
+  kd_fifo #(
+    .T    (kd_axi_ar_t),
+    .DEPTH(ArDepth)
+  ) u_ar_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (rd_req_valid_i),
+    .in_ready_o (rd_req_ready_o),
+    .in_data_i  (ar_push),
+    .out_valid_o(m_axi_ar_valid_o),
+    .out_ready_i(m_axi_ar_ready_i),
+    .out_data_o (m_axi_ar_o),
+    .count_o    (ar_count)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Read data collection
+  // ----------------------------------------------------------------------------
+
+  // The first beat of each line waits in a RAM row named by its ID. The
+  // second beat reads that row, and the two meet one cycle later.
+  logic                           r_beat;
+  mshr_id_t                       r_id;
+  logic                           r_bad;
+  logic                           r_second;
+  read_vec_t                      first_seen_q;
+  read_vec_t                      first_err_q;
+  read_vec_t                      rd_pending_q;
+  logic                           rd_accept;
+  logic                           join_valid_q;
+  mshr_id_t                       join_id_q;
+  logic      [    AXI_DATA_W-1:0] join_beat_q;
+  logic                           join_err_q;
+  logic      [    AXI_DATA_W-1:0] first_beat;
+  kd_fill_t                       fill_push;
+  logic                           fill_push_ready;
+  logic      [FillCountWidth-1:0] fill_count;
+
+  assign rd_accept = rd_req_valid_i && rd_req_ready_o;
+
+  // A line in the join stage holds its place in the fill queue
+  assign m_axi_r_ready_o = running_q
+      && ((FillCountWidth'(join_valid_q) + fill_count) < FillCountWidth'(FillDepth));
+
+  assign r_beat = m_axi_r_valid_i && m_axi_r_ready_o;
+  assign r_id = mshr_id_t'(m_axi_r_i.id);
+  assign r_bad = (m_axi_r_i.resp != AXI_RESP_OKAY);
+  assign r_second = first_seen_q[r_id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_seen_q <= '0;
+      first_err_q  <= '0;
+      rd_pending_q <= '0;
+      join_valid_q <= 1'b0;
+      join_id_q    <= '0;
+      join_err_q   <= 1'b0;
+    end else begin
+      join_valid_q <= r_beat && r_second;
+      if (rd_accept) begin
+        rd_pending_q[rd_req_i.id] <= 1'b1;
+      end
+      if (r_beat) begin
+        first_seen_q[r_id] <= !r_second;
+        if (r_second) begin
+          rd_pending_q[r_id] <= 1'b0;
+          join_id_q          <= r_id;
+          join_err_q         <= first_err_q[r_id] || r_bad;
+        end else begin
+          first_err_q[r_id] <= r_bad;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_beat && r_second) begin
+      join_beat_q <= m_axi_r_i.data;
+    end
+  end
+
+  kd_ram_1r1w #(
+    .WIDTH(AXI_DATA_W),
+    .DEPTH(L2_MSHRS)
+  ) u_first_beat (
+    .clk_i  (clk_i),
+    .re_i   (r_beat && r_second),
+    .raddr_i(r_id),
+    .rdata_o(first_beat),
+    .we_i   (r_beat && !r_second),
+    .waddr_i(r_id),
+    .wdata_i(m_axi_r_i.data)
+  );
+
+  assign fill_push.id   = join_id_q;
+  assign fill_push.data = {join_beat_q, first_beat};
+  assign fill_push.err  = join_err_q;
+
+  kd_fifo #(
+    .T    (kd_fill_t),
+    .DEPTH(FillDepth)
+  ) u_fill_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (join_valid_q),
+    .in_ready_o (fill_push_ready),
+    .in_data_i  (fill_push),
+    .out_valid_o(fill_valid_o),
+    .out_ready_i(fill_ready_i),
+    .out_data_o (fill_o),
+    .count_o    (fill_count)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Write address and data
+  // ----------------------------------------------------------------------------
+
+  // AW and W run as independent queues, so W may lead or trail its AW
+  logic                               aw_push_ready;
+  logic                               w_push_ready;
+  logic                               wr_accept;
+  logic                               lower_dirty;
+  logic                               upper_dirty;
+  kd_axi_aw_t                         aw_push;
+  w_line_t                            w_push;
+  w_line_t                            w_head;
+  logic                               w_beat_q;
+  logic                               w_upper;
+  logic                               w_last;
+  logic                               w_pop;
+  logic       [$clog2(AwDepth+1)-1:0] aw_count;
+  logic       [ $clog2(WDepth+1)-1:0] w_count;
+  logic                               unused_counts;
+
+  assign wr_req_ready_o = aw_push_ready && w_push_ready;
+  assign unused_counts  = ^{ar_count, aw_count, w_count};
+  assign wr_accept      = wr_req_valid_i && wr_req_ready_o;
+
+  assign lower_dirty    = (wr_req_i.strb[HalfBytes-1:0] != '0);
+  assign upper_dirty    = (wr_req_i.strb[LINE_BYTES-1:HalfBytes] != '0);
+
+  // A clean half is not sent. The single beat goes to that half's address,
+  // which is an OR because the base is line aligned.
+  always_comb begin
+    aw_push       = '0;
+    aw_push.id    = AXI_WID_W'(wr_req_i.id);
+    aw_push.addr  = {wr_req_i.addr, OFFSET_W'(0)};
+    aw_push.len   = (lower_dirty && upper_dirty) ? LenTwoBeats : LenOneBeat;
+    aw_push.size  = AXI_SIZE_BEAT;
+    aw_push.burst = AXI_BURST_INCR;
+    aw_push.cache = AxiCache;
+    if (!lower_dirty) begin
+      aw_push.addr = aw_push.addr | UpperHalfOffset;
+    end
+  end
+
+  assign w_push.data       = wr_req_i.data;
+  assign w_push.strb       = wr_req_i.strb;
+  assign w_push.two_beats  = lower_dirty && upper_dirty;
+  assign w_push.upper_only = !lower_dirty;
+
+  kd_fifo #(
+    .T    (kd_axi_aw_t),
+    .DEPTH(AwDepth)
+  ) u_aw_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (wr_accept),
+    .in_ready_o (aw_push_ready),
+    .in_data_i  (aw_push),
+    .out_valid_o(m_axi_aw_valid_o),
+    .out_ready_i(m_axi_aw_ready_i),
+    .out_data_o (m_axi_aw_o),
+    .count_o    (aw_count)
+  );
+
+  kd_fifo #(
+    .T    (w_line_t),
+    .DEPTH(WDepth)
+  ) u_w_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (wr_accept),
+    .in_ready_o (w_push_ready),
+    .in_data_i  (w_push),
+    .out_valid_o(m_axi_w_valid_o),
+    .out_ready_i(w_pop),
+    .out_data_o (w_head),
+    .count_o    (w_count)
+  );
+
+  assign w_upper = w_head.two_beats ? w_beat_q : w_head.upper_only;
+  assign w_last = !w_head.two_beats || w_beat_q;
+  assign w_pop = m_axi_w_ready_i && w_last;
+
+  assign m_axi_w_o.data = w_upper ? w_head.data[LINE_W-1:HalfBits] : w_head.data[HalfBits-1:0];
+  assign m_axi_w_o.strb = w_upper ? w_head.strb[LINE_BYTES-1:HalfBytes]
+                                  : w_head.strb[HalfBytes-1:0];
+  assign m_axi_w_o.last = w_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= 1'b0;
+    end else if (m_axi_w_valid_o && m_axi_w_ready_i) begin
+      w_beat_q <= !w_last;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Write response
+  // ----------------------------------------------------------------------------
+
+  write_vec_t wr_pending_q;
+  logic       b_beat;
+
+  assign m_axi_b_ready_o = running_q;
+  assign b_beat          = m_axi_b_valid_i && m_axi_b_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_rsp_valid_o <= 1'b0;
+      wr_rsp_o       <= '0;
+      wr_pending_q   <= '0;
+    end else begin
+      wr_rsp_valid_o <= b_beat;
+      if (b_beat) begin
+        wr_rsp_o.id                          <= wb_id_t'(m_axi_b_i.id);
+        wr_rsp_o.err                         <= (m_axi_b_i.resp != AXI_RESP_OKAY);
+        wr_pending_q[wb_id_t'(m_axi_b_i.id)] <= 1'b0;
+      end
+      if (wr_accept) begin
+        wr_pending_q[wr_req_i.id] <= 1'b1;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Assertions
+  // ----------------------------------------------------------------------------
+
+  // Valid held until ready, payload stable meanwhile, on all five channels
+  `KD_ASSERT(ArHeld_A, m_axi_ar_valid_o && !m_axi_ar_ready_i |=> m_axi_ar_valid_o && $stable
+                       (m_axi_ar_o))
+  `KD_ASSERT(AwHeld_A, m_axi_aw_valid_o && !m_axi_aw_ready_i |=> m_axi_aw_valid_o && $stable
+                       (m_axi_aw_o))
+  `KD_ASSERT(WHeld_A, m_axi_w_valid_o && !m_axi_w_ready_i |=> m_axi_w_valid_o && $stable(m_axi_w_o))
+  `KD_ASSERT(RHeld_A, m_axi_r_valid_i && !m_axi_r_ready_o |=> m_axi_r_valid_i && $stable(m_axi_r_i))
+  `KD_ASSERT(BHeld_A, m_axi_b_valid_i && !m_axi_b_ready_o |=> m_axi_b_valid_i && $stable(m_axi_b_i))
+  `KD_ASSERT(FillHeld_A, fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(fill_o))
+
+  // Nothing leaves while in reset. The check starts at the second edge in
+  // reset because a simulation that begins with rst_ni low has seen no edge.
+  logic quiet;
+
+  assign quiet = !m_axi_ar_valid_o && !m_axi_aw_valid_o && !m_axi_w_valid_o && !m_axi_r_ready_o
+      && !m_axi_b_ready_o;
+
+  `KD_ASSERT_CLK(QuietInReset_A, !rst_ni ##1 !rst_ni |-> quiet, clk_i, 1'b1)
+
+  // ID use
+  `KD_ASSERT(ReadIdFree_A, rd_accept |-> !rd_pending_q[rd_req_i.id])
+  `KD_ASSERT(ReadIdInRange_A, rd_req_valid_i |-> 32'(rd_req_i.id) < L2_MSHRS)
+  `KD_ASSERT(RBeatExpected_A, r_beat |-> 32'(m_axi_r_i.id) < L2_MSHRS && rd_pending_q[r_id])
+  `KD_ASSERT(RLastOnSecond_A, r_beat |-> m_axi_r_i.last == r_second)
+  `KD_ASSERT(WriteIdFree_A, wr_accept |-> !wr_pending_q[wr_req_i.id])
+  `KD_ASSERT(WriteHasStrobe_A, wr_req_valid_i |-> wr_req_i.strb != '0)
+  `KD_ASSERT(BExpected_A,
+             b_beat |-> 32'(m_axi_b_i.id) < WB_ENTRIES && wr_pending_q[wb_id_t'(m_axi_b_i.id)])
+  `KD_ASSERT(FillRoom_A, join_valid_q |-> fill_push_ready)
+
+endmodule
