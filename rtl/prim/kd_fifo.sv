@@ -29,12 +29,13 @@ module kd_fifo #(
   localparam ptr_t LastSlot = ptr_t'(DEPTH - 1);
   localparam count_t FullCount = count_t'(DEPTH);
 
-  T       storage_q   [DEPTH];
-  ptr_t   write_ptr_q;
-  ptr_t   read_ptr_q;
-  count_t count_q;
-  logic   push;
-  logic   pop;
+  // Packed, so synthesis keeps the entries in flops instead of a memory
+  T       [DEPTH-1:0] storage_q;
+  ptr_t               write_ptr_q;
+  ptr_t               read_ptr_q;
+  count_t             count_q;
+  logic               push;
+  logic               pop;
 
   // ----------------------------------------------------------------------------
   // Handshake

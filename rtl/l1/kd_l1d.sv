@@ -1,0 +1,711 @@
+// ============================================================================
+// kd_l1d.sv
+// Write-through L1 data cache with epoch-tagged fills
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_l1d
+  import kd_pkg::*;
+#(
+  parameter int unsigned CORE_ID = 0
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Loads, stores and atomics from kd_scope
+  input  logic         req_valid_i,
+  output logic         req_ready_o,
+  input  kd_core_req_t req_i,
+
+  // Flash clear and epoch advance
+  input  logic inval_valid_i,
+  output logic inval_ready_o,
+
+  // System fence messages and their acknowledgements
+  input  logic     msg_valid_i,
+  output logic     msg_ready_o,
+  input  kd_xreq_t msg_i,
+  output logic     ack_valid_o,
+  output logic     ack_err_o,
+
+  // Fence completion
+  input  logic    fence_rsp_valid_i,
+  output logic    fence_rsp_ready_o,
+  input  req_id_t fence_rsp_id_i,
+  input  logic    fence_rsp_err_i,
+
+  // Core response
+  output logic         core_rsp_valid_o,
+  output kd_core_rsp_t core_rsp_o,
+  output slice_id_t    rsp_slice_o,
+
+  // Crossbar
+  output logic     xreq_valid_o,
+  input  logic     xreq_ready_i,
+  output kd_xreq_t xreq_o,
+  input  logic     xrsp_valid_i,
+  input  kd_xrsp_t xrsp_i,
+  output logic     xrsp_credit_o
+);
+
+  // --------------------------------------------------------------------------
+  // Local types
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned Rows = L1_SETS * L1_WAYS;
+  localparam int unsigned RowWidth = $clog2(Rows);
+  localparam int unsigned WayWidth = (L1_WAYS > 1) ? L1_WAY_W : 1;
+  localparam int unsigned CountWidth = $clog2(L1_TARGETS + 1);
+  localparam int unsigned SlotWidth = (L1_TARGETS > 1) ? $clog2(L1_TARGETS) : 1;
+  localparam int unsigned XreqDepth = 4;
+  localparam int unsigned XreqCountW = $clog2(XreqDepth + 1);
+  localparam int unsigned CreditW = $clog2(L1_RSP_DEPTH + 1);
+  localparam int unsigned RspCountW = $clog2(L1_RSP_DEPTH + 1);
+
+  typedef logic [L1_SET_W-1:0] set_t;
+  typedef logic [WayWidth-1:0] way_t;
+  typedef logic [L1_TAG_W-1:0] tag_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [L1_MSHR_W-1:0] mshr_idx_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [CreditW-1:0] credit_t;
+  typedef tag_t [L1_WAYS-1:0] tag_set_t;
+
+  // Request fields kept by the lookup stage
+  typedef struct packed {
+    kd_op_e       op;
+    kd_scope_e    scope;
+    kd_amo_e      amo;
+    kd_amo_size_e size;
+    req_id_t      id;
+    line_addr_t   addr;
+    byte_mask_t   be;
+    line_data_t   data;
+    amo_data_t    compare;
+  } l1_req_t;
+
+  // Low bits of the source tag, the rest sent as zero
+  typedef struct packed {
+    logic         fill;
+    l1_epoch_t    epoch;
+    kd_rsp_kind_e kind;
+    mshr_idx_t    mshr;
+    req_id_t      id;
+  } l1_tag_t;
+
+  // Response buffer entry
+  typedef struct packed {
+    kd_xrsp_kind_e kind;
+    slice_id_t     src;
+    l1_tag_t       tag;
+    logic          err;
+    line_data_t    data;
+  } l1_rsp_t;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+
+  // Tag array and epoch
+  tag_set_t     [   L1_SETS-1:0] tags_q;
+  logic         [   L1_WAYS-1:0] valid_q            [   L1_SETS];
+  l1_epoch_t                     epoch_q;
+  way_t                          victim_q;
+
+  // Stage 1: lookup
+  logic                          s1_valid_q;
+  l1_req_t                       s1_req_q;
+  set_t                          s1_set;
+  tag_t                          s1_tag;
+  logic         [   L1_WAYS-1:0] s1_way_hit;
+  logic                          s1_hit;
+  way_t                          s1_hit_way;
+  logic                          s1_bad;
+  logic                          s1_cacheable;
+  logic                          s1_reject;
+  logic                          s1_hit_load;
+  logic                          s1_miss;
+  logic                          s1_join;
+  logic                          s1_alloc;
+  logic                          s1_no_alloc;
+  logic                          s1_evict;
+  logic                          s1_send;
+  logic                          s1_local;
+  kd_rsp_kind_e                  s1_kind;
+  kd_xop_e                       s1_xop;
+  l1_tag_t                       s1_xtag;
+  kd_xreq_t                      s1_xreq;
+
+  // Stage 2: local response
+  logic                          s2_valid_q;
+  logic                          s2_hit_q;
+  kd_rsp_kind_e                  s2_kind_q;
+  req_id_t                       s2_id_q;
+  slice_id_t                     s2_slice_q;
+
+  // MSHR file
+  logic                          mshr_open_hit;
+  logic                          mshr_open_full;
+  logic                          mshr_free_valid;
+  mshr_idx_t                     mshr_free_idx;
+  logic                          mshr_retire_valid;
+  logic                          mshr_retire_closed;
+  l1_epoch_t                     mshr_retire_epoch;
+  line_addr_t                    mshr_retire_addr;
+  count_t                        mshr_retire_count;
+  req_id_t                       mshr_retire_ids    [L1_TARGETS];
+  logic                          epoch_busy;
+
+  // Data array
+  logic                          ram_req;
+  logic                          ram_we;
+  row_t                          ram_addr;
+  line_data_t                    ram_rdata;
+
+  // Crossbar request queue
+  logic                          xq_in_ready;
+  logic                          xq_valid;
+  kd_xreq_t                      xq_data;
+  logic         [XreqCountW-1:0] xq_count;
+
+  // Response buffer and drain
+  logic                          buf_valid;
+  logic                          buf_pop;
+  l1_rsp_t                       buf_in;
+  l1_rsp_t                       buf_head;
+  logic                          buf_in_ready;
+  logic         [ RspCountW-1:0] buf_count;
+  l1_tag_t                       head_tag;
+  logic                          head_fence;
+  logic                          head_fill;
+  logic                          head_direct;
+  logic                          fill_start;
+  logic                          fill_current;
+  logic                          fill_install;
+  set_t                          fill_set;
+  way_t                          fill_way;
+  logic         [   L1_WAYS-1:0] fill_free_ways;
+  logic                          fill_has_free;
+  way_t                          fill_free_way;
+  logic                          fill_line_present;
+  logic                          drain_active_q;
+  count_t                        drain_count_q;
+  slot_t                         drain_slot_q;
+  req_id_t                       drain_ids_q        [L1_TARGETS];
+  logic                          drain_last;
+  logic                          drain_rsp_valid;
+  kd_core_rsp_t                  drain_rsp;
+  logic                          drain_take;
+  logic                          drain_done;
+  credit_t                       credit_owed_q;
+  logic                          credit_q;
+
+  // Output
+  logic                          inval_fire;
+  logic                          rsp_valid_d;
+  kd_core_rsp_t                  rsp_d;
+  slice_id_t                     rsp_slice_d;
+  logic                          rsp_valid_q;
+  kd_core_rsp_t                  rsp_q;
+  slice_id_t                     rsp_slice_q;
+
+  // --------------------------------------------------------------------------
+  // Request acceptance
+  // --------------------------------------------------------------------------
+
+  // The core is held off while the request queue could overflow, for the
+  // cycle a fill or flash clear needs an empty lookup stage, and when a
+  // waiting buffered response would otherwise lose the response port again.
+  always_comb begin
+    req_ready_o = (XreqCountW'(xq_count) + XreqCountW'(s1_valid_q) < XreqCountW'(XreqDepth));
+    if (inval_valid_i) begin
+      req_ready_o = 1'b0;
+    end
+    if (head_fill && !drain_active_q && s1_valid_q) begin
+      req_ready_o = 1'b0;
+    end
+    if (drain_rsp_valid && s2_valid_q && s1_valid_q) begin
+      req_ready_o = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= req_valid_i && req_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i && req_ready_o) begin
+      s1_req_q.op      <= req_i.op;
+      s1_req_q.scope   <= req_i.scope;
+      s1_req_q.amo     <= req_i.amo;
+      s1_req_q.size    <= req_i.size;
+      s1_req_q.id      <= req_i.id;
+      s1_req_q.addr    <= req_i.addr;
+      s1_req_q.be      <= req_i.be;
+      s1_req_q.data    <= req_i.data;
+      s1_req_q.compare <= req_i.compare;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1: tag and MSHR lookup
+  // --------------------------------------------------------------------------
+
+  assign s1_set = l1_set_of(s1_req_q.addr);
+  assign s1_tag = l1_tag_of(s1_req_q.addr);
+
+  always_comb begin
+    s1_hit_way = '0;
+    for (int unsigned w = 0; w < L1_WAYS; w++) begin
+      s1_way_hit[w] = valid_q[s1_set][w] && (tags_q[s1_set][w] == s1_tag);
+      if (s1_way_hit[w]) begin
+        s1_hit_way = s1_hit_way | way_t'(w);
+      end
+    end
+  end
+
+  assign s1_hit = (s1_way_hit != '0);
+
+  // Malformed requests are answered here with err set and change nothing
+  always_comb begin
+    s1_bad = (s1_req_q.scope == SCOPE_RSVD);
+    if (s1_req_q.op == OP_ATOMIC) begin
+      s1_bad = s1_bad || !amo_be_ok(s1_req_q.be, s1_req_q.size) || !amo_op_ok(s1_req_q.amo);
+    end
+  end
+
+  // Action decode
+  assign s1_cacheable = (s1_req_q.op == OP_LOAD) && (s1_req_q.scope == SCOPE_WG);
+  assign s1_reject    = s1_valid_q && s1_bad;
+  assign s1_hit_load  = s1_valid_q && !s1_bad && s1_cacheable && s1_hit;
+  assign s1_miss      = s1_valid_q && !s1_bad && s1_cacheable && !s1_hit;
+  assign s1_join      = s1_miss && mshr_open_hit && !mshr_open_full;
+  assign s1_alloc     = s1_miss && !mshr_open_hit && mshr_free_valid;
+  assign s1_no_alloc  = s1_miss && !s1_join && !s1_alloc;
+  assign s1_evict     = s1_valid_q && !s1_bad && !s1_cacheable;
+  assign s1_send      = s1_alloc || s1_no_alloc || s1_evict;
+  assign s1_local     = s1_hit_load || s1_reject;
+
+  always_comb begin
+    unique case (s1_req_q.op)
+      OP_STORE: begin
+        s1_kind = RSP_STORE;
+        s1_xop  = XOP_WRITE;
+      end
+      OP_ATOMIC: begin
+        s1_kind = RSP_ATOMIC;
+        s1_xop  = XOP_ATOMIC;
+      end
+      default: begin
+        s1_kind = RSP_LOAD;
+        s1_xop  = XOP_READ;
+      end
+    endcase
+  end
+
+  // Crossbar request
+  always_comb begin
+    s1_xtag         = '0;
+    s1_xtag.fill    = s1_alloc;
+    s1_xtag.epoch   = epoch_q;
+    s1_xtag.kind    = s1_kind;
+    s1_xtag.mshr    = mshr_free_idx;
+    s1_xtag.id      = s1_req_q.id;
+
+    s1_xreq         = '0;
+    s1_xreq.op      = s1_xop;
+    s1_xreq.scope   = s1_req_q.scope;
+    s1_xreq.amo     = s1_req_q.amo;
+    s1_xreq.size    = s1_req_q.size;
+    s1_xreq.src     = core_id_t'(CORE_ID);
+    s1_xreq.tag     = src_tag_t'(s1_xtag);
+    s1_xreq.addr    = s1_req_q.addr;
+    s1_xreq.be      = s1_req_q.be;
+    s1_xreq.data    = s1_req_q.data;
+    s1_xreq.compare = s1_req_q.compare;
+  end
+
+  kd_l1_mshr u_mshr (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lookup_addr_i  (s1_req_q.addr),
+    .epoch_i        (epoch_q),
+    .open_hit_o     (mshr_open_hit),
+    .open_full_o    (mshr_open_full),
+    .free_valid_o   (mshr_free_valid),
+    .free_idx_o     (mshr_free_idx),
+    .alloc_i        (s1_alloc),
+    .join_i         (s1_join),
+    .close_i        (s1_evict),
+    .target_id_i    (s1_req_q.id),
+    .retire_i       (fill_start),
+    .retire_idx_i   (head_tag.mshr),
+    .retire_valid_o (mshr_retire_valid),
+    .retire_closed_o(mshr_retire_closed),
+    .retire_epoch_o (mshr_retire_epoch),
+    .retire_addr_o  (mshr_retire_addr),
+    .retire_count_o (mshr_retire_count),
+    .retire_ids_o   (mshr_retire_ids),
+    .next_epoch_i   (epoch_q + 1'b1),
+    .epoch_busy_o   (epoch_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Tag array, flash clear and epoch
+  // --------------------------------------------------------------------------
+
+  // Lookup, fill start and flash clear never share a cycle, so each cycle has
+  // at most one writer of the tags, valid bits and MSHRs.
+  assign inval_ready_o = !s1_valid_q && !epoch_busy;
+  assign inval_fire    = inval_valid_i && inval_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < L1_SETS; s++) begin
+        valid_q[s] <= '0;
+      end
+      epoch_q  <= '0;
+      victim_q <= '0;
+    end else if (inval_fire) begin
+      for (int unsigned s = 0; s < L1_SETS; s++) begin
+        valid_q[s] <= '0;
+      end
+      epoch_q <= epoch_q + 1'b1;
+    end else if (fill_install) begin
+      valid_q[fill_set][fill_way] <= 1'b1;
+      if (!fill_has_free) begin
+        victim_q <= victim_q + 1'b1;
+      end
+    end else if (s1_evict && s1_hit) begin
+      valid_q[s1_set][s1_hit_way] <= 1'b0;
+    end
+  end
+
+  // The tags are one packed vector with a write enable per entry, so that
+  // synthesis keeps them in flops instead of inferring a memory.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < L1_SETS; s++) begin
+      for (int unsigned w = 0; w < L1_WAYS; w++) begin
+        if (fill_install && (fill_set == set_t'(s)) && (fill_way == way_t'(w))) begin
+          tags_q[s][w] <= l1_tag_of(mshr_retire_addr);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Data array
+  // --------------------------------------------------------------------------
+
+  assign ram_req  = s1_hit_load || fill_install;
+  assign ram_we   = fill_install;
+  assign ram_addr = fill_install ? row_t'({fill_set, fill_way}) : row_t'({s1_set, s1_hit_way});
+
+  kd_ram_sp #(
+    .WIDTH(LINE_W),
+    .DEPTH(Rows)
+  ) u_data (
+    .clk_i  (clk_i),
+    .req_i  (ram_req),
+    .we_i   (ram_we),
+    .addr_i (ram_addr),
+    .wdata_i(buf_head.data),
+    .rdata_o(ram_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage 2: local responses
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_local;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_local) begin
+      s2_hit_q   <= s1_hit_load;
+      s2_kind_q  <= s1_kind;
+      s2_id_q    <= s1_req_q.id;
+      s2_slice_q <= slice_of(s1_req_q.addr);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Crossbar request queue and fence messages
+  // --------------------------------------------------------------------------
+
+  kd_fifo #(
+    .T    (kd_xreq_t),
+    .DEPTH(XreqDepth)
+  ) u_xreq_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (s1_send),
+    .in_ready_o (xq_in_ready),
+    .in_data_i  (s1_xreq),
+    .out_valid_o(xq_valid),
+    .out_ready_i(xreq_ready_i),
+    .out_data_o (xq_data),
+    .count_o    (xq_count)
+  );
+
+  // Fence messages are sent only once every earlier request has completed,
+  // so they never overtake queued requests.
+  assign xreq_valid_o = xq_valid || msg_valid_i;
+  assign xreq_o       = xq_valid ? xq_data : msg_i;
+  assign msg_ready_o  = !xq_valid && xreq_ready_i;
+
+  // --------------------------------------------------------------------------
+  // Response buffer and credits
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    buf_in.kind = xrsp_i.kind;
+    buf_in.src  = xrsp_i.src;
+    buf_in.tag  = l1_tag_t'(xrsp_i.tag);
+    buf_in.err  = xrsp_i.err;
+    buf_in.data = xrsp_i.data;
+  end
+
+  kd_fifo #(
+    .T    (l1_rsp_t),
+    .DEPTH(L1_RSP_DEPTH)
+  ) u_rsp_buffer (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (xrsp_valid_i),
+    .in_ready_o (buf_in_ready),
+    .in_data_i  (buf_in),
+    .out_valid_o(buf_valid),
+    .out_ready_i(buf_pop),
+    .out_data_o (buf_head),
+    .count_o    (buf_count)
+  );
+
+  // Credits start owed so that the crossbar learns the buffer depth one pulse
+  // per cycle after reset, and every freed entry adds one more.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_owed_q <= credit_t'(L1_RSP_DEPTH);
+      credit_q      <= 1'b0;
+    end else begin
+      credit_owed_q <= credit_owed_q + credit_t'(buf_pop) - credit_t'(credit_owed_q != '0);
+      credit_q      <= (credit_owed_q != '0);
+    end
+  end
+
+  assign xrsp_credit_o = credit_q;
+
+  // --------------------------------------------------------------------------
+  // Drain: head decode
+  // --------------------------------------------------------------------------
+
+  assign head_tag      = buf_head.tag;
+  assign head_fence    = buf_valid && (buf_head.kind == XRSP_FENCE);
+  assign head_fill     = buf_valid && !head_fence && head_tag.fill;
+  assign head_direct   = buf_valid && !head_fence && !head_tag.fill;
+  assign ack_valid_o   = head_fence;
+  assign ack_err_o     = buf_head.err;
+
+  // --------------------------------------------------------------------------
+  // Drain: fill start and install
+  // --------------------------------------------------------------------------
+
+  // A fill starts in a cycle with an empty lookup stage, so no load can join
+  // its MSHR while the target list is copied out and the entry freed.
+  assign fill_start    = head_fill && !drain_active_q && !s1_valid_q && !inval_fire;
+  assign fill_current  = (head_tag.epoch == epoch_q) && !mshr_retire_closed && !buf_head.err;
+  assign fill_install  = fill_start && fill_current;
+  assign fill_set      = l1_set_of(mshr_retire_addr);
+
+  always_comb begin
+    for (int unsigned w = 0; w < L1_WAYS; w++) begin
+      fill_free_ways[w] = !valid_q[fill_set][w];
+    end
+  end
+
+  kd_prio_enc #(
+    .N(L1_WAYS)
+  ) u_way_enc (
+    .req_i  (fill_free_ways),
+    .idx_o  (fill_free_way),
+    .valid_o(fill_has_free)
+  );
+
+  assign fill_way = fill_has_free ? fill_free_way : victim_q;
+
+  always_comb begin
+    fill_line_present = 1'b0;
+    for (int unsigned w = 0; w < L1_WAYS; w++) begin
+      fill_line_present |= valid_q[fill_set][w] &&
+          (tags_q[fill_set][w] == l1_tag_of(mshr_retire_addr));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Drain: target delivery
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_active_q <= 1'b0;
+      drain_count_q  <= '0;
+      drain_slot_q   <= '0;
+    end else if (fill_start) begin
+      drain_active_q <= 1'b1;
+      drain_count_q  <= mshr_retire_count;
+      drain_slot_q   <= '0;
+    end else if (drain_active_q && drain_take) begin
+      drain_active_q <= !drain_last;
+      drain_slot_q   <= drain_slot_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_start) begin
+      drain_ids_q <= mshr_retire_ids;
+    end
+  end
+
+  assign drain_last = (count_t'(drain_slot_q) + 1'b1 == drain_count_q);
+
+  always_comb begin
+    drain_rsp       = '0;
+    drain_rsp.err   = buf_head.err;
+    drain_rsp.data  = buf_head.data;
+    drain_rsp_valid = 1'b0;
+    if (drain_active_q) begin
+      drain_rsp_valid = 1'b1;
+      drain_rsp.kind  = RSP_LOAD;
+      drain_rsp.id    = drain_ids_q[drain_slot_q];
+    end else if (head_direct) begin
+      drain_rsp_valid = 1'b1;
+      drain_rsp.kind  = head_tag.kind;
+      drain_rsp.id    = head_tag.id;
+      if (head_tag.kind == RSP_STORE) begin
+        drain_rsp.data = '0;
+      end
+    end
+  end
+
+  // Local responses first
+  assign drain_take        = drain_rsp_valid && !s2_valid_q;
+  assign drain_done        = head_direct || (drain_active_q && drain_last);
+  assign buf_pop           = head_fence || (drain_take && drain_done);
+
+  // --------------------------------------------------------------------------
+  // Core response register
+  // --------------------------------------------------------------------------
+
+  assign fence_rsp_ready_o = !s2_valid_q && !drain_rsp_valid;
+
+  always_comb begin
+    rsp_valid_d = 1'b1;
+    rsp_d       = '0;
+    rsp_slice_d = '0;
+    if (s2_valid_q) begin
+      rsp_d.kind  = s2_kind_q;
+      rsp_d.id    = s2_id_q;
+      rsp_d.err   = !s2_hit_q;
+      rsp_d.data  = s2_hit_q ? ram_rdata : '0;
+      rsp_slice_d = s2_slice_q;
+    end else if (drain_rsp_valid) begin
+      rsp_d       = drain_rsp;
+      rsp_slice_d = buf_head.src;
+    end else if (fence_rsp_valid_i) begin
+      rsp_d.kind = RSP_FENCE;
+      rsp_d.id   = fence_rsp_id_i;
+      rsp_d.err  = fence_rsp_err_i;
+    end else begin
+      rsp_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_d) begin
+      rsp_q       <= rsp_d;
+      rsp_slice_q <= rsp_slice_d;
+    end
+  end
+
+  assign core_rsp_valid_o = rsp_valid_q;
+  assign core_rsp_o       = rsp_q;
+  assign rsp_slice_o      = rsp_slice_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  logic [5:0] s1_actions;
+  logic       fence_rsp_wait;
+
+  assign s1_actions     = {s1_reject, s1_hit_load, s1_join, s1_alloc, s1_no_alloc, s1_evict};
+  assign fence_rsp_wait = fence_rsp_valid_i && !fence_rsp_ready_o;
+
+  // Handshakes
+  `KD_ASSERT(ReqHeld_A, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i))
+  `KD_ASSERT(ReqNotFence_A, req_valid_i |-> req_i.op != OP_FENCE)
+  `KD_ASSERT(InvalHeld_A, inval_valid_i && !inval_ready_o |=> inval_valid_i)
+  `KD_ASSERT(MsgHeld_A, msg_valid_i && !msg_ready_o |=> msg_valid_i && $stable(msg_i))
+  `KD_ASSERT(FenceRspHeld_A, fence_rsp_wait |=> fence_rsp_valid_i)
+  `KD_ASSERT(FenceRspStable_A, fence_rsp_wait |=> $stable({fence_rsp_id_i, fence_rsp_err_i}))
+  `KD_ASSERT(XreqHeld_A, xreq_valid_o && !xreq_ready_i |=> xreq_valid_o && $stable(xreq_o))
+  `KD_ASSERT(MsgOnlyWhenIdle_A, msg_valid_i |-> !s1_valid_q && !xq_valid)
+
+  // Queues and credits
+  `KD_ASSERT(XreqNoOverflow_A, s1_send |-> xq_in_ready)
+  `KD_ASSERT(RspNoOverflow_A, xrsp_valid_i |-> buf_in_ready)
+  `KD_ASSERT(RspForThisCore_A, xrsp_valid_i |-> xrsp_i.dst == core_id_t'(CORE_ID))
+  `KD_ASSERT(CreditsConserved_A,
+             32'(credit_owed_q) + 32'(credit_q) + 32'(buf_count) <= L1_RSP_DEPTH)
+
+  // Pipeline and MSHRs
+  `KD_ASSERT(OneAction_A, $onehot0(s1_actions))
+  `KD_ASSERT(LookupAction_A, s1_valid_q |-> s1_actions != '0)
+  `KD_ASSERT(OneWayHit_A, s1_valid_q |-> $onehot0(s1_way_hit))
+  `KD_ASSERT(FillHasMshr_A, fill_start |-> mshr_retire_valid)
+  `KD_ASSERT(FillEpochMatchesMshr_A, fill_start |-> head_tag.epoch == mshr_retire_epoch)
+  `KD_ASSERT(FillIsData_A, buf_valid && head_tag.fill && !head_fence |-> buf_head.kind == XRSP_DATA)
+  `KD_ASSERT(FillLineAbsent_A, fill_install |-> !fill_line_present)
+  `KD_ASSERT(DrainTargetsInRange_A,
+             drain_active_q |-> drain_count_q != '0 && count_t'(drain_slot_q) < drain_count_q)
+
+  // Responses
+  `KD_ASSERT(RspHitData_A, s2_valid_q && s2_hit_q |-> s2_kind_q == RSP_LOAD)
+
+  // Every accepted request gets one response: the count of requests without
+  // a response never goes negative.
+`ifndef SYNTHESIS
+  int unsigned open_requests_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_requests_q <= 0;
+    end else begin
+      open_requests_q <= open_requests_q + 32'(req_valid_i && req_ready_o)
+                       - 32'(rsp_valid_q && (rsp_q.kind != RSP_FENCE));
+    end
+  end
+
+  `KD_ASSERT(NoExtraResponse_A, rsp_valid_q && rsp_q.kind != RSP_FENCE |-> open_requests_q != 0)
+`endif
+
+endmodule
