@@ -10,7 +10,7 @@ SHELL := bash
 # ----------------------------------------------------------------------------
 
 PRIM_TOPS := kd_fifo kd_rr_arb kd_credit kd_prio_enc kd_rst_sync kd_ram_sp kd_ram_1r1w
-LINT_TOPS ?= $(if $(wildcard rtl/kd_top.sv),kd_top,$(PRIM_TOPS))
+LINT_TOPS ?= $(if $(wildcard rtl/top/kd_top.sv),kd_top,$(PRIM_TOPS))
 ELAB_TOPS ?= $(LINT_TOPS)
 UNITS_F   := $(wildcard rtl/kd_units.f)
 
@@ -21,7 +21,7 @@ SV_SOURCES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 # Checks
 # ----------------------------------------------------------------------------
 
-.PHONY: lint elab test mutants ci format synth
+.PHONY: lint elab test mutants ci format synth formal model
 
 lint:
 	LINT_TOPS="$(LINT_TOPS)" scripts/lint.sh
@@ -68,6 +68,14 @@ format:
 	verible-verilog-format --flagfile=.verible-format --inplace $(SV_SOURCES)
 
 # ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+
+# One line per proof, from the work folders in build/formal
+formal:
+	formal/run_formal.sh
+
+# ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 
@@ -82,12 +90,22 @@ FLOW_MAKE        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                    DESIGN_NAME=$(SYN_DESIGN) SYN_FILE_LISTS="$(SYN_FILE_LISTS)" \
                    SYN_EXTRA_FILES="$(abspath $(SYN_EXTRA_FILES))" VERILOG_DEFINES="$(SYN_DEFINES)"
 
+# The flow compares file dates only, so a run with other file lists or
+# defines would reuse an old netlist. Every run starts synthesis afresh.
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	mkdir -p $(SYN_WORK)
+	cd $(SYN_WORK) && $(FLOW_MAKE) WORK_HOME=. clean_synth > /dev/null
 	cd $(SYN_WORK) && $(FLOW_MAKE) WORK_HOME=. synth
-	cd $(SYN_WORK) && SYN_TOP=$(SYN_DESIGN) SYN_NETLIST=$(abspath $(SYN_RESULTS))/1_2_yosys.v \
+	cd $(SYN_WORK) && SYN_DB=$(abspath $(SYN_RESULTS))/1_synth.odb \
 	  SYN_SDC=$(CURDIR)/syn/constraints.sdc \
 	  SYN_LIBS="$$($(FLOW_MAKE) WORK_HOME=. print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	  sta -no_init -no_splash -exit $(CURDIR)/scripts/syn_timing.tcl > timing.rpt 2>&1
+	  openroad -no_init -no_splash -exit $(CURDIR)/scripts/syn_timing.tcl > timing.rpt 2>&1
 	python3 scripts/syn_report.py $(SYN_WORK)/timing.rpt
+
+# ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+
+model:
+	bash model/run.sh

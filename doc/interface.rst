@@ -110,8 +110,9 @@ whole block.
 ``rst_ni`` is asserted asynchronously. Its deassertion is synchronized by two
 flip-flops, so the internal reset ends at the second rising edge of ``clk_i``
 after ``rst_ni`` rises. While the internal reset is asserted every valid and
-ready output is low, ``PREADY`` is low and ``irq_o`` is low, so no port offers
-or accepts a transfer.
+ready output is low, including ``axi_b_ready_o`` and ``far_rsp_ready_o``.
+``PREADY`` and ``irq_o`` are low as well, so no port offers or accepts a
+transfer.
 
 When the internal reset ends, ``axi_b_ready_o`` and ``far_rsp_ready_o`` rise,
 the APB slave starts to accept transfers and each L2 slice writes every tag row
@@ -756,8 +757,11 @@ System release after sparse writes     256 partially written lines, 64 per slice
 The crossbar messages are internal and are given here for reference. A load
 becomes ``XOP_READ``, a store ``XOP_WRITE`` and an atomic ``XOP_ATOMIC``. A
 system release or acquire sends one ``XOP_SYS_REL`` or ``XOP_SYS_ACQ`` to every
-slice, and device and workgroup fences send nothing. The following table lists
-the fields of ``kd_xreq_t``.
+slice, and device and workgroup fences send nothing. A slice does not promise
+to answer the requests it accepts in the order in which it performs them, so
+the responses of one slice may be reordered. The order of their effects is the
+perform order of section 6.1. The following table lists the fields of
+``kd_xreq_t``.
 
 =============  ====  ==============================================================
 Field          Bits  Description

@@ -6,37 +6,41 @@ Kaduna-L2 Specification
 ========
 
 Kaduna-L2 is built from per-core groups, one crossbar, a set of L2 slices and
-one register block, all on one clock. Each core has a fence sequencer
-(``kd_scope``) and a write-through L1 (``kd_l1d``). The crossbar (``kd_xbar``)
-carries requests from the cores to the home slices and responses back. Each L2
-slice (``kd_l2slice``) is a write-back cache with its own MSHRs, write-back
-buffer, journal, epoch and AXI4 master. The register block (``kd_csr``) starts
-the maintenance commands and collects errors and counters. What is visible at
-the ports is specified in the Kaduna-L2 Interface Specification, and this
-document gives the structure that produces it.
+one register block, all on one clock. Each core group (``kd_core_group``)
+holds a fence sequencer (``kd_scope``) and a write-through L1 (``kd_l1d``).
+The crossbar (``kd_xbar``) carries requests from the cores to the home slices
+and responses back. Each L2 slice (``kd_l2slice``) is a write-back cache with
+its own MSHRs, write-back buffer, journal, epoch and AXI4 master. The register
+block (``kd_csr``) starts the maintenance commands and collects errors and
+counters. What is visible at the ports is specified in the Kaduna-L2 Interface
+Specification, and this document gives the structure that produces it.
 
 The following table lists the units and their instances in the full build.
 
-===============  ==============  ======================================================
-Unit             Instances       Contents
-===============  ==============  ======================================================
-``kd_top``       1               Reset synchronizer, unit instances, enable to the cores
-``kd_scope``     8               Outstanding-request counters, fence sequencing,
-                                 release-latency measurement
-``kd_l1d``       8               L1 tags, valid bits, data, 16 MSHRs, response buffer
-``kd_xbar``      1               8x4 request and 4x8 response crossbars, credits
-``kd_l2slice``   4               Ingress, op arbitration, pipeline control, response
-                                 queue
-``kd_l2tag``     1 per slice     Tag array, tree PLRU, lookup stages, set-conflict check
-``kd_l2data``    1 per slice     Data and dirty-mask banks, byte merging
-``kd_mshr``      1 per slice     48 MSHRs, ordered target lists, fill merge
-``kd_evict``     1 per slice     Write-back and write-combining buffer, forwarding
-``kd_axi``       1 per slice     AXI4 master, read-beat collection, write responses
-``kd_journal``   1 per slice     Dirty-line journal, release drains, tag walks
-``kd_epoch``     1 per slice     Slice epoch, scrubber
-``kd_atomic``    1 per slice     Atomic ALU, far-atomic channel
-``kd_csr``       1               APB registers, commands, error log, counters
-===============  ==============  ======================================================
+=================  ==============  ======================================================
+Unit               Instances       Contents
+=================  ==============  ======================================================
+``kd_top``         1               Reset synchronizer, unit instances, enable to the cores
+``kd_core_group``  8               One ``kd_scope`` and one ``kd_l1d``
+``kd_scope``       1 per group     Outstanding-request counters, fence sequencing,
+                                   release-latency measurement
+``kd_l1d``         1 per group     L1 tags, valid bits, data, 16 MSHRs, response buffer
+``kd_xbar``        1               8x4 request and 4x8 response crossbars, credits
+``kd_l2slice``     4               Ingress, credit counters, response queue, error events
+``kd_l2tag``       1 per slice     Tag array, tree PLRU, lookup stages P0 to P4,
+                                   set-conflict check
+``kd_l2action``    1 per slice     P3 action and replay decision
+``kd_l2data``      1 per slice     Data and dirty-mask banks, byte merging, D0 to D2
+``kd_mshr``        1 per slice     48 MSHRs, ordered target lists, fill merge
+``kd_evict``       1 per slice     Write-back and write-combining buffer, forwarding
+``kd_axi``         1 per slice     AXI4 master, read-beat collection, write responses
+``kd_journal``     1 per slice     Dirty-line journal, release drains, tag walks
+``kd_epoch``       1 per slice     Slice epoch, scrubber
+``kd_atomic``      1 per slice     Atomic ALU, far-atomic channel
+``kd_csr``         1               APB registers, commands, error log, counters
+=================  ==============  ======================================================
+
+The types private to the slice units are defined in ``kd_l2_pkg``.
 
 1.1 Configuration
 -----------------
@@ -54,8 +58,26 @@ Queues, arbiters and credit counters use the shared primitives ``kd_fifo``,
 ``kd_rr_arb``, ``kd_prio_enc`` and ``kd_credit``. Every array of more than
 4,096 bits sits behind ``kd_ram_sp`` or ``kd_ram_1r1w``, whose behavioral
 models are used in simulation and whose ASAP7 versions tile the platform's SRAM
-macros. The reset synchronizer is ``kd_rst_sync``. The RAM build is chosen by
-the file list, so the design itself has no mode for it.
+and register-file macros. The reset synchronizer is ``kd_rst_sync``. The RAM
+build is chosen by the file list, so the design itself has no mode for it.
+
+Both RAM wrappers return read data in the cycle after the read. A unit must
+rely only on the behavior that both builds share, which the following table
+gives.
+
+=================  =====================================  =========================================
+Wrapper            Read data                              Read and write of one row in one cycle
+=================  =====================================  =========================================
+``kd_ram_sp``      Held from the cycle after a read       Not possible, one port
+                   until the next read
+``kd_ram_1r1w``    Valid only in the cycle after          Read data undefined, the unit must bypass
+                   ``re_i``
+=================  =====================================  =========================================
+
+The ASAP7 tiling of ``kd_ram_1r1w`` does not hold its read data, although the
+behavioral model does. A unit that needs the data later must register it.
+Neither wrapper resets its contents, and read data is undefined until the
+first read.
 
 2 Address Map
 =============
@@ -77,6 +99,15 @@ slice.
 3 Core Group
 ============
 
+Each core group is one ``kd_core_group`` with the parameter ``CORE_ID``, the
+core index, which is sent as ``src`` in every crossbar request. The core
+request port enters ``kd_scope``, which runs fences and counts the open
+accesses of its core. Loads, stores and atomics pass through ``kd_scope`` to
+``kd_l1d`` in the same cycle. ``kd_l1d`` drives the core response port and the
+crossbar request port, and it receives crossbar responses into its response
+buffer. The system fence messages of ``kd_scope`` are placed on the crossbar
+by ``kd_l1d``, which hands their acknowledgements back.
+
 3.1 L1 Organization
 -------------------
 
@@ -86,10 +117,10 @@ single-port ``kd_ram_sp`` of 256 rows of 512 bits, with the row given by set
 and way. A fill that is installed takes the data port for one cycle and holds
 the core off for that cycle.
 
-The L1 accepts one request per cycle. Its lookup is pipelined over two or
-three stages, so that the 4-way tag compare, the MSHR address match and the
-SRAM read (about 220 ps from clock to data) never share a cycle with the
-response mux. The core response is registered.
+The L1 accepts one request per cycle into a two-stage lookup. Stage 1 compares
+the tags, matches the open MSHRs and starts the SRAM read (about 220 ps from
+clock to data). Stage 2 forms the local response, so the SRAM read never
+shares a cycle with the response mux. The core response is registered.
 
 3.2 Scope Rules
 ---------------
@@ -116,6 +147,12 @@ installed and later loads do not join it. The non-allocating read exists
 because the 8 x 16 L1 MSHRs cannot hold the roughly 180 lines in flight that
 streaming from memory needs.
 
+A device- or system-scope load must not hit in the L1. An L1 copy may come from
+a workgroup-scope fill answered with clean data that is not fresh for system
+scope, such as a forward from a non-S write-back entry, and a system load
+that hit on it could return data older than its last system acquire
+(Kaduna-L2 Protocol Models, section 7.1).
+
 3.3 Acquire Epoch
 -----------------
 
@@ -129,8 +166,18 @@ after an acquire never takes data from a read issued before it.
 
 An acquire that would advance the epoch onto a value still held by an
 outstanding MSHR waits until that MSHR has been freed, so the epoch compare
-cannot alias. An ``inval_all_i`` pulse from the register block clears every
-valid bit and closes every open MSHR in the cycle after the pulse.
+cannot alias.
+
+An ``inval_all_i`` pulse is held pending in ``kd_scope`` and served by the
+same clear and epoch advance as an acquire. When both are waiting, one clear
+serves both. The clear waits for an empty lookup stage and for the alias rule
+above, and the core is held off from the cycle after the pulse until the clear
+is done. An invalidate-all can therefore stall the core until the oldest stale
+fill has returned.
+
+Through fences alone the epoch compare never rejects a fill, because an
+acquire waits for every earlier read of its core before it clears the L1. It
+is kept for invalidate-all, which clears the L1 while fills are in flight.
 
 3.4 Source Tag and Response Buffer
 ----------------------------------
@@ -138,7 +185,10 @@ valid bit and closes every open MSHR in the cycle after the pulse.
 The L1 puts into the opaque source tag (``SRC_TAG_W`` = 24 bits) everything it
 needs to route the response: the request id, the MSHR index, the epoch and the
 request kind (allocating, non-allocating, bypassing, store or atomic). The
-slices return the tag unchanged.
+crossbar and the slices return the tag unchanged. Its layout is private to
+``kd_l1d`` and may change without notice to other units. Fence messages carry
+a zero tag, and ``kd_l1d`` recognizes their acknowledgements by
+``XRSP_FENCE`` alone.
 
 The response buffer holds ``L1_RSP_DEPTH`` (8) crossbar responses. Each freed
 entry returns one credit pulse on ``xrsp_credit_o``, and after reset the L1
@@ -150,17 +200,21 @@ drains its buffer, and the response network always makes progress.
 3.5 Fence Sequencer
 -------------------
 
-``kd_scope`` takes the core request port. It passes loads, stores and atomics to
-``kd_l1d`` and runs fences itself. It counts outstanding writes (stores and
-atomics) per slice and outstanding reads (allocating, non-allocating and
-bypassing loads, and atomics) for the core. A counter at ``SCOPE_CNT_MAX`` (63)
-holds off new requests of its kind.
+``kd_scope`` takes the core request port. It passes loads, stores and atomics
+to ``kd_l1d`` and runs fences itself. It counts every accepted load and atomic
+as an open read of the core, hits included, and every accepted store and
+atomic as an open write of its home slice. The matching response on the core
+port closes the count. ``RSP_LOAD`` and ``RSP_ATOMIC`` close a read, and
+``RSP_STORE`` and ``RSP_ATOMIC`` close a write of the slice given on
+``rsp_slice``. A counter at ``SCOPE_CNT_MAX`` (63) holds off new requests of
+its kind.
 
 Malformed requests are answered inside the core group with ``err`` set and
-are neither forwarded nor logged. ``kd_scope`` rejects fences with scope 3 or
-kind 0, and ``kd_l1d`` rejects other requests with scope 3 and atomics whose
-code is reserved (``amo_op_ok``) or whose byte enable is not one aligned group
-(``amo_be_ok``).
+are neither forwarded nor logged. ``kd_scope`` completes a fence with scope 3
+or kind 0 at once. ``kd_l1d`` answers other requests with scope 3, and atomics
+whose code is reserved (``amo_op_ok``) or whose byte enable is not one aligned
+group (``amo_be_ok``), with zero data. Such a request sends nothing to the
+crossbar and changes no L1 state.
 
 A fence holds ``core_req_ready_o`` low from its acceptance until it completes.
 The steps are listed in the following table.
@@ -183,20 +237,53 @@ The fence messages use the crossbar request port of the group, so each enters
 its slice's stream behind the core's earlier requests. An acknowledgement with
 ``err`` set completes the fence with ``err``. For every system release
 (``FENCE_REL`` or ``FENCE_ACQREL`` at system scope), ``kd_scope`` pulses
-``rel_done_o`` in the cycle of the fence's response and gives on
-``rel_cycles_o`` the cycles from its acceptance to that response, saturating at
-2^32 - 1.
+``rel_done_o`` in the cycle in which the fence's ``RSP_FENCE`` is on the core
+port and gives on ``rel_cycles_o`` the cycles from its acceptance to that
+response, saturating at 2^32 - 1.
+
+3.6 Handshakes in the Group
+---------------------------
+
+Every valid and ready pair inside the group keeps valid and its payload stable
+until ready is seen, and no ready depends on its own valid.
+``l1_req_valid_o`` is a combinational function of ``core_req_valid_i``,
+``core_req_i`` and the state of ``kd_scope``, and ``core_req_ready_o`` is
+combinational from ``l1_req_ready_i``.
+
+``kd_l1d`` lowers ``req_ready_o`` in the following cases:
+
+- its crossbar request queue (4 entries) could overflow with the request in
+  the lookup stage,
+- ``inval_valid_i`` is high, until the clear has been done,
+- a fill at the head of the response buffer needs a cycle with an empty lookup
+  stage to install,
+- a buffered response has lost the core response port to a hit and would lose
+  it again.
+
+``inval_ready_o`` is high only when the lookup stage is empty and no
+outstanding MSHR holds the epoch value that the advance would reach.
+``msg_valid_i`` is raised only once every earlier access of the core has
+completed, so the crossbar request queue is then empty and the message leaves
+at once. The queue keeps priority if it is not empty.
 
 4 Crossbar
 ==========
 
 Each direction is a buffered crossbar. Every input has a shared buffer of
 ``XBAR_IN_DEPTH`` (8) entries, and entries for one output leave an input in
-arrival order. A separable round-robin allocator matches inputs to outputs
-every cycle. Each output picks one input with an eligible entry, and each
-input accepts one grant. Shared input buffers avoid the head-of-line blocking
-of a plain FIFO input, which would cap a slice near 0.8 requests per cycle
-under uniform traffic.
+arrival order. Shared input buffers avoid the head-of-line blocking of a plain
+FIFO input, which would cap a slice near 0.8 requests per cycle under uniform
+traffic.
+
+A separable round-robin allocator matches inputs to outputs every cycle in two
+passes. In the first pass each output offers its grant to one input that holds
+an entry for it, and each input accepts the first offer in its own round-robin
+order. An output pointer moves only when its offer is taken, which keeps the
+pointers of different outputs apart under load. In the second pass, in the
+same cycle, the outputs left unmatched offer again among the inputs left
+unmatched, with round-robin pointers of their own. Each input still accepts
+one grant per cycle. A single pass leaves uniform traffic near 0.90 transfers
+per output per cycle, because outputs that pick the same input lose the cycle.
 
 The switch has two stages. The allocator registers its grants and takes the
 output credit in one cycle, and the payload (711 bits on the request side)
@@ -208,8 +295,13 @@ slice's ingress FIFO of ``INGRESS_DEPTH`` (16) entries. The counter resets to
 zero and the slice returns its 16 credits once its tags are initialized. The
 response side has 4 inputs, fed from the slice response queues with a
 valid/ready handshake, and 8 outputs, each holding credits for one L1 response
-buffer. The target is at least 0.92 transfers per output per cycle under
-uniform random saturated traffic in both directions.
+buffer.
+
+The throughput target is at least 0.92 transfers per cycle at every slice port
+under uniform random saturated traffic, in both directions. On the request
+side this is the rate of each output, and on the response side the rate of
+each input. The target is set per slice port because four slices can deliver
+at most 0.5 responses per cycle to each of the eight core ports.
 
 Because per-source order to each slice is FIFO and each line has one home
 slice, per-source same-address order holds across the crossbar. The two
@@ -219,6 +311,15 @@ drains in turn.
 
 5 L2 Slice
 ==========
+
+The slice top (``kd_l2slice``) holds the ingress FIFO, the ingress and
+write-back credit counters, the response queue and the error event registers.
+The lookup stages P0 to P4 are in ``kd_l2tag``, which places the P3 decision
+in a combinational unit of its own (``kd_l2action``). The data stages D0 to D2
+are in ``kd_l2data``, and the MSHRs with their target lists are in
+``kd_mshr``. Ops are of three kinds (``kd_l2_source_e``): core requests from
+the ingress, fills from memory or from a write-back forward, and MSHR targets
+handed back after a fill.
 
 5.1 Line State and Freshness
 ----------------------------
@@ -244,14 +345,16 @@ system scope, or when it is S and E equals the slice epoch. The valid bytes of
 a line are all 64 when F is set and the line is fresh, and otherwise only its
 dirty bytes. A system-scope request that finds a non-S line treats it as not
 fresh and makes it S, so clean data filled before the last system acquire is
-never promoted to fresh S data.
+never promoted to fresh S data. A line allocated or filled for a system-scope
+request is installed S.
 
-A line allocated or filled for a system-scope request is installed S. A
-system-scope store or atomic that turns a line from non-S to S clears F in the
-same tag write, so only its dirty bytes stay valid. Without this, an old clean
-byte of a non-S line could become fresh S data when E happens to match the
-slice epoch again after a wrap. For the same reason a store writes E only when
-it also clears F.
+A store that finds its line not fresh for its scope clears F and sets E to the
+slice epoch in the same tag write, and a system-scope store also sets S. Only
+its dirty bytes then stay valid. This covers a system store to a non-S line
+and any store to a stale S line. Without it, an old clean byte could become
+fresh S data, either when E matches the slice epoch again after a wrap or when
+a non-S line filled after an acquire is made S (Kaduna-L2 Protocol Models,
+section 7.5). A store to a fresh line leaves F and E as they were.
 
 The following table lists the action for each request at P3.
 
@@ -306,8 +409,16 @@ D0-D2    Data and mask bank access, merge, atomic ALU, data write, response
 The compare and victim choice after a register-file read, and the action that
 depends on the victim, do not fit one cycle together (about 2.1 ns), so they
 sit in P2 and P3. The tag array is a 1R1W register file, so a tag write in P4
-never blocks a read in P1. The set-conflict check holds an op in P0 while an
-older op that will write the same set is in P1 to P4.
+never blocks a read in P1. A stall from the data stage holds P0 to P4 and D0
+together.
+
+The set-conflict check holds an op in P0 while an older op that may write the
+same set is in P1 to P4. A load counts as such a writer until P4 has decided
+that it hit, because a load that misses allocates its MSHR only in P4. A store
+to the line that followed it closely would otherwise find no MSHR, be applied
+before the fill and be answered before the load (Kaduna-L2 Protocol Models,
+section 7.7). ``kd_l2tag`` counts every op in P1 to P4 as a writer, which
+meets this rule.
 
 The victim is the first invalid way, or else the tree-PLRU choice among the
 unlocked ways. A way is locked while an MSHR holds it or a write-back read of
@@ -317,7 +428,8 @@ set bits. A partial store, or a fill with a nonzero merge mask, is a
 read-modify-write of two bank cycles. A bank conflict stalls the data stage.
 
 The slice holds a ``kd_credit`` counter for the write-back buffer and takes one
-credit at P3 for any op that may allocate a write-back.
+credit at P3 for any op that may allocate a write-back. An op that finds no
+credit is replayed.
 
 5.3 Ingress and Replay
 ----------------------
@@ -335,7 +447,10 @@ register, ingress write, P0 to P3, credit return) is about 10 cycles, and the
 L2-resident stream needs 0.9 requests per cycle per slice, hence 16 entries.
 
 Responses leave through a response queue toward the crossbar. A full queue
-stalls the pipeline.
+stalls the pipeline. A hit can be answered before an older miss, and a system
+atomic, which is performed when the far end accepts it, is answered only after
+its far response. Responses therefore follow neither the acceptance order nor
+the perform order (Kaduna-L2 Interface Specification, section 13).
 
 5.4 MSHRs and Target Lists
 --------------------------
@@ -355,6 +470,23 @@ core's stores are acknowledged, never misses a store held in a list. Joins and
 the close of a list are decided in the same stage (P4), so a request either
 joins or sees the installed line.
 
+The P4 command that ``kd_l2tag`` sends to ``kd_mshr`` (``kd_mshr_cmd_e``) has
+the effects given in the following table.
+
+================  ==================================================================
+Command           Effect
+================  ==================================================================
+``MSHR_ALLOC``    The entry takes the line, its way and its first target
+``MSHR_JOIN``     The target is appended to the list, with a refetch mark when the
+                  rules below require one
+``MSHR_FILL``     The leading loads are removed from the list, and the entry is
+                  freed if the list is then empty
+``MSHR_POP``      The head target is removed, and the entry is freed if the list is
+                  then empty
+``MSHR_REFETCH``  The head target loses its refetch mark, and the entry reads the
+                  line again
+================  ==================================================================
+
 Each time an entry issues a read, it takes the line's valid bytes at that
 moment as its merge mask. The mask is empty for an absent or invalidated line
 and is the dirty mask, with any applied target stores, for a partial or stale
@@ -365,22 +497,32 @@ Each entry has a current bit. It is set when the entry issues its read and is
 cleared by every slice epoch advance. A request joins plainly while the read is
 not yet issued or the bit is set, and otherwise joins with a refetch mark. A
 system-scope request joins plainly only if the entry's fill will be fresh for
-system scope, which means the read was issued since the last epoch advance, or
-it is not issued yet and will not be forwarded from a non-S or non-current
-write-back entry. Otherwise it joins with a refetch mark. The entry issues a
-new read for a refetch-marked target once the targets ahead of it are served.
+system scope. The read must have been issued since the last epoch advance or
+not be issued yet, and the fill must not come from a non-S or non-current
+write-back entry. Otherwise the request joins with a refetch mark, and a fill
+forwarded from a non-S entry is installed not full when the line has become S
+(Kaduna-L2 Protocol Models, section 7.6). The entry issues a new read for a
+refetch-marked target once the targets ahead of it are served.
 
 The fill op merges memory data under the merge mask (a plain write when the
-mask is empty), installs the line with E set to the slice epoch and answers the
-leading loads from the merged line. The targets from the first store or atomic
-on are re-issued in order as internal ops through the normal pipeline and ALU.
-A chain of atomics in one fill op would need six or more ALU stages, which is
-why they are re-issued. Re-issued targets without a refetch mark treat the
-entry's line as full and fresh whatever the epoch. If the entry's current bit
-was clear at the fill, F is cleared in the op that serves the last of them.
-Until then the entry keeps its way locked, and neither the scrubber nor an
-invalidate walk touches the way. Drains and flush walks may still write back
-its dirty bytes. The entry keeps taking joins until its list is empty.
+mask is empty) and answers the leading loads from the merged line. It installs
+F only if the entry's current bit is still set when the fill is installed. The
+slice epoch that the fill installs as E must be sampled no later than the
+current bit that decides F. If the epoch were sampled later, an advance
+between the two samples would install data read before the acquire as full and
+fresh under the new epoch (Kaduna-L2 Protocol Models, section 7.8). The models sample both in P1, and
+``kd_l2tag`` reads the epoch in P3 and the current bit at the P4 tag write.
+
+The targets from the first store or atomic on are re-issued in order as
+internal ops through the normal pipeline and ALU. A chain of atomics in one
+fill op would need six or more ALU stages, which is why they are re-issued.
+Targets that joined without a refetch mark are served from their entry's line
+as if it were full and fresh, whatever its F and E. A re-issued target must
+never miss and rejoin the list behind later targets (Kaduna-L2 Protocol
+Models, section 7.4). The entry keeps its way locked until its list is empty
+and keeps taking joins until then. An invalidate walk leaves a locked way
+alone, and the scrubber only clears its F (section 5.9). Drains and flush
+walks may still write back its dirty bytes.
 
 The lifetime of an entry outside the memory latency (allocation to AR
 handshake, last R beat to free, free to reallocation) is budgeted at 12
@@ -394,15 +536,18 @@ All writes to memory pass through ``kd_evict``: evictions, release drains,
 flush and invalidate walks, and the write-back before a system atomic. It has
 ``WB_ENTRIES`` (32) entries. An entry holds the line address, 64 bytes of data,
 the strobes (the dirty mask) and the flags full, sys and current. The current
-bit is set at allocation and cleared by every epoch advance. The entry index is
-the AXI write id, and the entry is freed by its write response. The data (32 x
-512 bits) sits in a RAM wrapper. The following rules keep memory order, since
-AXI orders nothing between different ids.
+bit is set at allocation, unless an epoch advance happens in the same cycle,
+and is cleared by every epoch advance. The entry index is the AXI write id,
+and the entry is freed by its write response. The data (32 x 512 bits) sits in
+a RAM wrapper. The following rules keep memory order, since AXI orders nothing
+between different ids.
 
 1. A write-back to a line whose entry has not yet been sent to ``kd_axi``
-   combines into it. The new bytes replace the old and the strobes are ORed. A
-   full new line also replaces the entry's full, sys and current flags, and a
-   partial one leaves them as they were.
+   combines into it. The new bytes replace the old and the strobes are ORed.
+   The entry stays current only if the new data is current and either covers
+   all 64 bytes or the entry was already current. A new line with all 64 bytes
+   also replaces the entry's full and sys flags, and a partial one leaves them
+   as they were.
 2. A write-back to a line whose entry has been sent takes a new entry, which is
    held until the older one retires. One write per line is on AXI at a time.
 3. Entries are sent oldest first among those not held.
@@ -412,7 +557,9 @@ AXI orders nothing between different ids.
    or an S entry with its current bit set. ``kd_evict`` checks this again when
    the forward happens and refuses it otherwise, and an epoch advance in the
    same cycle counts as earlier. A refused MSHR waits for the write response
-   and reads memory.
+   and reads memory. A victim reaches ``kd_evict`` only from D2, so a miss
+   whose line is still being evicted in D0 to D2 is never forwarded and
+   waits for the write response.
 5. A fill whose read was issued before a write-back of its own line is still
    correct, because it merges under the merge mask, which covers every byte the
    write-back carries.
@@ -433,20 +580,20 @@ that FIFO is full.
 
 A write sends AW and the W beats as independent handshakes. A line with strobes
 in both halves is a two-beat burst at the line address. A line with strobes in
-one half only is a one-beat burst at that half's address. ``BREADY`` is high out
-of reset, and each B response gives one ``wr_rsp`` pulse with ``err`` set for a
-response other than ``OKAY``. The port's field values are listed in the
-Kaduna-L2 Interface Specification, section 7.
+one half only is a one-beat burst at that half's address. ``BREADY`` is high
+from the end of reset, and each B response gives one ``wr_rsp`` pulse with
+``err`` set for a response other than ``OKAY``. The port's field values are
+listed in the Kaduna-L2 Interface Specification, section 7.
 
 5.7 Journal and Release
 -----------------------
 
 The journal holds up to ``JOURNAL_DEPTH`` (1,024) set and way pairs per slice.
-Whenever any op (store, atomic, load or its fill, re-issued target) leaves a
-line S and dirty with J clear, the slice appends the line to the journal and
-sets J. A device-scope store followed by a system-scope load of the same line
-is therefore journaled too, and the journal and the tag walk agree on what a
-release writes.
+Whenever any op (load, store, atomic, join, fill or re-issued target) leaves a
+line valid, S and dirty with J clear, the slice appends the line to the
+journal and sets J. A device-scope store followed by a system-scope load of
+the same line is therefore journaled too, and the journal and the tag walk
+agree on what a release writes (Kaduna-L2 Protocol Models, section 7.2).
 
 When the journal holds ``JOURNAL_LIMIT`` entries, the overflow flag is set
 instead of appending, and later appends are dropped until the next walk. When
@@ -457,17 +604,19 @@ releases fall back to the walk.
 The slice serves releases one drain at a time. A drain starts with a snapshot
 of the journal tail, or with a full tag walk when the overflow flag is set. The
 walk clears the journal and the flag when it starts, so lines dirtied behind it
-are journaled again. For each entry the drain sends a write-back op down the
-pipeline. If the way is valid, S and D, its data and mask go to ``kd_evict``
-and D, J and the mask are cleared in the same op, so a store to the line cannot
-fall between the read and the clear. A way whose line has changed since it was
-journaled is still correct to write back, and a clean way is skipped. A partial
-line with no MSHR is invalidated after its write-back, because it has no valid
-bytes left. After the last entry, the drain takes a snapshot of the occupied
-``kd_evict`` entries (``busy_o``) and is complete when all of them have
-retired. Every release that arrived before the drain started is then
-acknowledged, with ``err`` set if one of those entries retired with an error.
-Releases that arrive later wait for the next drain.
+are journaled again. It also clears J on every way it visits, whether or not
+it writes the way back, because no journal entry is left for any of them. For
+each entry the drain sends a write-back op down the pipeline. If the way is
+valid, S and D, its data and mask go to ``kd_evict`` and D, J and the mask are
+cleared in the same op, so a store to the line cannot fall between the read
+and the clear. A way whose line has changed since it was journaled is still
+correct to write back, and a clean way is skipped. A partial line with no MSHR
+is invalidated after its write-back, because it has no valid bytes left. After
+the last entry, the drain takes a snapshot of the occupied ``kd_evict``
+entries (``busy_o``) and is complete when all of them have retired. Every
+release that arrived before the drain started is then acknowledged, with
+``err`` set if one of those entries retired with an error. Releases that
+arrive later wait for the next drain.
 
 The budget for 64 lines per slice is about 10 cycles to reach the slices, one
 pipeline op and one or two W beats per line, 32 write ids at 80 cycles of
@@ -494,14 +643,17 @@ pulses ``epoch_adv``, which clears the current bits of the MSHRs and of the
 write-back entries. That one step makes every clean S line stale. The slice
 then answers with ``XRSP_FENCE``.
 
-The scrubber walks the sets in idle pipeline slots and retires S lines whose E
-differs from the slice epoch. A dirty line loses F and a clean one is
-invalidated, and a way held by an MSHR is skipped. The slice tracks the floor,
-which is the epoch at which the last complete scrub pass started. An acquire
-that would advance the epoch to the floor value (modulo 16 in the full build)
-waits until a pass completes, so a stale line can never look fresh after a
-wrap.
-While an acquire waits for it, the scrubber runs above core requests.
+The scrubber walks the sets in idle pipeline slots and retires the S lines
+whose E differs from the slice epoch. A stale clean line is invalidated when
+no MSHR holds its way. A stale dirty line, and a stale line whose way an MSHR
+holds, loses F instead. A locked way must still lose F, because a skipped
+line would look fresh again after a wrap.
+
+The slice tracks the floor, which is the epoch at which the last complete
+scrub pass started. An acquire that would advance the epoch to the floor value
+(modulo 16 in the full build) waits until a pass completes, so a stale line
+can never look fresh after a wrap. While an acquire waits for it, the scrubber
+runs above core requests.
 
 5.10 Atomics
 ------------
@@ -522,13 +674,34 @@ following sequence.
    line.
 2. Wait until ``kd_evict`` holds no entry for the line (``check_hit_o`` low),
    whether or not this sequence created it. A far atomic that overtook an
-   earlier write of the line would be overwritten at memory by it.
+   earlier write of the line would be overwritten at memory by it (Kaduna-L2
+   Protocol Models, section 7.3).
 3. Send the far request with the MSHR index as id, the word's byte address and
    the operand and compare value moved to the low bits.
 4. On the far response, answer the core with the old value placed at the
    atomic's byte lanes, and log ``ERR_FAR`` if ``err`` is set.
-5. Serve the targets behind it by re-arming the entry as a fill with an empty
-   merge mask.
+5. Re-arm the way as an S line with no valid bytes (F and D clear) and issue a
+   new read with an empty merge mask. Its fill serves the targets behind the
+   atomic.
+
+5.11 Latencies
+--------------
+
+The following table gives the slice latencies that a testbench can check. A
+count assumes no stall, no set conflict and ready asserted on every AXI
+channel. The initial credits are counted in rising edges from the first edge
+that samples ``rst_ni`` high, and in the full build the last of them is seen
+at edge 529.
+
+============================================  ==================================
+Interval                                      Cycles
+============================================  ==================================
+Reset release to last initial ingress credit  ``L2_SETS`` + ``INGRESS_DEPTH`` + 1
+MSHR allocation (P4) to AR handshake          4
+Last R beat to MSHR free (fill at P4)         6
+MSHR free to reallocation                     2
+Core request taken in P0 to ``rsp_valid_o``   8 for a hit
+============================================  ==================================
 
 6 Register Block
 ================
@@ -539,8 +712,10 @@ Specification, section 9. A write of ``CTRL.FLUSH`` or ``CTRL.INVAL`` pulses
 bit. The busy bit clears when every slice's ``walk_busy_o`` has fallen, and
 ``walk_busy_o`` is sampled from the second cycle after the pulse. For an
 invalidate-all, ``kd_csr`` then pulses ``inval_all_i`` of every L1 and clears
-``INVAL_BUSY`` two cycles later. ``INIT_BUSY`` is the inverse of the registered
-AND of the slices' ``init_done_o``.
+``INVAL_BUSY`` two cycles later. The L1 clear itself may come later (section
+3.3), but every core is held off from the cycle after the pulse until it is
+done. ``INIT_BUSY`` is the inverse of the registered AND of the slices'
+``init_done_o``.
 
 The counters take one-cycle pulses: ``stat_hit_o``, ``stat_miss_o`` and
 ``stat_wb_o`` from each slice, and ``rel_done_o`` with ``rel_cycles_o`` from
@@ -574,13 +749,22 @@ Write error                  ``kd_axi``              The entry retires as done w
 Far-atomic error             ``kd_atomic``           The atomic is answered with ``err``. ``ERR_FAR``
 ===========================  ======================  ====================================================
 
+Malformed requests never reach a slice from the L1, so they are answered in
+the core group and are not logged. A slice logs ``ERR_REQUEST`` for a request
+that it has accepted and cannot perform, when the request passes P3 at the
+ingress head. This covers a malformed atomic, which the L1 never sends, and,
+while a slice is built without ``kd_atomic``, ``kd_journal`` and ``kd_epoch``,
+every atomic and every system fence.
+
 8 Reset
 =======
 
 ``rst_ni`` enters ``kd_top`` through ``kd_rst_sync``, whose two flops release
 the internal reset on the second clock edge after ``rst_ni`` rises. Every unit
 uses the synchronized reset, and every control flop is reset. RAM contents are
-not reset.
+not reset. A ready that is otherwise always high, such as ``BREADY`` or the
+far-response ready, must still be low during reset (Kaduna-L2 Interface
+Specification, section 3.2).
 
 After reset each slice writes every tag row invalid, one row per cycle, before
 it returns its ingress credits and raises ``init_done_o``. ``kd_top`` registers
@@ -597,29 +781,67 @@ contents of the data, mask, journal and target RAMs are therefore never used.
 9 Unit Interfaces
 =================
 
-Types are those of ``kd_pkg``. Every unit also has ``clk_i`` and ``rst_ni``.
+Types are those of ``kd_pkg`` and, inside the slice, ``kd_l2_pkg``. Every unit
+also has ``clk_i`` and ``rst_ni``.
 
 9.1 Core Group
 --------------
 
-One ``kd_scope`` and one ``kd_l1d`` form each core group. Their mutual ports
-belong to the group, and the following table lists the group's outer
-connections. The core request and response ports are those of ``kd_top``.
+The following table lists the ports of ``kd_core_group`` and the unit that
+serves each. The core ports are those of ``kd_top``.
 
-=====================  ===  ==============  ===============================================================
-Port                   Dir  Type            Description
-=====================  ===  ==============  ===============================================================
-``xreq_valid_o``       out  logic           Crossbar request valid, into the crossbar input buffer
-``xreq_ready_i``       in   logic           Crossbar request ready
-``xreq_o``             out  ``kd_xreq_t``   Request, ``src`` = core index. Fence messages use the same port
-``xrsp_valid_i``       in   logic           Crossbar response valid
-``xrsp_i``             in   ``kd_xrsp_t``   Response
-``xrsp_credit_o``      out  logic           One pulse per freed response-buffer entry, 8 after reset
-``enable_i``           in   logic           Low until every slice has initialized its tags
-``inval_all_i``        in   logic           Pulse, clear the L1 and close its MSHRs
-``rel_done_o``         out  logic           Pulse, a system release was answered
-``rel_cycles_o``       out  32 bits         Cycles from that release's acceptance to its response
-=====================  ===  ==============  ===============================================================
+=======================  ===  ===================  ============  ======================================================
+Port                     Dir  Type                 Unit          Description
+=======================  ===  ===================  ============  ======================================================
+``enable_i``             in   logic                ``kd_scope``  Low until every slice has initialized its tags, holds
+                                                                 ``core_req_ready_o`` low
+``inval_all_i``          in   logic                ``kd_scope``  Pulse, clear the L1 and close its MSHRs, held pending
+                                                                 until served
+``core_req_valid_i``     in   logic                ``kd_scope``  Core request valid
+``core_req_ready_o``     out  logic                ``kd_scope``  Core request ready
+``core_req_i``           in   ``kd_core_req_t``    ``kd_scope``  Core request
+``core_rsp_valid_o``     out  logic                ``kd_l1d``    Core response valid, registered
+``core_rsp_o``           out  ``kd_core_rsp_t``    ``kd_l1d``    Core response, registered
+``xreq_valid_o``         out  logic                ``kd_l1d``    Crossbar request valid, into the crossbar input buffer
+``xreq_ready_i``         in   logic                ``kd_l1d``    Crossbar request ready
+``xreq_o``               out  ``kd_xreq_t``        ``kd_l1d``    Request, ``src`` = ``CORE_ID``, fence messages
+                                                                 included
+``xrsp_valid_i``         in   logic                ``kd_l1d``    Crossbar response valid
+``xrsp_i``               in   ``kd_xrsp_t``        ``kd_l1d``    Response
+``xrsp_credit_o``        out  logic                ``kd_l1d``    Registered pulse per freed response-buffer entry,
+                                                                 8 after reset
+``rel_done_o``           out  logic                ``kd_scope``  Registered pulse, a system release was answered
+``rel_cycles_o``         out  32 bits              ``kd_scope``  Registered, cycles from that release's acceptance to
+                                                                 its response
+=======================  ===  ===================  ============  ======================================================
+
+The two units are joined by the signals in the following table. The direction
+is given from ``kd_scope``.
+
+=====================  ===  =================  ========================  ==============================================
+``kd_scope`` port      Dir  Type               ``kd_l1d`` port           Description
+=====================  ===  =================  ========================  ==============================================
+``l1_req_valid_o``     out  logic              ``req_valid_i``           Load, store or atomic valid, never a fence
+``l1_req_ready_i``     in   logic              ``req_ready_o``           Request ready
+``l1_req_o``           out  ``kd_core_req_t``  ``req_i``                 Request
+``inval_valid_o``      out  logic              ``inval_valid_i``         Clear the valid bits and advance the epoch,
+                                                                         for an acquire or an invalidate-all
+``inval_ready_i``      in   logic              ``inval_ready_o``         Clear done this cycle
+``msg_valid_o``        out  logic              ``msg_valid_i``           ``XOP_SYS_REL`` or ``XOP_SYS_ACQ`` message
+                                                                         valid, one per slice
+``msg_ready_i``        in   logic              ``msg_ready_o``           Message ready
+``msg_o``              out  ``kd_xreq_t``      ``msg_i``                 Message, slice number in the low address bits
+``ack_valid_i``        in   logic              ``ack_valid_o``           Pulse, an ``XRSP_FENCE`` left the response
+                                                                         buffer, no ready
+``ack_err_i``          in   logic              ``ack_err_o``             That acknowledgement carried ``err``
+``fence_rsp_valid_o``  out  logic              ``fence_rsp_valid_i``     Fence completion, sent as ``RSP_FENCE``
+``fence_rsp_ready_i``  in   logic              ``fence_rsp_ready_o``     Fence completion taken by the core port
+``fence_rsp_id_o``     out  ``req_id_t``       ``fence_rsp_id_i``        Fence request id
+``fence_rsp_err_o``    out  logic              ``fence_rsp_err_i``       Fence completed with ``err``
+``rsp_valid_i``        in   logic              ``core_rsp_valid_o``      Copy of the core response valid
+``rsp_kind_i``         in   ``kd_rsp_kind_e``  ``core_rsp_o.kind``       Copy of the core response kind
+``rsp_slice_i``        in   ``slice_id_t``     ``rsp_slice_o``           Home slice of the answered access
+=====================  ===  =================  ========================  ==============================================
 
 9.2 Crossbar
 ------------
@@ -672,7 +894,126 @@ Port                                                      Dir      Description
 ``err_valid_o``, ``err_kind_o``, ``err_addr_o``           out      Error event (``kd_err_e``, ``paddr_t``)
 ========================================================  =======  ==================================================
 
-9.4 Write-Back Buffer
+9.4 Slice Lookup Pipeline
+-------------------------
+
+``kd_l2tag`` takes one op per cycle into P1 from three sources, fills first,
+then re-issued targets, then core requests. An op is taken in the cycle its
+ready is asserted. The following table lists the op source ports.
+
+==================  ===  ================  ==============================================
+Port                Dir  Type              Description
+==================  ===  ================  ==============================================
+``epoch_i``         in   ``epoch_t``       Slice epoch
+``fill_valid_i``    in   logic             A fill is offered by ``kd_mshr``
+``fill_ready_o``    out  logic             Fill taken into P1
+``fill_op_i``       in   ``kd_l2_op_t``    Fill data, error and MSHR index
+``target_valid_i``  in   logic             A re-issued target is offered by ``kd_mshr``
+``target_ready_o``  out  logic             Target taken into P1
+``target_op_i``     in   ``kd_l2_op_t``    Target fields, payload and MSHR index
+``core_valid_i``    in   logic             The ingress holds an unissued request
+``core_ready_o``    out  logic             Request taken into P1
+``core_op_i``       in   ``kd_l2_op_t``    Request with its ingress slot
+==================  ===  ================  ==============================================
+
+The ingress in ``kd_l2slice`` is controlled by the ports in the following
+table. A replay rewinds the issue pointer to the oldest entry.
+
+======================  ===  ==========  ==============================================
+Port                    Dir  Type        Description
+======================  ===  ==========  ==============================================
+``replay_o``            out  logic       The core op in P3 and every younger core op
+                                         are cancelled
+``core_pass_o``         out  logic       The core op in P3 has passed the last replay
+                                         point, its entry and credit are freed
+``core_pass_slot_o``    out  ``slot_t``  Ingress slot of that op, always the oldest
+``init_done_o``         out  logic       Every tag row has been written invalid
+======================  ===  ==========  ==============================================
+
+The MSHR lookup is combinational in P1, the view of one entry is combinational
+in P2, and a command is applied at the end of P4. The following table lists the
+ports to ``kd_mshr``.
+
+======================  ===  ==================  ==============================================
+Port                    Dir  Type                Description
+======================  ===  ==================  ==============================================
+``mshr_lookup_addr_o``  out  ``line_addr_t``     Line of the op in P1
+``mshr_lookup_hit_i``   in   logic               An active entry holds the line
+``mshr_lookup_id_i``    in   ``mshr_id_t``       Index of that entry
+``mshr_locked_i``       in   ``way_vec_t``       Ways of the P1 set held by an entry
+``mshr_info_id_o``      out  ``mshr_id_t``       Entry viewed in P2
+``mshr_info_i``         in   ``kd_mshr_info_t``  Way, S, freshness, merge mask and target list
+                                                 of that entry
+``mshr_free_i``         in   ``mshr_vec_t``      Entries free for allocation
+``mshr_current_i``      in   ``mshr_vec_t``      Current bit of every entry, read at P4
+``mshr_cmd_valid_o``    out  logic               A command is applied this cycle
+``mshr_cmd_o``          out  ``kd_mshr_cmd_t``   Command, entry and payload
+======================  ===  ==================  ==============================================
+
+The write-back side is reached through the ports in the following table. A
+credit is taken at P3 by every op that evicts a dirty victim.
+
+=======================  ===  =================  ==============================================
+Port                     Dir  Type               Description
+=======================  ===  =================  ==============================================
+``wb_lookup_addr_o``     out  ``line_addr_t``    Line of the op in P1
+``wb_lookup_hit_i``      in   logic              ``kd_evict`` holds the line
+``wb_lookup_i``          in   ``kd_wb_match_t``  Youngest entry for the line
+``wb_pending_i``         in   logic              An eviction of the line is in D0 to D2
+``wb_credit_avail_i``    in   logic              At least one write-back credit is held
+``wb_credit_take_o``     out  logic              One credit is spent this cycle
+=======================  ===  =================  ==============================================
+
+The remaining outputs of ``kd_l2tag`` feed the data stage, the journal and the
+slice events, as the following table shows. Every core load or store is
+counted once, at P4. Atomics and system fences are not counted while the slice
+answers them with ``ERR_REQUEST`` (section 7).
+
+======================  ===  =================  ==============================================
+Port                    Dir  Type               Description
+======================  ===  =================  ==============================================
+``stall_i``             in   logic              The data stage holds P0 to P4
+``dop_valid_o``         out  logic              P4 holds a data op
+``dop_o``               out  ``kd_l2_dop_t``    Data op
+``journal_valid_o``     out  logic              An op left a line S and dirty with J clear,
+                                                and J was set
+``journal_set_o``       out  ``l2_set_t``       Set of that line
+``journal_way_o``       out  ``l2_way_t``       Way of that line
+``stat_hit_o``          out  logic              A core load or store found its line present
+                                                with the bytes it needs
+``stat_miss_o``         out  logic              A core load or store allocated or joined an
+                                                MSHR, or found its line absent
+``fill_err_valid_o``    out  logic              A fill with a read error has passed P4
+``fill_err_addr_o``     out  ``line_addr_t``    Line of that fill
+======================  ===  =================  ==============================================
+
+9.5 Slice Data Stage
+--------------------
+
+A data op leaves P4 and enters D0 when ``stall_o`` is low. A fill answers its
+leading loads from D2, one per cycle, and holds the pipeline until the last
+one is queued. The following table lists the ports of ``kd_l2data``.
+
+==================  ===  ==================  ==============================================
+Port                Dir  Type                Description
+==================  ===  ==================  ==============================================
+``slice_id_i``      in   ``slice_id_t``      Constant per instance
+``dop_valid_i``     in   logic               P4 holds a data op
+``dop_i``           in   ``kd_l2_dop_t``     Bank, row, merge mode, data and responses
+``stall_o``         out  logic               P0 to P4 and D0 hold this cycle
+``probe_addr_i``    in   ``line_addr_t``     Line of the op in P1
+``probe_hit_o``     out  logic               An eviction of that line is in D0 to D2
+``rsp_valid_o``     out  logic               Response to the response queue
+``rsp_ready_i``     in   logic               The response queue has room
+``rsp_o``           out  ``kd_xrsp_t``       Response
+``wb_valid_o``      out  logic               Write-back of a dirty victim to ``kd_evict``
+``wb_o``            out  ``kd_wb_alloc_t``   Victim line, data and dirty mask
+``mask_valid_o``    out  logic               Merge mask for an entry waiting on it
+``mask_id_o``       out  ``mshr_id_t``       That entry
+``mask_o``          out  ``byte_mask_t``     Dirty mask of the line
+==================  ===  ==================  ==============================================
+
+9.6 Write-Back Buffer
 ---------------------
 
 The following table lists the ports of ``kd_evict``.
@@ -700,7 +1041,7 @@ Port                                                       Dir   Description
 ``done_valid_o``, ``done_o``, ``done_addr_o``              out   Entry retired by its write response
 =========================================================  ====  ========================================================
 
-9.5 AXI Master
+9.7 AXI Master
 --------------
 
 The following table lists the ports of ``kd_axi``.

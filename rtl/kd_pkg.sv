@@ -11,6 +11,7 @@ package kd_pkg;
 
   // The configuration is chosen by a define, because packed struct widths in
   // this package follow it. One RTL source serves every build.
+  // verilog_format: off
 `ifdef KD_CFG_FORMAL
   localparam string       CFG_NAME        = "formal";
   localparam int unsigned CORES           = 2;
@@ -111,11 +112,13 @@ package kd_pkg;
   localparam int unsigned WB_W            = $clog2(WB_ENTRIES);
   localparam int unsigned JOURNAL_W       = $clog2(JOURNAL_DEPTH);
   localparam int unsigned SRC_TAG_W       = 24;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Basic types
   // --------------------------------------------------------------------------
 
+  // verilog_format: off
   typedef logic [PADDR_W-1:0]     paddr_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
   typedef logic [LINE_W-1:0]      line_data_t;
@@ -133,6 +136,7 @@ package kd_pkg;
   typedef logic [MSHR_W-1:0]      mshr_id_t;
   typedef logic [WB_W-1:0]        wb_id_t;
   typedef logic [JOURNAL_W:0]     journal_count_t;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Request encodings
@@ -425,6 +429,7 @@ package kd_pkg;
   // Register map (byte offsets)
   // --------------------------------------------------------------------------
 
+  // verilog_format: off
   localparam logic [APB_ADDR_W-1:0] CSR_ID           = 12'h000;
   localparam logic [APB_ADDR_W-1:0] CSR_CTRL         = 12'h004;
   localparam logic [APB_ADDR_W-1:0] CSR_STATUS       = 12'h008;
@@ -443,6 +448,7 @@ package kd_pkg;
   localparam logic [APB_ADDR_W-1:0] CSR_SLICE_MISSES = 12'h008;
   localparam logic [APB_ADDR_W-1:0] CSR_SLICE_WBS    = 12'h010;
   localparam logic [31:0]           CSR_ID_VALUE     = 32'h4b44_0100;
+  // verilog_format: on
 
   // Error kinds, one sticky status bit each
   typedef enum logic [2:0] {
@@ -487,12 +493,10 @@ package kd_pkg;
 
   // The slice bits are not stored: they follow from the slice number and the
   // XOR of every bit above them.
-  function automatic line_addr_t line_of(slice_id_t slice, l2_set_t set,
-                                         l2_tag_t tag);
+  function automatic line_addr_t line_of(slice_id_t slice, l2_set_t set, l2_tag_t tag);
     line_addr_t upper;
     line_addr_t line;
-    upper = (line_addr_t'(tag) << (SLICE_BITS + L2_SET_W))
-          | (line_addr_t'(set) << SLICE_BITS);
+    upper = (line_addr_t'(tag) << (SLICE_BITS + L2_SET_W)) | (line_addr_t'(set) << SLICE_BITS);
     line  = upper;
     if (SLICE_BITS > 0) begin
       line = upper | line_addr_t'(slice_id_t'(slice ^ slice_fold(upper)));

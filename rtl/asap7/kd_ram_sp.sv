@@ -10,6 +10,7 @@ module kd_ram_sp #(
   parameter int unsigned DEPTH = 256
 ) (
   input  logic                                         clk_i,
+  input  logic                                         rst_ni,
   input  logic                                         req_i,
   input  logic                                         we_i,
   input  logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] addr_i,
@@ -265,6 +266,6 @@ module kd_ram_sp #(
   // Assertions
   // ----------------------------------------------------------------------------
 
-  `KD_ASSERT_CLK(AddressInRange_A, req_i |-> 32'(addr_i) < DEPTH, clk_i, 1'b1)
+  `KD_ASSERT(AddressInRange_A, req_i |-> 32'(addr_i) < DEPTH)
 
 endmodule

@@ -412,6 +412,7 @@ module kd_l1d
     .DEPTH(Rows)
   ) u_data (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_addr),

@@ -176,6 +176,7 @@ module kd_axi
     .DEPTH(L2_MSHRS)
   ) u_first_beat (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .re_i   (r_beat && r_second),
     .raddr_i(r_id),
     .rdata_o(first_beat),

@@ -374,6 +374,7 @@ module kd_evict
     .DEPTH(WB_ENTRIES)
   ) u_data (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .re_i   (ram_re),
     .raddr_i(ram_raddr),
     .rdata_o(ram_rdata),

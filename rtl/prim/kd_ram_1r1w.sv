@@ -10,6 +10,7 @@ module kd_ram_1r1w #(
   parameter int unsigned DEPTH = 64
 ) (
   input  logic                                         clk_i,
+  input  logic                                         rst_ni,
   input  logic                                         re_i,
   input  logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] raddr_i,
   output logic [                            WIDTH-1:0] rdata_o,
@@ -38,7 +39,7 @@ module kd_ram_1r1w #(
   // Assertions
   // ----------------------------------------------------------------------------
 
-  `KD_ASSERT_CLK(ReadInRange_A, re_i |-> 32'(raddr_i) < DEPTH, clk_i, 1'b1)
-  `KD_ASSERT_CLK(WriteInRange_A, we_i |-> 32'(waddr_i) < DEPTH, clk_i, 1'b1)
+  `KD_ASSERT(ReadInRange_A, re_i |-> 32'(raddr_i) < DEPTH)
+  `KD_ASSERT(WriteInRange_A, we_i |-> 32'(waddr_i) < DEPTH)
 
 endmodule

@@ -32,6 +32,7 @@ module tb_ram_1r1w_lane #(
     .DEPTH(DEPTH)
   ) u_dut (
     .clk_i  (clk_i),
+    .rst_ni (1'b1),
     .re_i   (re),
     .raddr_i(raddr),
     .rdata_o(rdata),

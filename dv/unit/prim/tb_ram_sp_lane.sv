@@ -31,6 +31,7 @@ module tb_ram_sp_lane #(
     .DEPTH(DEPTH)
   ) u_dut (
     .clk_i  (clk_i),
+    .rst_ni (1'b1),
     .req_i  (req),
     .we_i   (we),
     .addr_i (addr),

@@ -1,0 +1,681 @@
+// ============================================================================
+// kd_ref_pkg.sv
+// Scoped memory reference model and memory image
+// ============================================================================
+
+package kd_ref_pkg;
+
+  import kd_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned SOURCES = CORES + 1;
+  localparam int HOST = CORES;
+  localparam int NO_SOURCE = -1;
+  localparam int NEVER = 32'h7fff_ffff;
+  localparam int BEFORE_START = -1;
+  localparam int unsigned PRUNE_LENGTH = 12;
+
+  // A byte that a later store has overwritten may still leave in a write-back
+  // that was already buffered. It is accepted for this many cycles after the
+  // later store was performed, then treated as stale.
+  localparam int DIRTY_WINDOW = 20000;
+
+  function automatic logic [7:0] byte_at(line_data_t data, int unsigned index);
+    return data[index*8+:8];
+  endfunction
+
+  function automatic int max(int first, int second);
+    return (first > second) ? first : second;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Memory image
+  // --------------------------------------------------------------------------
+
+  class kd_ref_memory;
+
+    line_data_t lines[line_addr_t];
+
+    // Untouched memory holds a pattern derived from the address
+    static function line_data_t pattern(line_addr_t line);
+      line_data_t        data;
+      logic       [63:0] mix;
+      for (int unsigned word = 0; word < LINE_BYTES / 8; word++) begin
+        mix = 64'(line) * 64'h9e37_79b9_7f4a_7c15 + 64'(word + 1) * 64'hbf58_476d_1ce4_e5b9;
+        mix = mix ^ (mix >> 29);
+        mix = mix * 64'h94d0_49bb_1331_11eb;
+        mix = mix ^ (mix >> 32);
+        data[word*64+:64] = mix;
+      end
+      return data;
+    endfunction
+
+    function line_data_t read(line_addr_t line);
+      if (lines.exists(line)) begin
+        return lines[line];
+      end
+      return pattern(line);
+    endfunction
+
+    function void write(line_addr_t line, line_data_t data, byte_mask_t mask);
+      line_data_t merged;
+      merged = read(line);
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        if (mask[index]) begin
+          merged[index*8+:8] = data[index*8+:8];
+        end
+      end
+      lines[line] = merged;
+    endfunction
+
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Store record
+  // --------------------------------------------------------------------------
+
+  // A store is known to be performed from its performed cycle on. Its live
+  // bytes may still be read by some core, and its dirty bytes are not yet
+  // written back.
+  class kd_ref_store;
+
+    int         source;
+    int         accepted;
+    int         performed;
+    byte_mask_t mask;
+    line_data_t data;
+    byte_mask_t live;
+    byte_mask_t dirty;
+
+    function new(int source, int accepted, int performed, byte_mask_t mask, line_data_t data,
+                 bit writes_back);
+      this.source    = source;
+      this.accepted  = accepted;
+      this.performed = performed;
+      this.mask      = mask;
+      this.data      = data;
+      this.live      = mask;
+      this.dirty     = writes_back ? mask : '0;
+    endfunction
+
+    // Certainly ordered before later at the point of coherence
+    function bit precedes(kd_ref_store later);
+      return (performed < later.accepted) || (source == later.source && accepted < later.accepted);
+    endfunction
+
+    function string describe(int unsigned index);
+      string value;
+      value = $sformatf("0x%02h", byte_at(data, index));
+      if (source == HOST) begin
+        return (accepted == BEFORE_START) ? {value, " (memory)"} :
+            $sformatf("%s (host, %0d)", value, accepted);
+      end
+      if (performed == NEVER) begin
+        return
+            $sformatf("%s (core %0d, accepted %0d, not known performed)", value, source, accepted);
+      end
+      return $sformatf("%s (core %0d, %0d-%0d)", value, source, accepted, performed);
+    endfunction
+
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Floors
+  // --------------------------------------------------------------------------
+
+  // A floor excludes a store known to be performed before time_floor, and a
+  // store of source s accepted before order_floor[s].
+  class kd_ref_floor;
+
+    int time_floor [LINE_BYTES];
+    int order_floor[LINE_BYTES] [SOURCES];
+
+    function new();
+      foreach (time_floor[index]) begin
+        time_floor[index] = BEFORE_START;
+        foreach (order_floor[index][from]) begin
+          order_floor[index][from] = BEFORE_START;
+        end
+      end
+    endfunction
+
+    function void raise(int unsigned index, int floor, int from);
+      if (floor > time_floor[index]) begin
+        time_floor[index] = floor;
+      end
+      if (from != NO_SOURCE && floor > order_floor[index][from]) begin
+        order_floor[index][from] = floor;
+      end
+    endfunction
+
+    function bit excludes(kd_ref_store store, int unsigned index);
+      return store.performed < time_floor[index]
+          || store.accepted < order_floor[index][store.source];
+    endfunction
+
+  endclass
+
+  // Own stores bind every later load of the core. What a device- or
+  // system-scope load observed binds only later loads of those scopes.
+  class kd_ref_update;
+
+    int         key;
+    bit         observed;
+    byte_mask_t mask;
+    int         time_floor[LINE_BYTES];
+    int         source    [LINE_BYTES];
+
+    function new(int key, bit observed);
+      this.key      = key;
+      this.observed = observed;
+      this.mask     = '0;
+    endfunction
+
+    function void set(int unsigned index, int floor, int from);
+      mask[index]       = 1'b1;
+      time_floor[index] = floor;
+      source[index]     = from;
+    endfunction
+
+    function void apply_to(kd_ref_floor floor);
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        if (mask[index]) begin
+          floor.raise(index, time_floor[index], source[index]);
+        end
+      end
+    endfunction
+
+  endclass
+
+  class kd_ref_view;
+
+    kd_ref_floor  own;
+    kd_ref_floor  observed;
+    kd_ref_update updates  [$];
+
+    function new();
+      own      = new();
+      observed = new();
+    endfunction
+
+    // Fold in the updates that every pending and future load follows
+    function void settle(int oldest_pending);
+      kd_ref_update kept[$];
+      foreach (updates[position]) begin
+        if (updates[position].key < oldest_pending) begin
+          updates[position].apply_to(updates[position].observed ? observed : own);
+        end else begin
+          kept.push_back(updates[position]);
+        end
+      end
+      updates = kept;
+    endfunction
+
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Line and core state
+  // --------------------------------------------------------------------------
+
+  // Records that no load can read any more move to retired, where only the
+  // write log looks at them
+  class kd_ref_line;
+
+    line_addr_t  addr;
+    kd_ref_store stores      [         $];
+    kd_ref_store retired     [         $];
+    kd_ref_view  views       [     CORES];
+    kd_ref_store last_written[LINE_BYTES];
+    int unsigned checks;
+
+    function new(line_addr_t addr, line_data_t contents);
+      kd_ref_store initial_store;
+      this.addr     = addr;
+      this.checks   = 0;
+      initial_store = new(HOST, BEFORE_START, BEFORE_START, '1, contents, 1'b0);
+      stores.push_back(initial_store);
+    endfunction
+
+  endclass
+
+  // Each pending load keeps the acquire floor it was accepted under
+  class kd_ref_core;
+
+    int acquire_floor;
+    int pending       [$];
+    int pending_floor [$];
+
+    function new();
+      acquire_floor = BEFORE_START;
+    endfunction
+
+    function int oldest();
+      return (pending.size() == 0) ? NEVER : pending[0];
+    endfunction
+
+    function int weakest_floor();
+      return (pending.size() == 0) ? acquire_floor : pending_floor[0];
+    endfunction
+
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Model
+  // --------------------------------------------------------------------------
+
+  class kd_ref_model;
+
+    kd_ref_memory memory;
+    kd_ref_line lines[line_addr_t];
+    kd_ref_core cores[CORES];
+
+    function new(kd_ref_memory memory);
+      this.memory = memory;
+      foreach (cores[core]) begin
+        cores[core] = new();
+      end
+    endfunction
+
+    // Cache contents are lost in reset, so every line restarts from memory
+    function void restart();
+      lines.delete();
+      foreach (cores[core]) begin
+        cores[core] = new();
+      end
+    endfunction
+
+    function kd_ref_line line_state(line_addr_t addr);
+      kd_ref_line state;
+      if (!lines.exists(addr)) begin
+        state       = new(addr, memory.read(addr));
+        lines[addr] = state;
+      end
+      return lines[addr];
+    endfunction
+
+    function kd_ref_view view_of(kd_ref_line state, int core);
+      if (state.views[core] == null) begin
+        state.views[core] = new();
+      end
+      return state.views[core];
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Core events
+    // ------------------------------------------------------------------------
+
+    function kd_ref_store store_accept(int core, line_addr_t addr, byte_mask_t be, line_data_t data,
+                                       int cycle);
+      kd_ref_line   state;
+      kd_ref_store  store;
+      kd_ref_update update;
+      if (be == '0) begin
+        return null;
+      end
+      state = line_state(addr);
+      store = new(core, cycle, NEVER, be, data, 1'b1);
+      state.stores.push_back(store);
+      update = new(cycle, 1'b0);
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        if (be[index]) begin
+          update.set(index, cycle, core);
+        end
+      end
+      view_of(state, core).updates.push_back(update);
+      return store;
+    endfunction
+
+    // At its response, or at the response of a later release of its core
+    function void store_performed(kd_ref_store store, int cycle);
+      if (store != null && cycle < store.performed) begin
+        store.performed = cycle;
+      end
+    endfunction
+
+    function void load_accept(int core, int cycle);
+      cores[core].pending.push_back(cycle);
+      cores[core].pending_floor.push_back(cores[core].acquire_floor);
+    endfunction
+
+    function int load_drop(int core, int accepted);
+      int floor;
+      floor = cores[core].acquire_floor;
+      foreach (cores[core].pending[position]) begin
+        if (cores[core].pending[position] == accepted) begin
+          floor = cores[core].pending_floor[position];
+          cores[core].pending.delete(position);
+          cores[core].pending_floor.delete(position);
+          break;
+        end
+      end
+      return floor;
+    endfunction
+
+    function void acquire_done(int core, int accepted);
+      if (accepted > cores[core].acquire_floor) begin
+        cores[core].acquire_floor = accepted;
+      end
+    endfunction
+
+    // Host writes are never known to be performed for device- and
+    // workgroup-scope loads, so the earlier contents stay legal
+    function void host_write(line_addr_t addr, line_data_t data, byte_mask_t mask, int cycle);
+      kd_ref_store store;
+      memory.write(addr, data, mask);
+      if (lines.exists(addr)) begin
+        store = new(HOST, cycle, NEVER, mask, data, 1'b0);
+        lines[addr].stores.push_back(store);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Load check
+    // ------------------------------------------------------------------------
+
+    // Returns an empty string when every byte is legal, else the failing case
+    function string load_check(int core, line_addr_t addr, kd_scope_e scope, int accepted,
+                               int answered, line_data_t data);
+      kd_ref_line   state;
+      kd_ref_view   view;
+      kd_ref_update observation;
+      int           window;
+      int           hits;
+      int           earliest;
+      int           common;
+      int unsigned  bad_bytes;
+      bit           device;
+      string        report;
+      string        legal;
+
+      state  = line_state(addr);
+      view   = state.views[core];
+      device = scope != SCOPE_WG;
+      if (view != null) begin
+        view.settle(cores[core].oldest());
+      end
+      window = load_drop(core, accepted);
+      if (device) begin
+        window = accepted;
+      end
+
+      observation = new(answered, 1'b1);
+      bad_bytes   = 0;
+      report      = "";
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        logic [7:0] value;
+        int         time_floor;
+        int         order_floor[SOURCES];
+        value      = byte_at(data, index);
+        time_floor = BEFORE_START;
+        foreach (order_floor[from]) begin
+          order_floor[from] = BEFORE_START;
+        end
+
+        // Own stores before the load, and earlier observations
+        if (view != null) begin
+          time_floor = view.own.time_floor[index];
+          foreach (order_floor[from]) begin
+            order_floor[from] = view.own.order_floor[index][from];
+          end
+          if (device) begin
+            time_floor = max(time_floor, view.observed.time_floor[index]);
+            foreach (order_floor[from]) begin
+              order_floor[from] = max(order_floor[from], view.observed.order_floor[index][from]);
+            end
+          end
+          foreach (view.updates[position]) begin
+            kd_ref_update earlier;
+            earlier = view.updates[position];
+            if (earlier.key < accepted && earlier.mask[index] && (device || !earlier.observed))
+            begin
+              time_floor = max(time_floor, earlier.time_floor[index]);
+              if (earlier.source[index] != NO_SOURCE) begin
+                order_floor[earlier.source[index]] =
+                    max(order_floor[earlier.source[index]], earlier.time_floor[index]);
+              end
+            end
+          end
+        end
+
+        // Stores known to be performed before the window opened
+        foreach (state.stores[position]) begin
+          kd_ref_store store;
+          store = state.stores[position];
+          if (store.mask[index] && store.performed < window) begin
+            time_floor                = max(time_floor, store.accepted);
+            order_floor[store.source] = max(order_floor[store.source], store.accepted);
+          end
+        end
+
+        // Candidates
+        hits     = 0;
+        earliest = NEVER;
+        common   = NO_SOURCE;
+        legal    = "";
+        foreach (state.stores[position]) begin
+          kd_ref_store store;
+          store = state.stores[position];
+          if (!store.mask[index] || !store.live[index]) continue;
+          if (store.accepted >= answered) continue;
+          if (store.source == core && store.accepted > accepted) continue;
+          if (store.performed < time_floor || store.accepted < order_floor[store.source]) continue;
+          if (legal.len() < 400) begin
+            legal = {legal, (legal.len() == 0) ? "" : ", ", store.describe(index)};
+          end
+          if (byte_at(store.data, index) != value) continue;
+          if (hits == 0) begin
+            common = store.source;
+          end else if (common != store.source) begin
+            common = NO_SOURCE;
+          end
+          if (store.accepted < earliest) begin
+            earliest = store.accepted;
+          end
+          hits++;
+        end
+
+        if (hits == 0) begin
+          if (bad_bytes == 0) begin
+            report = $sformatf("byte %0d is 0x%02h, legal {%s}", index, value, legal);
+          end
+          bad_bytes++;
+        end else if (earliest > BEFORE_START) begin
+          observation.set(index, earliest, common);
+        end
+      end
+
+      if (bad_bytes != 0) begin
+        return $sformatf("%0d bad bytes, first %s", bad_bytes, report);
+      end
+      if (device && observation.mask != '0) begin
+        view_of(state, core).updates.push_back(observation);
+      end
+      state.checks++;
+      if ((state.stores.size() > PRUNE_LENGTH || state.retired.size() > 4 * PRUNE_LENGTH)
+          && state.checks >= PRUNE_LENGTH) begin
+        prune(state, answered);
+      end
+      return "";
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Write log
+    // ------------------------------------------------------------------------
+
+    // Every written byte must carry a store that is still dirty
+    function string axi_write(line_addr_t addr, line_data_t data, byte_mask_t strb, int cycle);
+      kd_ref_line        state;
+      kd_ref_store       matched      [$];
+      kd_ref_store       earliest;
+      logic        [7:0] value;
+      string             dirty_values;
+
+      state = line_state(addr);
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        if (!strb[index]) continue;
+        value = byte_at(data, index);
+        matched.delete();
+        earliest     = null;
+        dirty_values = "";
+        for (
+            int position = 0; position < state.stores.size() + state.retired.size(); position++
+        ) begin
+          kd_ref_store store;
+          store = (position < state.stores.size()) ? state.stores[position]
+                : state.retired[position-state.stores.size()];
+          if (!store.dirty[index] || store.accepted >= cycle) continue;
+          if (dirty_values.len() < 300) begin
+            dirty_values = {
+              dirty_values, (dirty_values.len() == 0) ? "" : ", ", store.describe(index)
+            };
+          end
+          if (byte_at(store.data, index) != value) continue;
+          matched.push_back(store);
+          if (earliest == null || store.accepted < earliest.accepted) begin
+            earliest = store;
+          end
+        end
+
+        if (matched.size() == 0) begin
+          if (state.last_written[index] != null && byte_at(
+                  state.last_written[index].data, index
+              ) == value) begin
+            return $sformatf(
+                "byte %0d = 0x%02h written twice for one store %s",
+                index,
+                value,
+                state.last_written[index].describe(
+                    index
+                )
+            );
+          end
+          return $sformatf(
+              "byte %0d = 0x%02h written with no matching dirty store, dirty {%s}",
+              index,
+              value,
+              dirty_values
+          );
+        end
+
+        // Older values can never reach memory after this one
+        foreach (state.stores[position]) begin
+          if (state.stores[position].precedes(earliest)) begin
+            state.stores[position].dirty[index] = 1'b0;
+          end
+        end
+        foreach (state.retired[position]) begin
+          if (state.retired[position].precedes(earliest)) begin
+            state.retired[position].dirty[index] = 1'b0;
+          end
+        end
+        if (matched.size() == 1) begin
+          matched[0].dirty[index]   = 1'b0;
+          state.last_written[index] = matched[0];
+        end
+      end
+      return "";
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // History pruning
+    // ------------------------------------------------------------------------
+
+    // A store byte is dropped once every core's weakest floor excludes it
+    function void prune(kd_ref_line state, int now);
+      kd_ref_floor floors [CORES];
+      kd_ref_store kept   [    $];
+      kd_ref_store retired[    $];
+
+      state.checks = 0;
+      foreach (cores[core]) begin
+        kd_ref_view view;
+        int         window;
+        view         = state.views[core];
+        window       = cores[core].weakest_floor();
+        floors[core] = new();
+        if (view != null) begin
+          view.settle(cores[core].oldest());
+          floors[core].time_floor  = view.own.time_floor;
+          floors[core].order_floor = view.own.order_floor;
+        end
+        foreach (state.stores[position]) begin
+          kd_ref_store store;
+          store = state.stores[position];
+          for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+            if (store.mask[index] && store.performed < window) begin
+              floors[core].raise(index, store.accepted, store.source);
+            end
+          end
+        end
+      end
+
+      foreach (state.stores[position]) begin
+        kd_ref_store store;
+        store = state.stores[position];
+        for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+          if (store.live[index]) begin
+            bit dead;
+            dead = 1'b1;
+            foreach (floors[core]) begin
+              if (!floors[core].excludes(store, index)) begin
+                dead = 1'b0;
+                break;
+              end
+            end
+            if (dead) begin
+              store.live[index] = 1'b0;
+            end
+          end
+        end
+      end
+
+      // A dirty byte expires once a store it precedes has been performed for
+      // longer than the window
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        int settled;
+        settled = BEFORE_START;
+        for (
+            int position = 0; position < state.stores.size() + state.retired.size(); position++
+        ) begin
+          kd_ref_store later;
+          later = (position < state.stores.size()) ? state.stores[position]
+                : state.retired[position-state.stores.size()];
+          if (later.mask[index] && later.performed != NEVER
+              && later.performed + DIRTY_WINDOW < now) begin
+            settled = max(settled, later.accepted);
+          end
+        end
+        foreach (state.stores[position]) begin
+          if (state.stores[position].performed < settled) begin
+            state.stores[position].dirty[index] = 1'b0;
+          end
+        end
+        foreach (state.retired[position]) begin
+          if (state.retired[position].performed < settled) begin
+            state.retired[position].dirty[index] = 1'b0;
+          end
+        end
+      end
+
+      foreach (state.stores[position]) begin
+        if (state.stores[position].live != '0) begin
+          kept.push_back(state.stores[position]);
+        end else if (state.stores[position].dirty != '0) begin
+          retired.push_back(state.stores[position]);
+        end
+      end
+      foreach (state.retired[position]) begin
+        if (state.retired[position].dirty != '0) begin
+          retired.push_back(state.retired[position]);
+        end
+      end
+      state.stores  = kept;
+      state.retired = retired;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,15 @@
+// ============================================================================
+// tb.f
+// Top-level testbench sources with the design
+// ============================================================================
+
+-f rtl/kd_prim.f
+-f rtl/kd_ram_sim.f
+-f rtl/kd_units.f
++incdir+rtl
++incdir+dv/tb
+dv/model/kd_ref_pkg.sv
+dv/tb/kd_tb_pkg.sv
+dv/tb/kd_tb_core_agent.sv
+dv/tb/kd_tb_axi_memory.sv
+dv/tb/tb_kd_top.sv

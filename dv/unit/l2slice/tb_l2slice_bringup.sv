@@ -1,0 +1,945 @@
+// ============================================================================
+// tb_l2slice_bringup.sv
+// Directed bring-up bench for one L2 slice
+// ============================================================================
+
+module tb_l2slice_bringup;
+
+  import kd_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam slice_id_t SliceId = slice_id_t'(SLICES - 1);
+
+  string       test_name;
+  int unsigned seed;
+  int unsigned rsp_ready_pct;
+  int unsigned ar_ready_pct;
+  int unsigned aw_ready_pct;
+  int unsigned w_ready_pct;
+  int unsigned read_lat_min;
+  int unsigned read_lat_max;
+  int unsigned write_lat_min;
+  int unsigned write_lat_max;
+  int unsigned op_count;
+  int unsigned random_sets;
+  int unsigned random_extra;
+
+  // --------------------------------------------------------------------------
+  // Design under test
+  // --------------------------------------------------------------------------
+
+  logic        clk;
+  logic        rst_n;
+  logic        req_valid;
+  kd_xreq_t    req;
+  logic        req_credit;
+  logic        rsp_valid;
+  logic        rsp_ready;
+  kd_xrsp_t    rsp;
+  logic        aw_valid;
+  logic        aw_ready;
+  kd_axi_aw_t  aw;
+  logic        w_valid;
+  logic        w_ready;
+  kd_axi_w_t   w;
+  logic        b_valid;
+  logic        b_ready;
+  kd_axi_b_t   b;
+  logic        ar_valid;
+  logic        ar_ready;
+  kd_axi_ar_t  ar;
+  logic        r_valid;
+  logic        r_ready;
+  kd_axi_r_t   r;
+  logic        far_req_valid;
+  kd_far_req_t far_req;
+  logic        far_rsp_ready;
+  logic        init_done;
+  logic        walk_busy;
+  logic        stat_hit;
+  logic        stat_miss;
+  logic        stat_wb;
+  logic        err_valid;
+  kd_err_e     err_kind;
+  paddr_t      err_addr;
+
+  kd_l2slice dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .slice_id_i         (SliceId),
+    .req_valid_i        (req_valid),
+    .req_i              (req),
+    .req_credit_o       (req_credit),
+    .rsp_valid_o        (rsp_valid),
+    .rsp_ready_i        (rsp_ready),
+    .rsp_o              (rsp),
+    .m_axi_aw_valid_o   (aw_valid),
+    .m_axi_aw_ready_i   (aw_ready),
+    .m_axi_aw_o         (aw),
+    .m_axi_w_valid_o    (w_valid),
+    .m_axi_w_ready_i    (w_ready),
+    .m_axi_w_o          (w),
+    .m_axi_b_valid_i    (b_valid),
+    .m_axi_b_ready_o    (b_ready),
+    .m_axi_b_i          (b),
+    .m_axi_ar_valid_o   (ar_valid),
+    .m_axi_ar_ready_i   (ar_ready),
+    .m_axi_ar_o         (ar),
+    .m_axi_r_valid_i    (r_valid),
+    .m_axi_r_ready_o    (r_ready),
+    .m_axi_r_i          (r),
+    .far_req_valid_o    (far_req_valid),
+    .far_req_ready_i    (1'b1),
+    .far_req_o          (far_req),
+    .far_rsp_valid_i    (1'b0),
+    .far_rsp_ready_o    (far_rsp_ready),
+    .far_rsp_i          ('0),
+    .init_done_o        (init_done),
+    .journal_limit_i    (journal_count_t'(JOURNAL_DEPTH)),
+    .journal_watermark_i('0),
+    .flush_req_i        (1'b0),
+    .inval_req_i        (1'b0),
+    .walk_busy_o        (walk_busy),
+    .stat_hit_o         (stat_hit),
+    .stat_miss_o        (stat_miss),
+    .stat_wb_o          (stat_wb),
+    .err_valid_o        (err_valid),
+    .err_kind_o         (err_kind),
+    .err_addr_o         (err_addr)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference state
+  // --------------------------------------------------------------------------
+
+  // golden holds what a load must return, memory what the AXI side holds.
+  // Writes reach memory when their B response is sent, and a read returns
+  // memory as it was when its AR was accepted.
+  line_data_t golden     [line_addr_t];
+  byte_mask_t stored_ever[line_addr_t];
+  line_data_t memory     [line_addr_t];
+  line_data_t store_data [line_addr_t] [$];
+  byte_mask_t store_mask [line_addr_t] [$];
+  line_addr_t touched    [          $];
+
+  typedef struct {
+    kd_xrsp_kind_e kind;
+    logic          err;
+    logic          check_data;
+    line_data_t    data;
+  } expect_t;
+
+  expect_t     expected         [  src_tag_t];
+  logic        bad_lines        [line_addr_t];
+  int unsigned read_errors;
+  int unsigned request_errors;
+  int unsigned counted;
+  logic        refused_lines    [line_addr_t];
+  line_addr_t  err_line;
+  logic        running;
+  int unsigned errors;
+  longint      cycle;
+  int unsigned next_tag;
+  int unsigned credits_returned;
+  int unsigned credits_used;
+  int unsigned sent;
+  int unsigned received;
+  int unsigned hits;
+  int unsigned misses;
+  int unsigned write_backs;
+  int unsigned replays;
+  int unsigned reads_issued;
+  int unsigned forwards;
+  int unsigned joins;
+  int unsigned reissues;
+  int unsigned conflicts;
+  int unsigned refetches;
+
+  function automatic line_data_t initial_line(line_addr_t line);
+    line_data_t value;
+    for (int unsigned word = 0; word < LINE_W / 32; word++) begin
+      value[word*32+:32] = 32'(line) * 32'h9e37_79b1 + word * 32'h85eb_ca77 + 32'h1234_5678;
+    end
+    return value;
+  endfunction
+
+  function automatic line_data_t memory_line(line_addr_t line);
+    return memory.exists(line) ? memory[line] : initial_line(line);
+  endfunction
+
+  function automatic line_data_t golden_line(line_addr_t line);
+    return golden.exists(line) ? golden[line] : initial_line(line);
+  endfunction
+
+  function automatic line_data_t merge_bytes(line_data_t base, line_data_t over, byte_mask_t sel);
+    line_data_t merged;
+    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+      merged[lane*8+:8] = sel[lane] ? over[lane*8+:8] : base[lane*8+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic line_addr_t line_in_set(int unsigned set, int unsigned tag);
+    return line_of(SliceId, l2_set_t'(set), l2_tag_t'(tag));
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $display("[%0d] MISMATCH: %s", cycle, message);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Request driver
+  // --------------------------------------------------------------------------
+
+  kd_xreq_t pending[$];
+
+  // One request per cycle while a credit is held
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && req_credit) begin
+      credits_returned <= credits_returned + 1;
+    end
+    if (rst_n && pending.size() != 0 && credits_returned != credits_used) begin
+      credits_used++;
+      req_valid <= 1'b1;
+      req       <= pending.pop_front();
+      sent++;
+    end else begin
+      req_valid <= 1'b0;
+    end
+  end
+
+  task automatic send(kd_xop_e op, kd_scope_e scope, line_addr_t line, byte_mask_t be,
+                      line_data_t data);
+    kd_xreq_t request;
+    expect_t  entry;
+    src_tag_t tag;
+    while (pending.size() > 1) begin
+      @(posedge clk);
+    end
+    tag = src_tag_t'(next_tag);
+    next_tag++;
+    request          = '0;
+    request.op       = op;
+    request.scope    = scope;
+    request.src      = core_id_t'(next_tag % CORES);
+    request.tag      = tag;
+    request.addr     = line;
+    request.be       = be;
+    request.data     = data;
+    entry.err        = 1'b0;
+    entry.check_data = 1'b1;
+    entry.data       = '0;
+    unique case (op)
+      XOP_READ: begin
+        entry.kind = XRSP_DATA;
+        entry.data = golden_line(line);
+        if (bad_lines.exists(line)) begin
+          entry.err        = 1'b1;
+          entry.check_data = 1'b0;
+        end
+      end
+      XOP_WRITE: begin
+        entry.kind = XRSP_ACK;
+        if (be != '0) begin
+          golden[line]      = merge_bytes(golden_line(line), data, be);
+          stored_ever[line] = (stored_ever.exists(line) ? stored_ever[line] : '0) | be;
+          store_data[line].push_back(data);
+          store_mask[line].push_back(be);
+        end
+      end
+      XOP_ATOMIC: begin
+        entry.kind       = XRSP_DATA;
+        entry.err        = 1'b1;
+        entry.check_data = 1'b0;
+      end
+      default: begin
+        entry.kind = XRSP_FENCE;
+        entry.err  = 1'b1;
+      end
+    endcase
+    expected[tag] = entry;
+    if (op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ}) begin
+      refused_lines[line] = 1'b1;
+    end else begin
+      counted++;
+    end
+    if (verbose) $display("[%0d] send tag %0d", cycle, tag);
+    touched.push_back(line);
+    pending.push_back(request);
+    @(posedge clk);
+  endtask
+
+  task automatic load(line_addr_t line, kd_scope_e scope = SCOPE_WG);
+    send(XOP_READ, scope, line, '0, '0);
+  endtask
+
+  task automatic store(line_addr_t line, byte_mask_t be, kd_scope_e scope = SCOPE_WG);
+    line_data_t data;
+    for (int unsigned word = 0; word < LINE_W / 32; word++) begin
+      data[word*32+:32] = $urandom();
+    end
+    send(XOP_WRITE, scope, line, be, data);
+  endtask
+
+  function automatic byte_mask_t random_be();
+    byte_mask_t  be;
+    int unsigned choice;
+    choice = $urandom_range(3);
+    unique case (choice)
+      0:       be = '1;
+      1:       be = byte_mask_t'(64'hff) << (8 * $urandom_range(7));
+      2:       be = {$urandom(), $urandom()};
+      default: be = byte_mask_t'(64'hf) << (4 * $urandom_range(15));
+    endcase
+    return be;
+  endfunction
+
+  function automatic logic settled();
+    return expected.size() == 0 && pending.size() == 0 && !aw_valid && !w_valid && !ar_valid;
+  endfunction
+
+  task automatic wait_idle();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 50) begin
+      @(posedge clk);
+      quiet = (settled() ? quiet + 1 : 0);
+    end
+  endtask
+
+  // Every line touched is loaded once more at the end, through the slice
+  task automatic sweep();
+    line_addr_t unique_lines[line_addr_t];
+    foreach (touched[index]) begin
+      unique_lines[touched[index]] = touched[index];
+    end
+    foreach (unique_lines[line]) begin
+      load(line);
+    end
+    wait_idle();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Response checker
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      rsp_ready <= ($urandom_range(99) < rsp_ready_pct);
+    end else begin
+      rsp_ready <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && rsp_ready) begin
+      received++;
+      if (!expected.exists(rsp.tag)) begin
+        fail($sformatf("response with unknown tag %0d", rsp.tag));
+      end else begin
+        if (rsp.kind != expected[rsp.tag].kind || rsp.err != expected[rsp.tag].err) begin
+          fail($sformatf(
+               "tag %0d kind %0d err %0d, expected kind %0d err %0d",
+               rsp.tag,
+               rsp.kind,
+               rsp.err,
+               expected[rsp.tag].kind,
+               expected[rsp.tag].err
+               ));
+        end
+        if (expected[rsp.tag].check_data && rsp.data != expected[rsp.tag].data) begin
+          fail($sformatf(
+               "tag %0d data\n  got      %h\n  expected %h",
+               rsp.tag,
+               rsp.data,
+               expected[rsp.tag].data
+               ));
+        end
+        if (rsp.src != SliceId || rsp.dst != core_id_t'((32'(rsp.tag) + 1) % CORES)) begin
+          fail($sformatf("tag %0d routed to core %0d from slice %0d", rsp.tag, rsp.dst, rsp.src));
+        end
+        expected.delete(rsp.tag);
+      end
+    end
+    if (rst_n) begin
+      hits += 32'(stat_hit);
+      misses += 32'(stat_miss);
+      write_backs += 32'(stat_wb);
+      replays += 32'(dut.replay);
+      forwards += 32'(dut.fwd_rsp_valid && dut.fwd_rsp_ok);
+      joins += 32'(dut.mshr_cmd_valid && dut.mshr_cmd.cmd == kd_l2_pkg::MSHR_JOIN);
+      reissues += 32'(dut.target_valid && dut.target_ready);
+      conflicts += 32'(dut.u_data.conflict && dut.u_data.d2_advance);
+      refetches += 32'(dut.mshr_cmd_valid && dut.mshr_cmd.cmd == kd_l2_pkg::MSHR_REFETCH);
+      if (err_valid) begin
+        err_line = line_addr_t'(err_addr >> OFFSET_W);
+        if (err_addr[OFFSET_W-1:0] != '0) begin
+          fail($sformatf("error address %h not a line address", err_addr));
+        end else if (err_kind == ERR_RRESP && bad_lines.exists(err_line)) begin
+          read_errors++;
+        end else if (err_kind == ERR_REQUEST && refused_lines.exists(err_line)) begin
+          request_errors++;
+        end else begin
+          fail($sformatf("error event kind %0d address %h", err_kind, err_addr));
+        end
+      end
+      if (far_req_valid || (running && !far_rsp_ready) || walk_busy) begin
+        fail("far-atomic or walk port not idle");
+      end
+    end
+    if (!rst_n && (far_rsp_ready || rsp_valid || req_credit || init_done)) begin
+      fail("valid or ready output high in reset");
+    end
+    running <= rst_n;
+  end
+
+  // --------------------------------------------------------------------------
+  // Trace
+  // --------------------------------------------------------------------------
+
+  logic verbose;
+
+  always @(posedge clk) begin
+    if (rst_n && verbose) begin
+      if (req_valid)
+        $display(
+            "[%0d] req tag %0d op %0d line %h be %h", cycle, req.tag, req.op, req.addr, req.be
+        );
+      if (rsp_valid && rsp_ready)
+        $display("[%0d] rsp tag %0d kind %0d err %0d", cycle, rsp.tag, rsp.kind, rsp.err);
+      if (dut.u_tag.p3_valid_q && !dut.stall)
+        $display(
+            "[%0d] P3 src %0d op %0d line %h hit %0d way %0d mshr %0d replay %0d",
+            cycle,
+            dut.u_tag.p3_op_q.source,
+            dut.u_tag.p3_op_q.op,
+            dut.u_tag.p3_op_q.addr,
+            dut.u_tag.p3_lookup_q.hit,
+            dut.u_tag.p3_lookup_q.hit_way,
+            dut.u_tag.p3_lookup_q.mshr_hit,
+            dut.u_tag.action.replay
+        );
+      if (ar_valid && ar_ready) $display("[%0d] AR id %0d addr %h", cycle, ar.id, ar.addr);
+      if (aw_valid && aw_ready)
+        $display("[%0d] AW id %0d addr %h len %0d", cycle, aw.id, aw.addr, aw.len);
+      if (b_valid && b_ready) $display("[%0d] B id %0d", cycle, b.id);
+      if (r_valid && r_ready) $display("[%0d] R id %0d last %0d", cycle, r.id, r.last);
+      if (dut.mshr_cmd_valid)
+        $display("[%0d] MSHR command %0d entry %0d", cycle, dut.mshr_cmd.cmd, dut.mshr_cmd.id);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // AXI memory: reads
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    logic [AXI_RID_W-1:0] id;
+    line_data_t           data;
+    logic                 bad;
+    longint               due;
+    int unsigned          beat;
+  } read_t;
+
+  read_t       reads     [$];
+  int unsigned read_pick;
+  logic        read_busy [logic [AXI_RID_W-1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_ready <= 1'b0;
+      r_valid  <= 1'b0;
+    end else begin
+      ar_ready <= ($urandom_range(99) < ar_ready_pct);
+
+      if (ar_valid && ar_ready) begin
+        read_t entry;
+        if (ar.len != 8'd1 || ar.size != AXI_SIZE_BEAT || ar.burst != AXI_BURST_INCR
+            || ar.addr[OFFSET_W-1:0] != '0) begin
+          fail($sformatf("bad AR %p", ar));
+        end
+        if (read_busy.exists(ar.id) && read_busy[ar.id]) begin
+          fail($sformatf("AR id %0d reused while in flight", ar.id));
+        end
+        read_busy[ar.id] = 1'b1;
+        entry.id         = ar.id;
+        entry.data       = memory_line(line_addr_t'(ar.addr >> OFFSET_W));
+        entry.bad        = bad_lines.exists(line_addr_t'(ar.addr >> OFFSET_W));
+        entry.due        = cycle + longint'($urandom_range(read_lat_max, read_lat_min));
+        entry.beat       = 0;
+        reads.push_back(entry);
+        reads_issued++;
+      end
+
+      // Beats of different IDs interleave in random order
+      if (r_valid && r_ready) begin
+        reads[read_pick].beat++;
+        if (reads[read_pick].beat == AXI_BEATS) begin
+          read_busy[reads[read_pick].id] = 1'b0;
+          reads.delete(read_pick);
+        end
+        r_valid <= 1'b0;
+      end
+      if (!r_valid || r_ready) begin
+        int unsigned ready_count;
+        int unsigned choice;
+        ready_count = 0;
+        foreach (reads[index]) begin
+          if (reads[index].due <= cycle) ready_count++;
+        end
+        if (ready_count != 0 && $urandom_range(3) != 0) begin
+          choice = $urandom_range(ready_count - 1);
+          foreach (reads[index]) begin
+            if (reads[index].due <= cycle) begin
+              if (choice == 0) begin
+                read_pick = index;
+              end
+              choice--;
+            end
+          end
+          r_valid <= 1'b1;
+          r.id <= reads[read_pick].id;
+          r.data <= reads[read_pick].data[reads[read_pick].beat*AXI_DATA_W+:AXI_DATA_W];
+          r.resp  <= (reads[read_pick].bad && reads[read_pick].beat == 0) ? AXI_RESP_SLVERR
+                                                                         : AXI_RESP_OKAY;
+          r.last <= (reads[read_pick].beat == AXI_BEATS - 1);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // AXI memory: writes
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    logic [AXI_WID_W-1:0] id;
+    paddr_t               addr;
+    int unsigned          beats;
+  } write_addr_t;
+
+  typedef struct {
+    logic [AXI_WID_W-1:0] id;
+    line_addr_t           line;
+    line_data_t           data;
+    byte_mask_t           strb;
+    longint               due;
+  } write_t;
+
+  write_addr_t write_addrs [          $];
+  kd_axi_w_t   write_beats [          $];
+  write_t      writes      [          $];
+  int unsigned lines_on_axi[line_addr_t];
+
+  function automatic void check_written_bytes(line_addr_t line, line_data_t data, byte_mask_t strb);
+    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+      if (strb[lane]) begin
+        logic found;
+        found = 1'b0;
+        if (stored_ever.exists(line) && stored_ever[line][lane]) begin
+          foreach (store_mask[line][index]) begin
+            if (store_mask[line][index][lane]
+                && store_data[line][index][lane*8+:8] == data[lane*8+:8]) begin
+              found = 1'b1;
+            end
+          end
+        end
+        if (!found) begin
+          fail($sformatf(
+               "line %h byte %0d written with %h, never stored", line, lane, data[lane*8+:8]));
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready  <= 1'b0;
+      b_valid  <= 1'b0;
+    end else begin
+      aw_ready <= ($urandom_range(99) < aw_ready_pct);
+      w_ready  <= ($urandom_range(99) < w_ready_pct);
+
+      if (aw_valid && aw_ready) begin
+        write_addr_t entry;
+        line_addr_t  line;
+        line = line_addr_t'(aw.addr >> OFFSET_W);
+        if (aw.size != AXI_SIZE_BEAT || aw.burst != AXI_BURST_INCR || aw.len > 8'd1
+            || (aw.len == 8'd1 && aw.addr[OFFSET_W-1:0] != '0)
+            || (aw.addr[OFFSET_W-1:0] % (AXI_DATA_W / 8)) != 0) begin
+          fail($sformatf("bad AW %p", aw));
+        end
+        if (lines_on_axi.exists(line) && lines_on_axi[line] != 0) begin
+          fail($sformatf("second write of line %h on AXI", line));
+        end
+        lines_on_axi[line] = lines_on_axi.exists(line) ? lines_on_axi[line] + 1 : 1;
+        entry.id           = aw.id;
+        entry.addr         = aw.addr;
+        entry.beats        = 32'(aw.len) + 1;
+        write_addrs.push_back(entry);
+      end
+
+      // W beats may arrive before their AW
+      if (w_valid && w_ready) begin
+        if (w.strb == '0) begin
+          fail("W beat without strobes");
+        end
+        write_beats.push_back(w);
+      end
+      if (write_addrs.size() != 0 && write_beats.size() >= write_addrs[0].beats) begin
+        write_t      done;
+        int unsigned half;
+        half      = write_addrs[0].addr[OFFSET_W-1] ? 1 : 0;
+        done.id   = write_addrs[0].id;
+        done.line = line_addr_t'(write_addrs[0].addr >> OFFSET_W);
+        done.data = '0;
+        done.strb = '0;
+        for (int unsigned beat = 0; beat < write_addrs[0].beats; beat++) begin
+          kd_axi_w_t data_beat;
+          data_beat                                     = write_beats.pop_front();
+          done.data[(half+beat)*AXI_DATA_W+:AXI_DATA_W] = data_beat.data;
+          done.strb[(half+beat)*AXI_STRB_W+:AXI_STRB_W] = data_beat.strb;
+          if (data_beat.last != (beat + 1 == write_addrs[0].beats)) begin
+            fail("W last misplaced");
+          end
+        end
+        done.due = cycle + longint'($urandom_range(write_lat_max, write_lat_min));
+        check_written_bytes(done.line, done.data, done.strb);
+        writes.push_back(done);
+        void'(write_addrs.pop_front());
+      end
+
+      if (b_valid && b_ready) begin
+        b_valid <= 1'b0;
+      end
+      if ((!b_valid || b_ready) && writes.size() != 0 && writes[0].due <= cycle) begin
+        write_t done;
+        done              = writes.pop_front();
+        memory[done.line] = merge_bytes(memory_line(done.line), done.data, done.strb);
+        lines_on_axi[done.line]--;
+        b_valid <= 1'b1;
+        b.id    <= done.id;
+        b.resp  <= AXI_RESP_OKAY;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+
+  // Cycles from reset release to the last initial credit
+  task automatic check_reset();
+    int unsigned waited;
+    int unsigned pulses;
+    waited = 0;
+    pulses = 0;
+    while (pulses < INGRESS_DEPTH && waited < L2_SETS + 200) begin
+      @(posedge clk);
+      waited++;
+      if (rst_n && req_credit) pulses++;
+    end
+    if (verbose) $display("last initial credit %0d cycles after reset release", waited);
+    if (pulses != INGRESS_DEPTH || waited > L2_SETS + 64) begin
+      fail($sformatf(
+           "%0d credits after %0d cycles, expected %0d within %0d",
+           pulses,
+           waited,
+           INGRESS_DEPTH,
+           L2_SETS + 64
+           ));
+    end
+    repeat (20) @(posedge clk);
+    if (credits_returned != INGRESS_DEPTH) begin
+      fail($sformatf("%0d credits after initialization", credits_returned));
+    end
+  endtask
+
+  task automatic test_first_access();
+    line_addr_t line;
+    line = line_in_set(3, 7);
+    load(line);
+    load(line);
+    store(line_in_set(4, 1), byte_mask_t'(64'h0000_00ff_0000_ff00));
+    load(line_in_set(4, 1));
+    wait_idle();
+    load(line);
+    wait_idle();
+    if (hits == 0 || misses == 0) begin
+      fail($sformatf("hit and miss counters %0d %0d", hits, misses));
+    end
+  endtask
+
+  // Loads and stores on a few lines, so misses, joins and hits mix
+  task automatic test_mix();
+    for (int unsigned count = 0; count < op_count; count++) begin
+      line_addr_t line;
+      line = line_in_set($urandom_range(7), $urandom_range(5));
+      if ($urandom_range(1)) begin
+        load(line, $urandom_range(4) == 0 ? SCOPE_SYS : SCOPE_DEV);
+      end else begin
+        store(line, random_be(), $urandom_range(4) == 0 ? SCOPE_SYS : SCOPE_WG);
+      end
+    end
+    wait_idle();
+  endtask
+
+  // Partial stores to more lines than one set holds, then loads of each,
+  // newest first so the lines still present merge their fills
+  task automatic test_evict();
+    for (int unsigned tag = 0; tag < L2_WAYS * 3; tag++) begin
+      store(line_in_set(5, tag), byte_mask_t'(64'hff) << (8 * (tag % 8)));
+    end
+    for (int tag = L2_WAYS * 3 - 1; tag >= 0; tag--) begin
+      load(line_in_set(5, tag));
+    end
+    wait_idle();
+    if (write_backs == 0) begin
+      fail("no write-back seen");
+    end
+  endtask
+
+  // A full dirty line is evicted and read again at once. The system-scope
+  // load behind the first read cannot use a forward from a non-S entry.
+  task automatic test_read_behind_write();
+    for (int unsigned round = 0; round < 8; round++) begin
+      line_addr_t line;
+      line = line_in_set(9, 100 + round);
+      load(line);
+      store(line, random_be());
+      wait_idle();
+      for (int unsigned tag = 0; tag < L2_WAYS; tag++) begin
+        load(line_in_set(9, 200 + round * L2_WAYS + tag));
+      end
+      load(line, SCOPE_DEV);
+      load(line, SCOPE_SYS);
+      store(line, random_be());
+      load(line);
+      wait_idle();
+    end
+  endtask
+
+  // More misses than MSHRs, behind a slow memory
+  task automatic test_mshr_full();
+    for (int unsigned count = 0; count < L2_MSHRS * 2; count++) begin
+      load(line_in_set(count % L2_SETS, 1 + count / L2_SETS));
+    end
+    wait_idle();
+    if (replays == 0) begin
+      fail("no replay seen");
+    end
+  endtask
+
+  // Random traffic over a few sets with more lines than ways
+  task automatic test_random();
+    for (int unsigned count = 0; count < op_count; count++) begin
+      line_addr_t line;
+      kd_scope_e  scope;
+      line = line_in_set($urandom_range(random_sets - 1) % L2_SETS,
+                         $urandom_range(L2_WAYS + random_extra));
+      scope = kd_scope_e'($urandom_range(2));
+      unique case ($urandom_range(
+          19
+      ))
+        0:                      send(XOP_ATOMIC, SCOPE_DEV, line, byte_mask_t'(64'hf), '0);
+        1:                      send(XOP_SYS_REL, SCOPE_SYS, line, '0, '0);
+        2, 3, 4, 5, 6, 7, 8, 9: store(line, random_be(), scope);
+        default:                load(line, scope);
+      endcase
+    end
+    wait_idle();
+  endtask
+
+  // Hits on resident lines at full rate. Each slice must keep up with 0.9
+  // requests per cycle for the L2-resident stream.
+  task automatic test_stream();
+    longint      started;
+    real         rate;
+    int unsigned first;
+    for (int unsigned index = 0; index < 256; index++) begin
+      load(line_in_set(index % L2_SETS, 1 + index / L2_SETS));
+    end
+    wait_idle();
+    first   = received;
+    started = cycle;
+    for (int unsigned count = 0; count < op_count; count++) begin
+      int unsigned index;
+      index = $urandom_range(255);
+      load(line_in_set(index % L2_SETS, 1 + index / L2_SETS));
+    end
+    while (expected.size() != 0) begin
+      @(posedge clk);
+    end
+    rate = real'(received - first) / real'(cycle - started);
+    $display("stream: %0d loads in %0d cycles, %0.3f per cycle", received - first, cycle - started,
+             rate);
+    if (rate < 0.9) begin
+      fail($sformatf("stream rate %0.3f below 0.9", rate));
+    end
+  endtask
+
+  // Every read of one line returns SLVERR. Loads of it, joined or not, are
+  // answered with err and the line is never installed full. The ways of the
+  // set are dirtied first, so a stale dirty mask left in the way that the
+  // failed line takes would reach memory with the later store.
+  task automatic test_read_error();
+    line_addr_t bad;
+    for (int unsigned tag = 0; tag < L2_WAYS; tag++) begin
+      store(line_in_set(6, 100 + tag), byte_mask_t'(64'h0f0f_0f0f_0f0f_0f0f) << (tag % 4));
+    end
+    wait_idle();
+    bad            = line_in_set(6, 3);
+    bad_lines[bad] = 1'b1;
+    for (int unsigned round = 0; round < 6; round++) begin
+      load(bad);
+      load(line_in_set(6, 4 + round));
+      load(bad, SCOPE_DEV);
+      load(bad);
+      wait_idle();
+    end
+    if (read_errors == 0) begin
+      fail("no read error reported");
+    end
+    bad_lines.delete();
+    store(bad, byte_mask_t'(64'h8000_0000_0000_0001));
+    for (int unsigned tag = 0; tag < 2 * L2_WAYS; tag++) begin
+      load(line_in_set(6, 200 + tag));
+    end
+    load(bad);
+    wait_idle();
+  endtask
+
+  // Two-way sets only. Line X is written back and held there by a slow B,
+  // written again in full, and evicted a second time by the load just ahead
+  // of a load of X. That load must not take the older write-back entry.
+  task automatic test_forward_behind_evict();
+    line_addr_t line_x;
+    line_x = line_in_set(1, 10);
+    for (int unsigned round = 0; round < 4; round++) begin
+      line_addr_t line_a;
+      line_addr_t line_b;
+      line_addr_t line_c;
+      line_a = line_in_set(1, 20 + 3 * round);
+      line_b = line_in_set(1, 21 + 3 * round);
+      line_c = line_in_set(1, 22 + 3 * round);
+      store(line_x, '1);
+      wait_idle();
+      load(line_a);
+      wait_idle();
+      load(line_b);
+      wait_idle();
+      store(line_x, '1);
+      wait_idle();
+      load(line_b);
+      wait_idle();
+      load(line_c);
+      load(line_x);
+      wait_idle();
+      repeat (2 * write_lat_max) @(posedge clk);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+
+  // Reset falls before the first clock edge, so every flop sees it
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "first_access";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rsp_ready_pct=%d", rsp_ready_pct)) rsp_ready_pct = 80;
+    if (!$value$plusargs("ar_ready_pct=%d", ar_ready_pct)) ar_ready_pct = 70;
+    if (!$value$plusargs("aw_ready_pct=%d", aw_ready_pct)) aw_ready_pct = 70;
+    if (!$value$plusargs("w_ready_pct=%d", w_ready_pct)) w_ready_pct = 70;
+    if (!$value$plusargs("read_lat_min=%d", read_lat_min)) read_lat_min = 4;
+    if (!$value$plusargs("read_lat_max=%d", read_lat_max)) read_lat_max = 40;
+    if (!$value$plusargs("write_lat_min=%d", write_lat_min)) write_lat_min = 4;
+    if (!$value$plusargs("write_lat_max=%d", write_lat_max)) write_lat_max = 40;
+    if (!$value$plusargs("ops=%d", op_count)) op_count = 2000;
+    if (!$value$plusargs("sets=%d", random_sets)) random_sets = 8;
+    if (!$value$plusargs("extra_lines=%d", random_extra)) random_extra = 8;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+
+    cycle            = 0;
+    errors           = 0;
+    next_tag         = 0;
+    credits_returned = 0;
+    credits_used     = 0;
+    sent             = 0;
+    received         = 0;
+    hits             = 0;
+    misses           = 0;
+    write_backs      = 0;
+    replays          = 0;
+    reads_issued     = 0;
+    forwards         = 0;
+    joins            = 0;
+    reissues         = 0;
+    conflicts        = 0;
+    refetches        = 0;
+    read_errors      = 0;
+    request_errors   = 0;
+    counted          = 0;
+    req              = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    check_reset();
+    case (test_name)
+      "first_access":         test_first_access();
+      "mix":                  test_mix();
+      "evict":                test_evict();
+      "read_behind_write":    test_read_behind_write();
+      "mshr_full":            test_mshr_full();
+      "random":               test_random();
+      "stream":               test_stream();
+      "read_error":           test_read_error();
+      "forward_behind_evict": test_forward_behind_evict();
+      default:                fail($sformatf("unknown test %s", test_name));
+    endcase
+    sweep();
+
+    $display("%s: %0d requests, %0d responses, %0d hits, %0d misses, %0d write-backs", test_name,
+             sent, received, hits, misses, write_backs);
+    $display("%0d replays, %0d reads, %0d forwards, %0d joins", replays, reads_issued, forwards,
+             joins);
+    $display("%0d re-issued, %0d refetches, %0d bank stalls", reissues, refetches, conflicts);
+    if (hits + misses != counted) begin
+      fail($sformatf("%0d hits and %0d misses for %0d loads and stores", hits, misses, counted));
+    end
+    if (refused_lines.size() != 0 && request_errors == 0) begin
+      fail("no request error reported");
+    end
+    if (errors == 0 && expected.size() == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches, %0d responses missing", errors, expected.size());
+    end
+    $finish;
+  end
+
+  initial begin
+    #(10 * WatchdogCycles);
+    $display("TEST FAILED: watchdog, %0d responses missing", expected.size());
+    foreach (expected[tag]) begin
+      $display("  waiting for tag %0d", tag);
+    end
+    $finish;
+  end
+
+endmodule

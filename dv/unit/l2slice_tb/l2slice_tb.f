@@ -1,0 +1,13 @@
+// ============================================================================
+// l2slice_tb.f
+// Sources of the slice testbench
+// ============================================================================
+
++incdir+rtl
++incdir+dv/unit/l2slice_tb
+-f rtl/kd_prim.f
+-f rtl/kd_ram_sim.f
+-f rtl/kd_l2.f
+dv/unit/l2slice_tb/tb_l2slice_pkg.sv
+dv/unit/l2slice_tb/tb_l2slice_memory.sv
+dv/unit/l2slice_tb/tb_l2slice.sv

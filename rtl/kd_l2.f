@@ -1,0 +1,13 @@
+// ============================================================================
+// kd_l2.f
+// L2 slice sources
+// ============================================================================
+
+rtl/l2/kd_l2_pkg.sv
+rtl/l2/kd_mshr.sv
+rtl/l2/kd_l2action.sv
+rtl/l2/kd_l2tag.sv
+rtl/l2/kd_l2data.sv
+rtl/l2/kd_evict.sv
+rtl/l2/kd_axi.sv
+rtl/l2/kd_l2slice.sv

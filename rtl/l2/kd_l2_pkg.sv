@@ -1,0 +1,270 @@
+// ============================================================================
+// kd_l2_pkg.sv
+// L2 slice internal types and replacement functions
+// ============================================================================
+
+package kd_l2_pkg;
+
+  import kd_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+
+  // verilog_format: off
+  localparam int unsigned BANKS          = 4;
+  localparam int unsigned BANK_W         = $clog2(BANKS);
+  localparam int unsigned BANK_ROWS      = L2_SETS * L2_WAYS / BANKS;
+  localparam int unsigned ROW_W          = $clog2(BANK_ROWS);
+  localparam int unsigned ENTRY_W        = $bits(kd_l2_tag_entry_t);
+  localparam int unsigned TAG_ROW_W      = L2_WAYS * ENTRY_W;
+  localparam int unsigned PLRU_W         = L2_WAYS - 1;
+  localparam int unsigned PLRU_LEVELS    = L2_WAY_W;
+  localparam int unsigned SLOT_W         = $clog2(INGRESS_DEPTH);
+  localparam int unsigned COUNT_W        = TARGET_W + 1;
+  localparam int unsigned PAYLOAD_ROWS   = L2_MSHRS * L2_TARGETS;
+  localparam int unsigned PAYLOAD_ADDR_W = $clog2(PAYLOAD_ROWS);
+  // verilog_format: on
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [PLRU_W-1:0] plru_t;
+  typedef logic [L2_WAYS-1:0] way_vec_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [TARGET_W-1:0] target_idx_t;
+  typedef logic [COUNT_W-1:0] target_count_t;
+  typedef logic [L2_MSHRS-1:0] mshr_vec_t;
+
+  typedef kd_l2_tag_entry_t [L2_WAYS-1:0] tag_row_t;
+
+  // --------------------------------------------------------------------------
+  // Pipeline op
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    SOURCE_CORE   = 2'd0,
+    SOURCE_FILL   = 2'd1,
+    SOURCE_TARGET = 2'd2
+  } kd_l2_source_e;
+
+  // Fill ops carry the MSHR index and memory data. Re-issued targets carry the
+  // MSHR index and their own request fields.
+  typedef struct packed {
+    kd_l2_source_e source;
+    kd_xop_e       op;
+    kd_scope_e     scope;
+    kd_amo_e       amo;
+    kd_amo_size_e  size;
+    core_id_t      src;
+    src_tag_t      tag;
+    line_addr_t    addr;
+    byte_mask_t    be;
+    line_data_t    data;
+    amo_data_t     compare;
+    mshr_id_t      mshr;
+    logic          refetch;
+    logic          err;
+    slot_t         slot;
+  } kd_l2_op_t;
+
+  // --------------------------------------------------------------------------
+  // MSHR view and commands
+  // --------------------------------------------------------------------------
+
+  // Store data, byte enable and compare value of one target
+  typedef struct packed {
+    line_data_t data;
+    byte_mask_t be;
+    amo_data_t  compare;
+  } kd_mshr_payload_t;
+
+  typedef struct packed {
+    l2_way_t                          way;
+    logic                             sys;
+    logic                             fresh_sys;
+    byte_mask_t                       merge_mask;
+    target_idx_t                      head;
+    target_count_t                    tail;
+    kd_mshr_target_t [L2_TARGETS-1:0] targets;
+  } kd_mshr_info_t;
+
+  typedef enum logic [2:0] {
+    MSHR_NONE    = 3'd0,
+    MSHR_ALLOC   = 3'd1,
+    MSHR_JOIN    = 3'd2,
+    MSHR_FILL    = 3'd3,
+    MSHR_POP     = 3'd4,
+    MSHR_REFETCH = 3'd5
+  } kd_mshr_cmd_e;
+
+  // fwd_plain and fwd_sys say whether the write-back entry seen at allocation
+  // may be forwarded to a request below system scope and at system scope.
+  typedef struct packed {
+    kd_mshr_cmd_e     cmd;
+    mshr_id_t         id;
+    line_addr_t       addr;
+    l2_way_t          way;
+    logic             sys;
+    logic             mask_known;
+    logic             fwd_plain;
+    logic             fwd_sys;
+    wb_id_t           fwd_id;
+    target_count_t    lead;
+    logic             err;
+    kd_mshr_target_t  target;
+    kd_mshr_payload_t payload;
+  } kd_mshr_cmd_t;
+
+  // --------------------------------------------------------------------------
+  // Data stage op
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    WRITE_MERGE = 2'd0,
+    WRITE_ALLOC = 2'd1,
+    WRITE_FILL  = 2'd2
+  } kd_l2_write_e;
+
+  typedef enum logic [1:0] {
+    DATA_ZERO   = 2'd0,
+    DATA_READ   = 2'd1,
+    DATA_MERGED = 2'd2
+  } kd_l2_rsp_data_e;
+
+  typedef struct packed {
+    core_id_t src;
+    src_tag_t tag;
+  } kd_l2_dest_t;
+
+  // A fill answers its leading loads one per cycle from rsp_dest. Every other
+  // op answers at most one request, from rsp_dest[0].
+  typedef struct packed {
+    logic                         read;
+    logic                         write;
+    kd_l2_write_e                 mode;
+    logic                         keep_mask;
+    bank_t                        bank;
+    row_t                         row;
+    line_data_t                   data;
+    byte_mask_t                   be;
+    logic                         evict;
+    line_addr_t                   evict_addr;
+    logic                         evict_full;
+    logic                         evict_sys;
+    logic                         mask_to_mshr;
+    mshr_id_t                     mshr;
+    target_count_t                rsp_count;
+    kd_xrsp_kind_e                rsp_kind;
+    logic                         rsp_err;
+    kd_l2_rsp_data_e              rsp_data;
+    kd_l2_dest_t [L2_TARGETS-1:0] rsp_dest;
+  } kd_l2_dop_t;
+
+  // --------------------------------------------------------------------------
+  // Lookup result and action
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic             hit;
+    l2_way_t          hit_way;
+    kd_l2_tag_entry_t hit_entry;
+    logic             fresh;
+    logic             victim_found;
+    l2_way_t          victim_way;
+    kd_l2_tag_entry_t victim_entry;
+    way_vec_t         locked;
+    logic             mshr_hit;
+    mshr_id_t         mshr_id;
+    logic             wb_hit;
+    kd_wb_match_t     wb;
+    logic             wb_pending;
+  } kd_l2_lookup_t;
+
+  // fill_full is the F bit of an installed line before its MSHR current bit
+  // is applied at P4.
+  typedef struct packed {
+    logic             replay;
+    logic             tag_write;
+    l2_way_t          way;
+    kd_l2_tag_entry_t entry;
+    logic             fill;
+    logic             fill_full;
+    logic             fill_err;
+    logic             journal;
+    logic             plru_touch;
+    logic             cmd_valid;
+    kd_mshr_cmd_t     cmd;
+    logic             dop_valid;
+    kd_l2_dop_t       dop;
+    logic             take_wb;
+    logic             count_hit;
+    logic             count_miss;
+  } kd_l2_action_t;
+
+  // --------------------------------------------------------------------------
+  // Address helpers
+  // --------------------------------------------------------------------------
+
+  function automatic row_t row_of(l2_set_t set, l2_way_t way);
+    return row_t'(((32'(set) >> BANK_W) << L2_WAY_W) | 32'(way));
+  endfunction
+
+  function automatic mshr_vec_t mshr_onehot(mshr_id_t id);
+    return mshr_vec_t'(1) << id;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tree PLRU
+  // --------------------------------------------------------------------------
+
+  // Node n has children 2n+1 and 2n+2. A clear bit sends the victim search to
+  // the lower half, and every access points the nodes on its path away.
+  function automatic plru_t plru_touch(plru_t bits, l2_way_t way);
+    plru_t       next;
+    int unsigned node;
+    logic        upper;
+    next = bits;
+    node = 0;
+    for (int unsigned level = 0; level < PLRU_LEVELS; level++) begin
+      upper      = way[PLRU_LEVELS-1-level];
+      next[node] = !upper;
+      node       = 2 * node + 1 + 32'(upper);
+    end
+    return next;
+  endfunction
+
+  // Walk toward the least recently used half, unless that half has no way
+  // left to choose.
+  function automatic l2_way_t plru_victim(plru_t bits, way_vec_t allowed);
+    l2_way_t     way;
+    int unsigned node;
+    logic        upper;
+    way_vec_t    lower_half;
+    way_vec_t    upper_half;
+    way  = '0;
+    node = 0;
+    for (int unsigned level = 0; level < PLRU_LEVELS; level++) begin
+      lower_half = '0;
+      upper_half = '0;
+      for (int unsigned candidate = 0; candidate < L2_WAYS; candidate++) begin
+        if ((candidate >> (PLRU_LEVELS - level)) == (32'(way) >> (PLRU_LEVELS - level))) begin
+          if (candidate[PLRU_LEVELS-1-level]) begin
+            upper_half[candidate] = 1'b1;
+          end else begin
+            lower_half[candidate] = 1'b1;
+          end
+        end
+      end
+      upper = bits[node];
+      if (upper && (allowed & upper_half) == '0) begin
+        upper = 1'b0;
+      end else if (!upper && (allowed & lower_half) == '0) begin
+        upper = 1'b1;
+      end
+      way[PLRU_LEVELS-1-level] = upper;
+      node                     = 2 * node + 1 + 32'(upper);
+    end
+    return way;
+  endfunction
+
+endpackage

@@ -1,0 +1,365 @@
+// ============================================================================
+// kd_l2action.sv
+// L2 pipeline action and replay decision
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_l2action
+  import kd_pkg::*;
+  import kd_l2_pkg::*;
+(
+  input  slice_id_t     slice_id_i,
+  input  epoch_t        epoch_i,
+  // The ingress slot and the lock vector are not needed to decide
+  // verilator lint_off UNUSEDSIGNAL
+  input  kd_l2_op_t     op_i,
+  input  kd_l2_lookup_t lookup_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  kd_mshr_info_t info_i,
+  input  logic          alloc_found_i,
+  input  mshr_id_t      alloc_id_i,
+  input  logic          wb_credit_avail_i,
+  output kd_l2_action_t action_o
+);
+
+  localparam target_count_t TargetsMax = target_count_t'(L2_TARGETS);
+
+  // verilator lint_off UNUSEDSIGNAL
+  kd_l2_op_t        op;
+  kd_wb_match_t     wb;
+  // verilator lint_on UNUSEDSIGNAL
+  l2_set_t          set;
+  logic             sys_req;
+  logic             be_all;
+  logic             be_none;
+  kd_mshr_target_t  op_target;
+  logic             victim_dirty;
+  logic             fwd_fresh_plain;
+  logic             fwd_fresh_sys;
+  logic             fwd_allowed;
+  l2_tag_t          line_tag;
+  logic             fill_dirty;
+
+  logic             need_replay;
+  logic             tag_write;
+  l2_way_t          write_way;
+  kd_l2_tag_entry_t write_entry;
+  logic             fill_full;
+  logic             plru_touch_en;
+  logic             cmd_valid;
+  kd_mshr_cmd_t     cmd;
+  logic             dop_valid;
+  kd_l2_dop_t       dop;
+  logic             take_wb;
+  logic             count_hit;
+  logic             count_miss;
+  logic             journal_append;
+
+  assign op                = op_i;
+  assign set               = set_of(op_i.addr);
+  assign sys_req           = (op.scope == SCOPE_SYS);
+  assign be_all            = (op.be == '1);
+  assign be_none           = (op.be == '0);
+  assign line_tag          = tag_of(op.addr);
+  assign fill_dirty        = (info_i.merge_mask != '0);
+
+  assign op_target.op      = op.op;
+  assign op_target.scope   = op.scope;
+  assign op_target.amo     = op.amo;
+  assign op_target.size    = op.size;
+  assign op_target.src     = op.src;
+  assign op_target.tag     = op.tag;
+  assign op_target.refetch = 1'b0;
+
+  assign victim_dirty      = lookup_i.victim_entry.valid && lookup_i.victim_entry.dirty;
+  assign wb                = lookup_i.wb;
+  assign fwd_allowed       = lookup_i.wb_hit && wb.full && !lookup_i.wb_pending;
+  assign fwd_fresh_plain   = fwd_allowed && (!wb.sys || wb.current);
+  assign fwd_fresh_sys     = fwd_allowed && wb.sys && wb.current;
+
+  // Store into a present line. A store that finds the line not fresh for its
+  // scope drops F and restarts E, so only its dirty bytes count as valid.
+  function automatic kd_l2_tag_entry_t store_entry(kd_l2_tag_entry_t old, logic sys, logic fresh,
+                                                   epoch_t line_epoch);
+    kd_l2_tag_entry_t updated;
+    updated       = old;
+    updated.dirty = 1'b1;
+    if (!fresh) begin
+      updated.full  = 1'b0;
+      updated.epoch = line_epoch;
+    end
+    if (sys) begin
+      updated.sys = 1'b1;
+    end
+    return updated;
+  endfunction
+
+  function automatic kd_l2_tag_entry_t new_entry(l2_tag_t tag, logic full, logic sys, logic dirty,
+                                                 epoch_t line_epoch);
+    kd_l2_tag_entry_t entry;
+    entry.tag       = tag;
+    entry.valid     = 1'b1;
+    entry.full      = full;
+    entry.sys       = sys;
+    entry.dirty     = dirty;
+    entry.journaled = 1'b0;
+    entry.epoch     = line_epoch;
+    return entry;
+  endfunction
+
+  function automatic kd_l2_dest_t [L2_TARGETS-1:0] single_dest(core_id_t src, src_tag_t tag);
+    kd_l2_dest_t [L2_TARGETS-1:0] dest;
+    dest        = '0;
+    dest[0].src = src;
+    dest[0].tag = tag;
+    return dest;
+  endfunction
+
+  always_comb begin
+    need_replay   = 1'b0;
+    tag_write     = 1'b0;
+    write_way     = lookup_i.hit_way;
+    write_entry   = lookup_i.hit_entry;
+    fill_full     = 1'b0;
+    plru_touch_en = 1'b0;
+    cmd_valid     = 1'b0;
+    cmd           = '0;
+    dop_valid     = 1'b0;
+    dop           = '0;
+    take_wb       = 1'b0;
+    count_hit     = 1'b0;
+    count_miss    = 1'b0;
+
+    cmd.id        = lookup_i.mshr_id;
+    cmd.addr      = op.addr;
+    cmd.target    = op_target;
+    cmd.payload   = '{data: op.data, be: op.be, compare: op.compare};
+
+    dop.bank      = bank_t'(set);
+    dop.row       = row_of(set, lookup_i.hit_way);
+    dop.data      = op.data;
+    dop.be        = op.be;
+    dop.mshr      = op.mshr;
+    dop.rsp_count = target_count_t'(1);
+    dop.rsp_kind  = XRSP_DATA;
+    dop.rsp_dest  = single_dest(op.src, op.tag);
+
+    unique case (op.source)
+
+      // Core requests
+      SOURCE_CORE: begin
+        if (op.op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ}) begin
+          dop_valid    = 1'b1;
+          dop.rsp_kind = (op.op == XOP_ATOMIC) ? XRSP_DATA : XRSP_FENCE;
+          dop.rsp_err  = 1'b1;
+        end else if (lookup_i.mshr_hit) begin
+          if (info_i.tail == TargetsMax) begin
+            need_replay = 1'b1;
+          end else begin
+            cmd_valid  = 1'b1;
+            cmd.cmd    = MSHR_JOIN;
+            count_miss = 1'b1;
+          end
+        end else if (op.op == XOP_READ) begin
+          if (lookup_i.hit && lookup_i.hit_entry.full && lookup_i.fresh) begin
+            dop_valid     = 1'b1;
+            dop.read      = 1'b1;
+            dop.rsp_data  = DATA_READ;
+            plru_touch_en = 1'b1;
+            count_hit     = 1'b1;
+          end else if (!alloc_found_i) begin
+            need_replay = 1'b1;
+          end else if (lookup_i.hit) begin
+            // A partial or stale line gives its dirty bytes as the merge mask
+            tag_write        = 1'b1;
+            write_entry.full = 1'b0;
+            if (sys_req && !lookup_i.hit_entry.sys) begin
+              write_entry.sys   = 1'b1;
+              write_entry.epoch = epoch_i;
+            end
+            plru_touch_en    = 1'b1;
+            cmd_valid        = 1'b1;
+            cmd.cmd          = MSHR_ALLOC;
+            cmd.id           = alloc_id_i;
+            cmd.way          = lookup_i.hit_way;
+            cmd.sys          = write_entry.sys;
+            cmd.mask_known   = !lookup_i.hit_entry.dirty;
+            cmd.fwd_plain    = fwd_fresh_plain;
+            cmd.fwd_sys      = fwd_fresh_sys;
+            cmd.fwd_id       = wb.id;
+            dop_valid        = lookup_i.hit_entry.dirty;
+            dop.read         = 1'b1;
+            dop.mask_to_mshr = 1'b1;
+            dop.mshr         = alloc_id_i;
+            dop.rsp_count    = '0;
+            count_miss       = 1'b1;
+          end else if (!lookup_i.victim_found || (victim_dirty && !wb_credit_avail_i)) begin
+            need_replay = 1'b1;
+          end else begin
+            tag_write      = 1'b1;
+            write_way      = lookup_i.victim_way;
+            write_entry    = new_entry(line_tag, 1'b0, sys_req, 1'b0, epoch_i);
+            plru_touch_en  = 1'b1;
+            cmd_valid      = 1'b1;
+            cmd.cmd        = MSHR_ALLOC;
+            cmd.id         = alloc_id_i;
+            cmd.way        = lookup_i.victim_way;
+            cmd.sys        = sys_req;
+            cmd.mask_known = 1'b1;
+            cmd.fwd_plain  = fwd_fresh_plain;
+            cmd.fwd_sys    = fwd_fresh_sys;
+            cmd.fwd_id     = wb.id;
+            take_wb        = victim_dirty;
+            dop_valid      = victim_dirty;
+            dop.read       = 1'b1;
+            dop.evict      = 1'b1;
+            dop.row        = row_of(set, lookup_i.victim_way);
+            dop.rsp_count  = '0;
+            count_miss     = 1'b1;
+          end
+        end else if (be_none) begin
+          dop_valid    = 1'b1;
+          dop.rsp_kind = XRSP_ACK;
+          count_hit    = lookup_i.hit;
+          count_miss   = !lookup_i.hit;
+        end else if (lookup_i.hit) begin
+          tag_write     = 1'b1;
+          write_entry   = store_entry(lookup_i.hit_entry, sys_req, lookup_i.fresh, epoch_i);
+          plru_touch_en = 1'b1;
+          dop_valid     = 1'b1;
+          dop.read      = !be_all;
+          dop.write     = 1'b1;
+          dop.mode      = WRITE_MERGE;
+          dop.keep_mask = lookup_i.hit_entry.dirty;
+          dop.rsp_kind  = XRSP_ACK;
+          count_hit     = 1'b1;
+        end else if (!lookup_i.victim_found || (victim_dirty && !wb_credit_avail_i)) begin
+          need_replay = 1'b1;
+        end else begin
+          // Store without fetch, only the written bytes are valid
+          tag_write     = 1'b1;
+          write_way     = lookup_i.victim_way;
+          write_entry   = new_entry(line_tag, 1'b0, sys_req, 1'b1, epoch_i);
+          plru_touch_en = 1'b1;
+          take_wb       = victim_dirty;
+          dop_valid     = 1'b1;
+          dop.read      = victim_dirty;
+          dop.evict     = victim_dirty;
+          dop.write     = 1'b1;
+          dop.mode      = WRITE_ALLOC;
+          dop.row       = row_of(set, lookup_i.victim_way);
+          dop.rsp_kind  = XRSP_ACK;
+          count_miss    = 1'b1;
+        end
+      end
+
+      // Fill install and leading loads
+      SOURCE_FILL: begin
+        tag_write             = 1'b1;
+        write_way             = info_i.way;
+        write_entry           = new_entry(line_tag, 1'b0, info_i.sys, fill_dirty, epoch_i);
+        write_entry.journaled = lookup_i.hit_entry.journaled;
+        fill_full             = !op.err && (!info_i.sys || info_i.fresh_sys);
+        plru_touch_en         = 1'b1;
+        cmd_valid             = 1'b1;
+        cmd.cmd               = MSHR_FILL;
+        cmd.id                = op.mshr;
+        cmd.err               = op.err;
+        dop_valid             = 1'b1;
+        dop.read              = fill_dirty && !op.err;
+        dop.write             = !op.err;
+        dop.mode              = WRITE_FILL;
+        dop.be                = info_i.merge_mask;
+        dop.row               = row_of(set, info_i.way);
+        dop.rsp_data          = DATA_MERGED;
+        dop.rsp_err           = op.err;
+        dop.rsp_dest          = '0;
+        cmd.lead              = '0;
+        for (int unsigned k = 0; k < L2_TARGETS; k++) begin
+          automatic int unsigned slot = 32'(info_i.head) + k;
+          automatic target_idx_t index = target_idx_t'(slot);
+          if (slot < 32'(info_i.tail) && cmd.lead == target_count_t'(k)
+              && info_i.targets[index].op == XOP_READ && !info_i.targets[index].refetch)
+          begin
+            cmd.lead            = cmd.lead + 1'b1;
+            dop.rsp_dest[k].src = info_i.targets[index].src;
+            dop.rsp_dest[k].tag = info_i.targets[index].tag;
+          end
+        end
+        dop.rsp_count = cmd.lead;
+      end
+
+      // Re-issued targets see the line as full and fresh
+      SOURCE_TARGET: begin
+        cmd_valid = 1'b1;
+        cmd.cmd   = MSHR_POP;
+        cmd.id    = op.mshr;
+        dop.row   = row_of(set, info_i.way);
+        if (op.err || !(op.op inside {XOP_READ, XOP_WRITE})) begin
+          dop_valid    = 1'b1;
+          dop.rsp_kind = (op.op == XOP_WRITE) ? XRSP_ACK : XRSP_DATA;
+          dop.rsp_err  = 1'b1;
+        end else if (op.refetch) begin
+          cmd.cmd          = MSHR_REFETCH;
+          cmd.mask_known   = !lookup_i.hit_entry.dirty;
+          dop_valid        = lookup_i.hit_entry.dirty;
+          dop.read         = 1'b1;
+          dop.mask_to_mshr = 1'b1;
+          dop.rsp_count    = '0;
+        end else if (op.op == XOP_READ) begin
+          dop_valid     = 1'b1;
+          dop.read      = 1'b1;
+          dop.rsp_data  = DATA_READ;
+          plru_touch_en = 1'b1;
+        end else if (be_none) begin
+          dop_valid    = 1'b1;
+          dop.rsp_kind = XRSP_ACK;
+        end else begin
+          tag_write     = 1'b1;
+          write_way     = info_i.way;
+          write_entry   = store_entry(lookup_i.hit_entry, sys_req, 1'b1, epoch_i);
+          plru_touch_en = 1'b1;
+          dop_valid     = 1'b1;
+          dop.read      = !be_all;
+          dop.write     = 1'b1;
+          dop.mode      = WRITE_MERGE;
+          dop.keep_mask = lookup_i.hit_entry.dirty;
+          dop.rsp_kind  = XRSP_ACK;
+        end
+      end
+
+      default: ;
+    endcase
+
+    // Victim write-back
+    dop.evict_addr = line_of(slice_id_i, set, lookup_i.victim_entry.tag);
+    dop.evict_sys = lookup_i.victim_entry.sys;
+    dop.evict_full = lookup_i.victim_entry.full
+        && (!lookup_i.victim_entry.sys || lookup_i.victim_entry.epoch == epoch_i);
+
+    // Journal an S and dirty line once
+    journal_append = tag_write && write_entry.sys && write_entry.dirty && !write_entry.journaled;
+    if (journal_append) begin
+      write_entry.journaled = 1'b1;
+    end
+  end
+
+  assign action_o.replay     = need_replay;
+  assign action_o.tag_write  = tag_write;
+  assign action_o.way        = write_way;
+  assign action_o.entry      = write_entry;
+  assign action_o.fill       = (op.source == SOURCE_FILL);
+  assign action_o.fill_full  = fill_full;
+  assign action_o.fill_err   = (op.source == SOURCE_FILL) && op.err;
+  assign action_o.journal    = journal_append;
+  assign action_o.plru_touch = plru_touch_en;
+  assign action_o.cmd_valid  = cmd_valid;
+  assign action_o.cmd        = cmd;
+  assign action_o.dop_valid  = dop_valid;
+  assign action_o.dop        = dop;
+  assign action_o.take_wb    = take_wb;
+  assign action_o.count_hit  = count_hit && (op.source == SOURCE_CORE);
+  assign action_o.count_miss = count_miss && (op.source == SOURCE_CORE);
+
+endmodule

@@ -1,0 +1,256 @@
+// ============================================================================
+// kd_l2data.sv
+// L2 data and dirty-mask banks with byte merging
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_l2data
+  import kd_pkg::*;
+  import kd_l2_pkg::*;
+(
+  input logic      clk_i,
+  input logic      rst_ni,
+  input slice_id_t slice_id_i,
+
+  input  logic       dop_valid_i,
+  input  kd_l2_dop_t dop_i,
+  output logic       stall_o,
+  input  line_addr_t probe_addr_i,
+  output logic       probe_hit_o,
+
+  output logic     rsp_valid_o,
+  input  logic     rsp_ready_i,
+  output kd_xrsp_t rsp_o,
+
+  output logic         wb_valid_o,
+  output kd_wb_alloc_t wb_o,
+
+  output logic       mask_valid_o,
+  output mshr_id_t   mask_id_o,
+  output byte_mask_t mask_o
+);
+
+  function automatic line_data_t merge_bytes(line_data_t base, line_data_t over, byte_mask_t sel);
+    line_data_t merged;
+    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+      merged[lane*8+:8] = sel[lane] ? over[lane*8+:8] : base[lane*8+:8];
+    end
+    return merged;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stage registers
+  // --------------------------------------------------------------------------
+
+  logic          d0_valid_q;
+  kd_l2_dop_t    d0_q;
+  logic          d1_valid_q;
+  kd_l2_dop_t    d1_q;
+  logic          d2_valid_q;
+  // The bank and merge fields are done with once the op reaches D2
+  // verilator lint_off UNUSEDSIGNAL
+  kd_l2_dop_t    d2_q;
+  // verilator lint_on UNUSEDSIGNAL
+  line_data_t    d2_old_data_q;
+  byte_mask_t    d2_old_mask_q;
+  line_data_t    d2_new_data_q;
+  byte_mask_t    d2_new_mask_q;
+  target_count_t d2_sent_q;
+
+  logic          d2_last;
+  logic          d2_advance;
+  logic          conflict;
+  logic          same_bank;
+  logic          front_advance;
+
+  // --------------------------------------------------------------------------
+  // Stall
+  // --------------------------------------------------------------------------
+
+  // A fill holds D2 until every leading load has its response. A read in D0
+  // waits while D2 writes the same bank, and D1 takes a bubble.
+  assign d2_last       = (d2_sent_q + 1'b1 >= d2_q.rsp_count);
+  assign d2_advance    = !d2_valid_q || d2_q.rsp_count == '0 || (rsp_ready_i && d2_last);
+  assign same_bank     = (d0_q.bank == d2_q.bank);
+  assign conflict      = d0_valid_q && d0_q.read && d2_valid_q && d2_q.write && same_bank;
+  assign front_advance = d2_advance && !conflict;
+  assign stall_o       = !front_advance;
+
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
+
+  line_data_t bank_rdata     [BANKS];
+  byte_mask_t bank_mask_rdata[BANKS];
+  line_data_t old_data;
+  byte_mask_t old_mask;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic bank_write;
+    logic bank_read;
+    row_t bank_row;
+
+    assign bank_write = d2_valid_q && d2_q.write && d2_advance && (d2_q.bank == bank_t'(bank));
+    assign bank_read  = d0_valid_q && d0_q.read && front_advance && (d0_q.bank == bank_t'(bank));
+    assign bank_row   = bank_write ? d2_q.row : d0_q.row;
+
+    kd_ram_sp #(
+      .WIDTH(LINE_W),
+      .DEPTH(BANK_ROWS)
+    ) u_data (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (bank_write || bank_read),
+      .we_i   (bank_write),
+      .addr_i (bank_row),
+      .wdata_i(d2_new_data_q),
+      .rdata_o(bank_rdata[bank])
+    );
+
+    kd_ram_sp #(
+      .WIDTH(LINE_BYTES),
+      .DEPTH(BANK_ROWS)
+    ) u_mask (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (bank_write || bank_read),
+      .we_i   (bank_write),
+      .addr_i (bank_row),
+      .wdata_i(d2_new_mask_q),
+      .rdata_o(bank_mask_rdata[bank])
+    );
+
+    `KD_ASSERT(OneAccess_A, !(bank_write && bank_read))
+  end
+
+  assign old_data = bank_rdata[d1_q.bank];
+  assign old_mask = bank_mask_rdata[d1_q.bank];
+
+  // --------------------------------------------------------------------------
+  // D0 and D1
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d0_valid_q <= 1'b0;
+      d0_q       <= '0;
+    end else if (front_advance) begin
+      d0_valid_q <= dop_valid_i;
+      if (dop_valid_i) begin
+        d0_q <= dop_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+      d1_q       <= '0;
+    end else if (front_advance) begin
+      d1_valid_q <= d0_valid_q;
+      d1_q       <= d0_q;
+    end else if (d2_advance) begin
+      d1_valid_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Merge
+  // --------------------------------------------------------------------------
+
+  line_data_t new_data;
+  byte_mask_t new_mask;
+
+  always_comb begin
+    unique case (d1_q.mode)
+      WRITE_ALLOC: begin
+        new_data = d1_q.data;
+        new_mask = d1_q.be;
+      end
+      WRITE_FILL: begin
+        // Dirty bytes win over memory data
+        new_data = merge_bytes(d1_q.data, old_data, d1_q.be);
+        new_mask = d1_q.be;
+      end
+      default: begin
+        // The mask array means nothing for a line that is not dirty
+        new_data = merge_bytes(old_data, d1_q.data, d1_q.be);
+        new_mask = (d1_q.keep_mask ? old_mask : '0) | d1_q.be;
+      end
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // D2 write, write-back and responses
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2_valid_q    <= 1'b0;
+      d2_q          <= '0;
+      d2_old_data_q <= '0;
+      d2_old_mask_q <= '0;
+      d2_new_data_q <= '0;
+      d2_new_mask_q <= '0;
+      d2_sent_q     <= '0;
+    end else if (d2_advance) begin
+      d2_valid_q <= d1_valid_q;
+      d2_sent_q  <= '0;
+      if (d1_valid_q) begin
+        d2_q          <= d1_q;
+        d2_old_data_q <= old_data;
+        d2_old_mask_q <= old_mask;
+        d2_new_data_q <= new_data;
+        d2_new_mask_q <= new_mask;
+      end
+    end else if (rsp_valid_o && rsp_ready_i) begin
+      d2_sent_q <= d2_sent_q + 1'b1;
+    end
+  end
+
+  assign rsp_valid_o = d2_valid_q && (d2_q.rsp_count != '0);
+  assign rsp_o.kind  = d2_q.rsp_kind;
+  assign rsp_o.dst   = d2_q.rsp_dest[target_idx_t'(d2_sent_q)].src;
+  assign rsp_o.src   = slice_id_i;
+  assign rsp_o.tag   = d2_q.rsp_dest[target_idx_t'(d2_sent_q)].tag;
+  assign rsp_o.err   = d2_q.rsp_err;
+
+  always_comb begin
+    unique case (d2_q.rsp_data)
+      DATA_READ:   rsp_o.data = d2_old_data_q;
+      DATA_MERGED: rsp_o.data = d2_new_data_q;
+      default:     rsp_o.data = '0;
+    endcase
+  end
+
+  // A victim read in D0 to D2 reaches kd_evict only at D2, so a lookup in P1
+  // would miss it or see an older entry of the same line.
+  assign probe_hit_o = (d0_valid_q && d0_q.evict && d0_q.evict_addr == probe_addr_i)
+      || (d1_valid_q && d1_q.evict && d1_q.evict_addr == probe_addr_i)
+      || (d2_valid_q && d2_q.evict && d2_q.evict_addr == probe_addr_i);
+
+  always_comb begin
+    wb_o.addr = d2_q.evict_addr;
+    wb_o.data = d2_old_data_q;
+    wb_o.mask = d2_old_mask_q;
+    wb_o.full = d2_q.evict_full;
+    wb_o.sys  = d2_q.evict_sys;
+  end
+
+  assign wb_valid_o   = d2_valid_q && d2_q.evict && d2_advance;
+  assign mask_valid_o = d2_valid_q && d2_q.mask_to_mshr && d2_advance;
+  assign mask_id_o    = d2_q.mshr;
+  assign mask_o       = d2_old_mask_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `KD_ASSERT(ResponseHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
+  `KD_ASSERT(SentInRange_A, d2_valid_q |-> d2_sent_q < d2_q.rsp_count || d2_q.rsp_count == '0)
+  `KD_ASSERT(EvictHasDirt_A, wb_valid_o |-> wb_o.mask != '0)
+  `KD_ASSERT(ReadBeforeMergeUse_A,
+             d1_valid_q && d1_q.write && d1_q.mode == WRITE_MERGE && d1_q.be != '1 |-> d1_q.read)
+
+endmodule

@@ -1,0 +1,563 @@
+// ============================================================================
+// kd_l2slice.sv
+// L2 slice top with ingress, response queue and memory
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_l2slice
+  import kd_pkg::*;
+  import kd_l2_pkg::*;
+(
+  input logic      clk_i,
+  input logic      rst_ni,
+  input slice_id_t slice_id_i,
+
+  input  logic     req_valid_i,
+  input  kd_xreq_t req_i,
+  output logic     req_credit_o,
+
+  output logic     rsp_valid_o,
+  input  logic     rsp_ready_i,
+  output kd_xrsp_t rsp_o,
+
+  output logic       m_axi_aw_valid_o,
+  input  logic       m_axi_aw_ready_i,
+  output kd_axi_aw_t m_axi_aw_o,
+  output logic       m_axi_w_valid_o,
+  input  logic       m_axi_w_ready_i,
+  output kd_axi_w_t  m_axi_w_o,
+  input  logic       m_axi_b_valid_i,
+  output logic       m_axi_b_ready_o,
+  input  kd_axi_b_t  m_axi_b_i,
+  output logic       m_axi_ar_valid_o,
+  input  logic       m_axi_ar_ready_i,
+  output kd_axi_ar_t m_axi_ar_o,
+  input  logic       m_axi_r_valid_i,
+  output logic       m_axi_r_ready_o,
+  input  kd_axi_r_t  m_axi_r_i,
+
+  output logic        far_req_valid_o,
+  input  logic        far_req_ready_i,
+  output kd_far_req_t far_req_o,
+  input  logic        far_rsp_valid_i,
+  output logic        far_rsp_ready_o,
+  input  kd_far_rsp_t far_rsp_i,
+
+  output logic           init_done_o,
+  input  journal_count_t journal_limit_i,
+  input  journal_count_t journal_watermark_i,
+  input  logic           flush_req_i,
+  input  logic           inval_req_i,
+  output logic           walk_busy_o,
+
+  output logic    stat_hit_o,
+  output logic    stat_miss_o,
+  output logic    stat_wb_o,
+  output logic    err_valid_o,
+  output kd_err_e err_kind_o,
+  output paddr_t  err_addr_o
+);
+
+  // verilog_format: off
+  localparam int unsigned RspDepth = 4;
+  localparam int unsigned PtrW     = SLOT_W + 1;
+  localparam int unsigned OwedW    = $clog2(2 * INGRESS_DEPTH + 1);
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [OwedW-1:0] owed_t;
+
+  localparam ptr_t IngressFull  = ptr_t'(INGRESS_DEPTH);
+  localparam owed_t InitCredits = owed_t'(INGRESS_DEPTH);
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
+  // Slice epoch
+  // --------------------------------------------------------------------------
+
+  // No system acquire is executed yet, so the epoch stays at its reset value.
+  epoch_t epoch;
+  logic   epoch_adv;
+
+  assign epoch     = '0;
+  assign epoch_adv = 1'b0;
+
+  // --------------------------------------------------------------------------
+  // Ingress
+  // --------------------------------------------------------------------------
+
+  // Entries are kept until their request passes P3. A replay moves the issue
+  // pointer back to the oldest entry.
+  kd_xreq_t  [INGRESS_DEPTH-1:0] ingress_q;
+  ptr_t                          head_q;
+  ptr_t                          issue_q;
+  ptr_t                          tail_q;
+  logic                          core_valid;
+  logic                          core_ready;
+  kd_l2_op_t                     core_op;
+  kd_xreq_t                      issue_req;
+  logic                          replay;
+  logic                          core_pass;
+  slot_t                         core_pass_slot;
+  logic                          tag_init_done;
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      ingress_q[slot_t'(tail_q)] <= req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      issue_q <= '0;
+      tail_q  <= '0;
+    end else begin
+      if (req_valid_i) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (core_pass) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (replay) begin
+        issue_q <= head_q;
+      end else if (core_valid && core_ready) begin
+        issue_q <= issue_q + 1'b1;
+      end
+    end
+  end
+
+  assign issue_req  = ingress_q[slot_t'(issue_q)];
+  assign core_valid = (issue_q != tail_q);
+
+  always_comb begin
+    core_op         = '0;
+    core_op.source  = SOURCE_CORE;
+    core_op.op      = issue_req.op;
+    core_op.scope   = issue_req.scope;
+    core_op.amo     = issue_req.amo;
+    core_op.size    = issue_req.size;
+    core_op.src     = issue_req.src;
+    core_op.tag     = issue_req.tag;
+    core_op.addr    = issue_req.addr;
+    core_op.be      = issue_req.be;
+    core_op.data    = issue_req.data;
+    core_op.compare = issue_req.compare;
+    core_op.slot    = slot_t'(issue_q);
+  end
+
+  // --------------------------------------------------------------------------
+  // Ingress credits
+  // --------------------------------------------------------------------------
+
+  owed_t owed_q;
+  logic  seeded_q;
+  logic  seed;
+
+  assign seed         = tag_init_done && !seeded_q;
+  assign req_credit_o = (owed_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q   <= '0;
+      seeded_q <= 1'b0;
+    end else begin
+      owed_q   <= owed_q + (seed ? InitCredits : owed_t'(0)) + owed_t'(core_pass)
+          - owed_t'(req_credit_o);
+      seeded_q <= seeded_q || seed;
+    end
+  end
+
+  assign init_done_o = tag_init_done;
+
+  // --------------------------------------------------------------------------
+  // Lookup pipeline
+  // --------------------------------------------------------------------------
+
+  logic          fill_valid;
+  logic          fill_ready;
+  kd_l2_op_t     fill_op;
+  logic          target_valid;
+  logic          target_ready;
+  kd_l2_op_t     target_op;
+  line_addr_t    mshr_lookup_addr;
+  logic          mshr_lookup_hit;
+  mshr_id_t      mshr_lookup_id;
+  way_vec_t      mshr_locked;
+  mshr_id_t      mshr_info_id;
+  kd_mshr_info_t mshr_info;
+  mshr_vec_t     mshr_free;
+  mshr_vec_t     mshr_current;
+  logic          mshr_cmd_valid;
+  kd_mshr_cmd_t  mshr_cmd;
+  line_addr_t    wb_lookup_addr;
+  logic          wb_lookup_hit;
+  kd_wb_match_t  wb_lookup;
+  logic          wb_pending;
+  logic          wb_credit_avail;
+  logic          wb_credit_take;
+  logic          wb_credit_return;
+  logic          stall;
+  logic          dop_valid;
+  kd_l2_dop_t    dop;
+  logic          journal_valid;
+  l2_set_t       journal_set;
+  l2_way_t       journal_way;
+  logic          fill_err_valid;
+  line_addr_t    fill_err_addr;
+
+  kd_l2tag u_tag (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .slice_id_i        (slice_id_i),
+    .epoch_i           (epoch),
+    .init_done_o       (tag_init_done),
+    .fill_valid_i      (fill_valid),
+    .fill_ready_o      (fill_ready),
+    .fill_op_i         (fill_op),
+    .target_valid_i    (target_valid),
+    .target_ready_o    (target_ready),
+    .target_op_i       (target_op),
+    .core_valid_i      (core_valid),
+    .core_ready_o      (core_ready),
+    .core_op_i         (core_op),
+    .replay_o          (replay),
+    .core_pass_o       (core_pass),
+    .core_pass_slot_o  (core_pass_slot),
+    .mshr_lookup_addr_o(mshr_lookup_addr),
+    .mshr_lookup_hit_i (mshr_lookup_hit),
+    .mshr_lookup_id_i  (mshr_lookup_id),
+    .mshr_locked_i     (mshr_locked),
+    .mshr_info_id_o    (mshr_info_id),
+    .mshr_info_i       (mshr_info),
+    .mshr_free_i       (mshr_free),
+    .mshr_current_i    (mshr_current),
+    .mshr_cmd_valid_o  (mshr_cmd_valid),
+    .mshr_cmd_o        (mshr_cmd),
+    .wb_lookup_addr_o  (wb_lookup_addr),
+    .wb_lookup_hit_i   (wb_lookup_hit),
+    .wb_lookup_i       (wb_lookup),
+    .wb_pending_i      (wb_pending),
+    .wb_credit_avail_i (wb_credit_avail),
+    .wb_credit_take_o  (wb_credit_take),
+    .stall_i           (stall),
+    .dop_valid_o       (dop_valid),
+    .dop_o             (dop),
+    .journal_valid_o   (journal_valid),
+    .journal_set_o     (journal_set),
+    .journal_way_o     (journal_way),
+    .stat_hit_o        (stat_hit_o),
+    .stat_miss_o       (stat_miss_o),
+    .fill_err_valid_o  (fill_err_valid),
+    .fill_err_addr_o   (fill_err_addr)
+  );
+
+  // --------------------------------------------------------------------------
+  // Data stage and response queue
+  // --------------------------------------------------------------------------
+
+  logic                                  data_rsp_valid;
+  logic                                  data_rsp_ready;
+  kd_xrsp_t                              data_rsp;
+  logic                                  wb_alloc_valid;
+  logic         [$clog2(RspDepth+1)-1:0] rsp_count;
+  kd_wb_alloc_t                          wb_alloc;
+  logic                                  mask_valid;
+  mshr_id_t                              mask_id;
+  byte_mask_t                            mask;
+
+  kd_l2data u_data (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .slice_id_i  (slice_id_i),
+    .dop_valid_i (dop_valid),
+    .dop_i       (dop),
+    .stall_o     (stall),
+    .probe_addr_i(wb_lookup_addr),
+    .probe_hit_o (wb_pending),
+    .rsp_valid_o (data_rsp_valid),
+    .rsp_ready_i (data_rsp_ready),
+    .rsp_o       (data_rsp),
+    .wb_valid_o  (wb_alloc_valid),
+    .wb_o        (wb_alloc),
+    .mask_valid_o(mask_valid),
+    .mask_id_o   (mask_id),
+    .mask_o      (mask)
+  );
+
+  kd_fifo #(
+    .T    (kd_xrsp_t),
+    .DEPTH(RspDepth)
+  ) u_rsp_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (data_rsp_valid),
+    .in_ready_o (data_rsp_ready),
+    .in_data_i  (data_rsp),
+    .out_valid_o(rsp_valid_o),
+    .out_ready_i(rsp_ready_i),
+    .out_data_o (rsp_o),
+    .count_o    (rsp_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // MSHRs
+  // --------------------------------------------------------------------------
+
+  logic        rd_req_valid;
+  logic        rd_req_ready;
+  kd_rd_req_t  rd_req;
+  logic        mem_fill_valid;
+  logic        mem_fill_ready;
+  kd_fill_t    mem_fill;
+  line_addr_t  check_addr;
+  logic        check_hit;
+  logic        fwd_req_valid;
+  logic        fwd_req_ready;
+  kd_fwd_req_t fwd_req;
+  logic        fwd_rsp_valid;
+  kd_fill_t    fwd_rsp;
+  logic        fwd_rsp_ok;
+
+  kd_mshr u_mshr (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .lookup_addr_i   (mshr_lookup_addr),
+    .lookup_hit_o    (mshr_lookup_hit),
+    .lookup_id_o     (mshr_lookup_id),
+    .lookup_locked_o (mshr_locked),
+    .info_id_i       (mshr_info_id),
+    .info_o          (mshr_info),
+    .free_o          (mshr_free),
+    .current_o       (mshr_current),
+    .cmd_valid_i     (mshr_cmd_valid),
+    .cmd_i           (mshr_cmd),
+    .mask_valid_i    (mask_valid),
+    .mask_id_i       (mask_id),
+    .mask_i          (mask),
+    .fill_valid_o    (fill_valid),
+    .fill_ready_i    (fill_ready),
+    .fill_op_o       (fill_op),
+    .target_valid_o  (target_valid),
+    .target_ready_i  (target_ready),
+    .target_op_o     (target_op),
+    .rd_req_valid_o  (rd_req_valid),
+    .rd_req_ready_i  (rd_req_ready),
+    .rd_req_o        (rd_req),
+    .mem_fill_valid_i(mem_fill_valid),
+    .mem_fill_ready_o(mem_fill_ready),
+    .mem_fill_i      (mem_fill),
+    .check_addr_o    (check_addr),
+    .check_hit_i     (check_hit),
+    .fwd_req_valid_o (fwd_req_valid),
+    .fwd_req_ready_i (fwd_req_ready),
+    .fwd_req_o       (fwd_req),
+    .fwd_rsp_valid_i (fwd_rsp_valid),
+    .fwd_rsp_i       (fwd_rsp),
+    .fwd_rsp_ok_i    (fwd_rsp_ok),
+    .epoch_adv_i     (epoch_adv)
+  );
+
+  // --------------------------------------------------------------------------
+  // Write-back buffer and AXI master
+  // --------------------------------------------------------------------------
+
+  logic                                  wr_req_valid;
+  logic                                  wr_req_ready;
+  kd_wr_req_t                            wr_req;
+  logic                                  wr_rsp_valid;
+  kd_wr_rsp_t                            wr_rsp;
+  // The drain snapshot has no reader until releases are executed
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                  wb_busy         [WB_ENTRIES];
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                  done_valid;
+  kd_wr_rsp_t                            done;
+  line_addr_t                            done_addr;
+  logic       [$clog2(WB_ENTRIES+1)-1:0] wb_credit_count;
+
+  kd_credit #(
+    .MAX(WB_ENTRIES)
+  ) u_wb_credit (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .take_i  (wb_credit_take),
+    .return_i(wb_credit_return),
+    .avail_o (wb_credit_avail),
+    .count_o (wb_credit_count)
+  );
+
+  kd_evict u_evict (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .alloc_valid_i  (wb_alloc_valid),
+    .alloc_i        (wb_alloc),
+    .alloc_credit_o (wb_credit_return),
+    .lookup_addr_i  (wb_lookup_addr),
+    .lookup_hit_o   (wb_lookup_hit),
+    .lookup_o       (wb_lookup),
+    .check_addr_i   (check_addr),
+    .check_hit_o    (check_hit),
+    .fwd_req_valid_i(fwd_req_valid),
+    .fwd_req_ready_o(fwd_req_ready),
+    .fwd_req_i      (fwd_req),
+    .fwd_rsp_valid_o(fwd_rsp_valid),
+    .fwd_rsp_o      (fwd_rsp),
+    .fwd_rsp_ok_o   (fwd_rsp_ok),
+    .epoch_adv_i    (epoch_adv),
+    .wr_req_valid_o (wr_req_valid),
+    .wr_req_ready_i (wr_req_ready),
+    .wr_req_o       (wr_req),
+    .wr_rsp_valid_i (wr_rsp_valid),
+    .wr_rsp_i       (wr_rsp),
+    .busy_o         (wb_busy),
+    .done_valid_o   (done_valid),
+    .done_o         (done),
+    .done_addr_o    (done_addr)
+  );
+
+  kd_axi u_axi (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .rd_req_valid_i  (rd_req_valid),
+    .rd_req_ready_o  (rd_req_ready),
+    .rd_req_i        (rd_req),
+    .fill_valid_o    (mem_fill_valid),
+    .fill_ready_i    (mem_fill_ready),
+    .fill_o          (mem_fill),
+    .wr_req_valid_i  (wr_req_valid),
+    .wr_req_ready_o  (wr_req_ready),
+    .wr_req_i        (wr_req),
+    .wr_rsp_valid_o  (wr_rsp_valid),
+    .wr_rsp_o        (wr_rsp),
+    .m_axi_aw_valid_o(m_axi_aw_valid_o),
+    .m_axi_aw_ready_i(m_axi_aw_ready_i),
+    .m_axi_aw_o      (m_axi_aw_o),
+    .m_axi_w_valid_o (m_axi_w_valid_o),
+    .m_axi_w_ready_i (m_axi_w_ready_i),
+    .m_axi_w_o       (m_axi_w_o),
+    .m_axi_b_valid_i (m_axi_b_valid_i),
+    .m_axi_b_ready_o (m_axi_b_ready_o),
+    .m_axi_b_i       (m_axi_b_i),
+    .m_axi_ar_valid_o(m_axi_ar_valid_o),
+    .m_axi_ar_ready_i(m_axi_ar_ready_i),
+    .m_axi_ar_o      (m_axi_ar_o),
+    .m_axi_r_valid_i (m_axi_r_valid_i),
+    .m_axi_r_ready_o (m_axi_r_ready_o),
+    .m_axi_r_i       (m_axi_r_i)
+  );
+
+  assign stat_wb_o = done_valid;
+
+  // --------------------------------------------------------------------------
+  // Error events
+  // --------------------------------------------------------------------------
+
+  // One event per kind waits here, so errors of different kinds in the same
+  // cycle all reach the log. A repeat of a waiting kind adds nothing to it.
+  // Atomics and system fences are answered with err and logged as requests
+  // the slice cannot perform.
+  localparam int unsigned EventKinds = 3;
+
+  typedef logic [EventKinds-1:0] event_vec_t;
+
+  kd_xop_e    pass_op;
+  line_addr_t pass_addr;
+  event_vec_t event_new;
+  event_vec_t event_wait_q;
+  event_vec_t event_send;
+  line_addr_t event_addr   [EventKinds];
+  line_addr_t event_addr_q [EventKinds];
+  kd_err_e    event_kind   [EventKinds];
+
+  assign pass_op       = ingress_q[slot_t'(head_q)].op;
+  assign pass_addr     = ingress_q[slot_t'(head_q)].addr;
+
+  assign event_new[0]  = fill_err_valid;
+  assign event_addr[0] = fill_err_addr;
+  assign event_kind[0] = ERR_RRESP;
+  assign event_new[1]  = done_valid && done.err;
+  assign event_addr[1] = done_addr;
+  assign event_kind[1] = ERR_BRESP;
+  assign event_new[2]  = core_pass && (pass_op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ});
+  assign event_addr[2] = pass_addr;
+  assign event_kind[2] = ERR_REQUEST;
+
+  // Lowest kind first
+  assign event_send    = event_wait_q & (~event_wait_q + 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_wait_q <= '0;
+      for (int unsigned kind = 0; kind < EventKinds; kind++) begin
+        event_addr_q[kind] <= '0;
+      end
+    end else begin
+      for (int unsigned kind = 0; kind < EventKinds; kind++) begin
+        if (event_new[kind] && (!event_wait_q[kind] || event_send[kind])) begin
+          event_wait_q[kind] <= 1'b1;
+          event_addr_q[kind] <= event_addr[kind];
+        end else if (event_send[kind]) begin
+          event_wait_q[kind] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    err_kind_o = ERR_RRESP;
+    err_addr_o = '0;
+    for (int unsigned kind = 0; kind < EventKinds; kind++) begin
+      if (event_send[kind]) begin
+        err_kind_o = event_kind[kind];
+        err_addr_o = {event_addr_q[kind], OFFSET_W'(0)};
+      end
+    end
+  end
+
+  assign err_valid_o = (event_wait_q != '0);
+
+  // --------------------------------------------------------------------------
+  // Idle channels
+  // --------------------------------------------------------------------------
+
+  // The far response channel is ready from the first cycle out of reset
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign far_req_valid_o = 1'b0;
+  assign far_req_o       = '0;
+  assign far_rsp_ready_o = running_q;
+  assign walk_busy_o     = 1'b0;
+
+  // Journal, walk and far-atomic inputs have no consumer in this slice yet,
+  // and the occupancy counts are not needed.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{journal_limit_i, journal_watermark_i, flush_req_i, inval_req_i,
+                           far_req_ready_i, far_rsp_valid_i, far_rsp_i, journal_valid,
+                           journal_set, journal_way, done.id, core_pass_slot, rsp_count,
+                           wb_credit_count};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `KD_ASSERT(IngressRoom_A, req_valid_i |-> (tail_q - head_q) < IngressFull)
+  `KD_ASSERT(IngressOrder_A,
+             ((issue_q - head_q) <= (tail_q - head_q)) && ((tail_q - head_q) <= IngressFull))
+  `KD_ASSERT(RetireInOrder_A, core_pass |-> core_pass_slot == slot_t'(head_q))
+  `KD_ASSERT(ReplayFromHead_A, replay |-> core_pass_slot == slot_t'(head_q))
+  `KD_ASSERT(NoRequestBeforeCredit_A, !seeded_q |-> !req_valid_i)
+  `KD_ASSERT(CreditsBounded_A, owed_q <= InitCredits)
+  `KD_ASSERT(ResponseHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
+
+endmodule

@@ -1,0 +1,469 @@
+// ============================================================================
+// kd_l2tag.sv
+// L2 tag array, replacement and lookup pipeline
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_l2tag
+  import kd_pkg::*;
+  import kd_l2_pkg::*;
+(
+  input  logic      clk_i,
+  input  logic      rst_ni,
+  input  slice_id_t slice_id_i,
+  input  epoch_t    epoch_i,
+  output logic      init_done_o,
+
+  input  logic      fill_valid_i,
+  output logic      fill_ready_o,
+  input  kd_l2_op_t fill_op_i,
+  input  logic      target_valid_i,
+  output logic      target_ready_o,
+  input  kd_l2_op_t target_op_i,
+  input  logic      core_valid_i,
+  output logic      core_ready_o,
+  input  kd_l2_op_t core_op_i,
+
+  output logic  replay_o,
+  output logic  core_pass_o,
+  output slot_t core_pass_slot_o,
+
+  output line_addr_t    mshr_lookup_addr_o,
+  input  logic          mshr_lookup_hit_i,
+  input  mshr_id_t      mshr_lookup_id_i,
+  input  way_vec_t      mshr_locked_i,
+  output mshr_id_t      mshr_info_id_o,
+  input  kd_mshr_info_t mshr_info_i,
+  input  mshr_vec_t     mshr_free_i,
+  input  mshr_vec_t     mshr_current_i,
+  output logic          mshr_cmd_valid_o,
+  output kd_mshr_cmd_t  mshr_cmd_o,
+
+  output line_addr_t   wb_lookup_addr_o,
+  input  logic         wb_lookup_hit_i,
+  input  kd_wb_match_t wb_lookup_i,
+  input  logic         wb_pending_i,
+  input  logic         wb_credit_avail_i,
+  output logic         wb_credit_take_o,
+
+  input  logic       stall_i,
+  output logic       dop_valid_o,
+  output kd_l2_dop_t dop_o,
+
+  output logic       journal_valid_o,
+  output l2_set_t    journal_set_o,
+  output l2_way_t    journal_way_o,
+  output logic       stat_hit_o,
+  output logic       stat_miss_o,
+  output logic       fill_err_valid_o,
+  output line_addr_t fill_err_addr_o
+);
+
+  localparam l2_set_t LastSet = l2_set_t'(L2_SETS - 1);
+
+  // --------------------------------------------------------------------------
+  // Tag initialization
+  // --------------------------------------------------------------------------
+
+  logic    init_busy_q;
+  l2_set_t init_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_set_q  <= '0;
+    end else if (init_busy_q) begin
+      init_set_q <= init_set_q + 1'b1;
+      if (init_set_q == LastSet) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_busy_q;
+
+  // --------------------------------------------------------------------------
+  // Stage registers
+  // --------------------------------------------------------------------------
+
+  logic          p1_valid_q;
+  kd_l2_op_t     p1_op_q;
+
+  logic          p2_valid_q;
+  kd_l2_op_t     p2_op_q;
+  logic          p2_mshr_hit_q;
+  mshr_id_t      p2_mshr_id_q;
+  way_vec_t      p2_locked_q;
+  logic          p2_wb_hit_q;
+  logic          p2_wb_pending_q;
+  kd_wb_match_t  p2_wb_q;
+  plru_t         p2_plru_q;
+
+  logic          p3_valid_q;
+  kd_l2_op_t     p3_op_q;
+  kd_l2_lookup_t p3_lookup_q;
+  kd_mshr_info_t p3_info_q;
+  tag_row_t      p3_row_q;
+  plru_t         p3_plru_q;
+
+  logic          p4_valid_q;
+  l2_set_t       p4_set_q;
+  line_addr_t    p4_addr_q;
+  tag_row_t      p4_row_q;
+  plru_t         p4_plru_q;
+  // The replay, credit and tag entry fields are spent by P4
+  // verilator lint_off UNUSEDSIGNAL
+  kd_l2_action_t p4_action_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic          advance;
+  logic          replay;
+
+  assign advance = !stall_i;
+
+  // --------------------------------------------------------------------------
+  // P0 arbitration and set conflict
+  // --------------------------------------------------------------------------
+
+  l2_set_t   p1_set;
+  l2_set_t   p2_set;
+  l2_set_t   p3_set;
+  logic      fill_go;
+  logic      target_go;
+  logic      core_go;
+  logic      fill_clear;
+  logic      target_clear;
+  logic      core_clear;
+  logic      accept;
+  kd_l2_op_t p0_op;
+
+  assign p1_set = set_of(p1_op_q.addr);
+  assign p2_set = set_of(p2_op_q.addr);
+  assign p3_set = set_of(p3_op_q.addr);
+
+  // An older op in P1 to P4 may still write the set
+  function automatic logic set_busy(l2_set_t set);
+    return (p1_valid_q && p1_set == set) || (p2_valid_q && p2_set == set)
+        || (p3_valid_q && p3_set == set) || (p4_valid_q && p4_set_q == set);
+  endfunction
+
+  always_comb begin
+    fill_clear   = !set_busy(set_of(fill_op_i.addr));
+    target_clear = !set_busy(set_of(target_op_i.addr));
+    core_clear   = !set_busy(set_of(core_op_i.addr));
+  end
+
+  // Internal ops first, then the ingress head
+  always_comb begin
+    fill_go   = 1'b0;
+    target_go = 1'b0;
+    core_go   = 1'b0;
+    if (advance && init_done_o) begin
+      if (fill_valid_i && fill_clear) begin
+        fill_go = 1'b1;
+      end else if (target_valid_i && target_clear) begin
+        target_go = 1'b1;
+      end else if (core_valid_i && core_clear && !replay) begin
+        core_go = 1'b1;
+      end
+    end
+  end
+
+  assign fill_ready_o   = fill_go;
+  assign target_ready_o = target_go;
+  assign core_ready_o   = core_go;
+  assign accept         = fill_go || target_go || core_go;
+  assign p0_op          = fill_go ? fill_op_i : (target_go ? target_op_i : core_op_i);
+
+  // --------------------------------------------------------------------------
+  // P1 tag read and address match
+  // --------------------------------------------------------------------------
+
+  logic     [TAG_ROW_W-1:0] tag_rdata;
+  logic                     tag_we;
+  l2_set_t                  tag_waddr;
+  tag_row_t                 tag_wdata;
+  plru_t    [  L2_SETS-1:0] plru_q;
+
+  assign mshr_lookup_addr_o = p1_op_q.addr;
+  assign wb_lookup_addr_o   = p1_op_q.addr;
+
+  kd_ram_1r1w #(
+    .WIDTH(TAG_ROW_W),
+    .DEPTH(L2_SETS)
+  ) u_tags (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (p1_valid_q && advance),
+    .raddr_i(p1_set),
+    .rdata_o(tag_rdata),
+    .we_i   (tag_we),
+    .waddr_i(tag_waddr),
+    .wdata_i(tag_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p1_op_q    <= '0;
+    end else if (advance) begin
+      p1_valid_q <= accept;
+      if (accept) begin
+        p1_op_q <= p0_op;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q      <= 1'b0;
+      p2_op_q         <= '0;
+      p2_mshr_hit_q   <= 1'b0;
+      p2_mshr_id_q    <= '0;
+      p2_locked_q     <= '0;
+      p2_wb_hit_q     <= 1'b0;
+      p2_wb_pending_q <= 1'b0;
+      p2_wb_q         <= '0;
+      p2_plru_q       <= '0;
+    end else if (advance) begin
+      p2_valid_q      <= p1_valid_q && !(replay && p1_op_q.source == SOURCE_CORE);
+      p2_op_q         <= p1_op_q;
+      p2_mshr_hit_q   <= mshr_lookup_hit_i;
+      p2_mshr_id_q    <= mshr_lookup_id_i;
+      p2_locked_q     <= mshr_locked_i;
+      p2_wb_hit_q     <= wb_lookup_hit_i;
+      p2_wb_pending_q <= wb_pending_i;
+      p2_wb_q         <= wb_lookup_i;
+      p2_plru_q       <= plru_q[p1_set];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // P2 compare, freshness and victim
+  // --------------------------------------------------------------------------
+
+  tag_row_t         p2_row;
+  way_vec_t         p2_match;
+  way_vec_t         p2_free_ways;
+  way_vec_t         p2_open_ways;
+  l2_way_t          p2_hit_way;
+  logic             p2_hit;
+  l2_way_t          p2_free_way;
+  logic             p2_free_found;
+  l2_way_t          p2_victim_way;
+  kd_l2_tag_entry_t p2_hit_entry;
+  logic             p2_fresh;
+
+  assign p2_row = tag_row_t'(tag_rdata);
+
+  always_comb begin
+    for (int unsigned way = 0; way < L2_WAYS; way++) begin
+      p2_match[way]     = p2_row[way].valid && (p2_row[way].tag == tag_of(p2_op_q.addr));
+      p2_free_ways[way] = !p2_row[way].valid && !p2_locked_q[way];
+    end
+  end
+
+  assign p2_open_ways = ~p2_locked_q;
+
+  kd_prio_enc #(
+    .N(L2_WAYS)
+  ) u_hit_enc (
+    .req_i  (p2_match),
+    .idx_o  (p2_hit_way),
+    .valid_o(p2_hit)
+  );
+
+  kd_prio_enc #(
+    .N(L2_WAYS)
+  ) u_free_enc (
+    .req_i  (p2_free_ways),
+    .idx_o  (p2_free_way),
+    .valid_o(p2_free_found)
+  );
+
+  assign p2_hit_entry = p2_row[p2_hit_way];
+
+  assign p2_victim_way = p2_free_found ? p2_free_way : plru_victim(p2_plru_q, p2_open_ways);
+
+  // A system-scope access never trusts a line that is not yet S
+  assign p2_fresh       = p2_hit_entry.sys ? (p2_hit_entry.epoch == epoch_i)
+                                           : (p2_op_q.scope != SCOPE_SYS);
+
+  assign mshr_info_id_o = (p2_op_q.source == SOURCE_CORE) ? p2_mshr_id_q : p2_op_q.mshr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p3_valid_q  <= 1'b0;
+      p3_op_q     <= '0;
+      p3_lookup_q <= '0;
+      p3_info_q   <= '0;
+      p3_row_q    <= '0;
+      p3_plru_q   <= '0;
+    end else if (advance) begin
+      p3_valid_q               <= p2_valid_q && !(replay && p2_op_q.source == SOURCE_CORE);
+      p3_op_q                  <= p2_op_q;
+      p3_lookup_q.hit          <= p2_hit;
+      p3_lookup_q.hit_way      <= p2_hit_way;
+      p3_lookup_q.hit_entry    <= p2_hit_entry;
+      p3_lookup_q.fresh        <= p2_fresh;
+      p3_lookup_q.victim_found <= (p2_open_ways != '0);
+      p3_lookup_q.victim_way   <= p2_victim_way;
+      p3_lookup_q.victim_entry <= p2_row[p2_victim_way];
+      p3_lookup_q.locked       <= p2_locked_q;
+      p3_lookup_q.mshr_hit     <= p2_mshr_hit_q;
+      p3_lookup_q.mshr_id      <= p2_mshr_id_q;
+      p3_lookup_q.wb_hit       <= p2_wb_hit_q;
+      p3_lookup_q.wb_pending   <= p2_wb_pending_q;
+      p3_lookup_q.wb           <= p2_wb_q;
+      p3_info_q                <= mshr_info_i;
+      p3_row_q                 <= p2_row;
+      p3_plru_q                <= p2_plru_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // P3 action and replay
+  // --------------------------------------------------------------------------
+
+  kd_l2_action_t action;
+  mshr_vec_t     alloc_free;
+  mshr_id_t      alloc_id;
+  logic          alloc_found;
+  tag_row_t      next_row;
+  logic          p3_core;
+  logic          fill_current;
+
+  // The entry taken at P4 this cycle is not free for P3
+  always_comb begin
+    alloc_free = mshr_free_i;
+    if (p4_valid_q && p4_action_q.cmd_valid && p4_action_q.cmd.cmd == MSHR_ALLOC) begin
+      alloc_free = alloc_free & ~mshr_onehot(p4_action_q.cmd.id);
+    end
+  end
+
+  kd_prio_enc #(
+    .N(L2_MSHRS)
+  ) u_alloc_enc (
+    .req_i  (alloc_free),
+    .idx_o  (alloc_id),
+    .valid_o(alloc_found)
+  );
+
+  kd_l2action u_action (
+    .slice_id_i       (slice_id_i),
+    .epoch_i          (epoch_i),
+    .op_i             (p3_op_q),
+    .lookup_i         (p3_lookup_q),
+    .info_i           (p3_info_q),
+    .alloc_found_i    (alloc_found),
+    .alloc_id_i       (alloc_id),
+    .wb_credit_avail_i(wb_credit_avail_i),
+    .action_o         (action)
+  );
+
+  always_comb begin
+    next_row             = p3_row_q;
+    next_row[action.way] = action.entry;
+  end
+
+  assign p3_core          = p3_valid_q && (p3_op_q.source == SOURCE_CORE) && advance;
+  assign replay           = p3_core && action.replay;
+  assign replay_o         = replay;
+  assign core_pass_o      = p3_core && !action.replay;
+  assign core_pass_slot_o = p3_op_q.slot;
+  assign wb_credit_take_o = p3_valid_q && !action.replay && action.take_wb && advance;
+
+  // --------------------------------------------------------------------------
+  // P4 tag, PLRU and MSHR update
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p4_valid_q  <= 1'b0;
+      p4_set_q    <= '0;
+      p4_addr_q   <= '0;
+      p4_row_q    <= '0;
+      p4_plru_q   <= '0;
+      p4_action_q <= '0;
+    end else if (advance) begin
+      p4_valid_q  <= p3_valid_q && !action.replay;
+      p4_set_q    <= p3_set;
+      p4_addr_q   <= p3_op_q.addr;
+      p4_row_q    <= next_row;
+      p4_plru_q   <= plru_touch(p3_plru_q, action.way);
+      p4_action_q <= action;
+    end
+  end
+
+  // A fill installs full only if no epoch advance has cleared its current bit
+  // by the time of the write, so the bit is read here and not at P2.
+  assign fill_current = mshr_current_i[p4_action_q.cmd.id];
+
+  always_comb begin
+    tag_wdata = p4_row_q;
+    if (p4_action_q.fill) begin
+      tag_wdata[p4_action_q.way].full = p4_action_q.fill_full && fill_current;
+    end
+    tag_we    = p4_valid_q && p4_action_q.tag_write && advance;
+    tag_waddr = p4_set_q;
+    if (init_busy_q) begin
+      tag_wdata = '0;
+      tag_we    = 1'b1;
+      tag_waddr = init_set_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plru_q <= '0;
+    end else if (p4_valid_q && p4_action_q.plru_touch && advance) begin
+      plru_q[p4_set_q] <= p4_plru_q;
+    end
+  end
+
+  assign mshr_cmd_valid_o = p4_valid_q && p4_action_q.cmd_valid && advance;
+  assign mshr_cmd_o       = p4_action_q.cmd;
+  assign dop_valid_o      = p4_valid_q && p4_action_q.dop_valid;
+  assign dop_o            = p4_action_q.dop;
+  assign journal_valid_o  = p4_valid_q && p4_action_q.journal && advance;
+  assign journal_set_o    = p4_set_q;
+  assign journal_way_o    = p4_action_q.way;
+  assign stat_hit_o       = p4_valid_q && p4_action_q.count_hit && advance;
+  assign stat_miss_o      = p4_valid_q && p4_action_q.count_miss && advance;
+  assign fill_err_valid_o = p4_valid_q && p4_action_q.fill_err && advance;
+  assign fill_err_addr_o  = p4_addr_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  logic sets_apart;
+  logic victim_taken;
+  logic p3_internal;
+  logic own_way;
+
+  assign victim_taken = p3_valid_q && p3_op_q.source == SOURCE_CORE && action.tag_write
+      && !p3_lookup_q.hit;
+  assign p3_internal = p3_valid_q && p3_op_q.source != SOURCE_CORE;
+  assign own_way = (p3_lookup_q.hit_way == p3_info_q.way);
+
+  assign sets_apart = !(p1_valid_q && p2_valid_q && p1_set == p2_set)
+      && !(p1_valid_q && p3_valid_q && p1_set == p3_set)
+      && !(p1_valid_q && p4_valid_q && p1_set == p4_set_q)
+      && !(p2_valid_q && p3_valid_q && p2_set == p3_set)
+      && !(p2_valid_q && p4_valid_q && p2_set == p4_set_q)
+      && !(p3_valid_q && p4_valid_q && p3_set == p4_set_q);
+
+  `KD_ASSERT(OneSource_A, $onehot0({fill_go, target_go, core_go}))
+  `KD_ASSERT(SetsApart_A, sets_apart)
+  `KD_ASSERT(NoneBeforeInit_A, init_busy_q |-> !accept)
+  `KD_ASSERT(InitOnce_A, init_done_o |=> init_done_o)
+  `KD_ASSERT(VictimUnlocked_A, victim_taken |-> !p3_lookup_q.locked[action.way])
+  `KD_ASSERT(InternalOnOwnWay_A, p3_internal |-> p3_lookup_q.hit && own_way)
+  `KD_ASSERT(InternalNoReplay_A, p3_internal |-> !action.replay)
+  `KD_ASSERT(MshrLineResident_A, p3_valid_q && p3_lookup_q.mshr_hit |-> p3_lookup_q.hit && own_way)
+  `KD_ASSERT(CreditForEvict_A, wb_credit_take_o |-> wb_credit_avail_i)
+  `KD_ASSERT(NoTagWriteInInit_A, init_busy_q |-> !(p4_valid_q && p4_action_q.tag_write))
+
+endmodule

@@ -1,0 +1,602 @@
+// ============================================================================
+// kd_mshr.sv
+// L2 miss status registers with ordered target lists
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_mshr
+  import kd_pkg::*;
+  import kd_l2_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input  line_addr_t lookup_addr_i,
+  output logic       lookup_hit_o,
+  output mshr_id_t   lookup_id_o,
+  output way_vec_t   lookup_locked_o,
+
+  input  mshr_id_t      info_id_i,
+  output kd_mshr_info_t info_o,
+  output mshr_vec_t     free_o,
+  output mshr_vec_t     current_o,
+
+  input logic         cmd_valid_i,
+  input kd_mshr_cmd_t cmd_i,
+
+  input logic       mask_valid_i,
+  input mshr_id_t   mask_id_i,
+  input byte_mask_t mask_i,
+
+  output logic      fill_valid_o,
+  input  logic      fill_ready_i,
+  output kd_l2_op_t fill_op_o,
+  output logic      target_valid_o,
+  input  logic      target_ready_i,
+  output kd_l2_op_t target_op_o,
+
+  output logic       rd_req_valid_o,
+  input  logic       rd_req_ready_i,
+  output kd_rd_req_t rd_req_o,
+  input  logic       mem_fill_valid_i,
+  output logic       mem_fill_ready_o,
+  input  kd_fill_t   mem_fill_i,
+
+  output line_addr_t  check_addr_o,
+  input  logic        check_hit_i,
+  output logic        fwd_req_valid_o,
+  input  logic        fwd_req_ready_i,
+  output kd_fwd_req_t fwd_req_o,
+  input  logic        fwd_rsp_valid_i,
+  input  kd_fill_t    fwd_rsp_i,
+  input  logic        fwd_rsp_ok_i,
+
+  input logic epoch_adv_i
+);
+
+  localparam int unsigned PayloadW = $bits(kd_mshr_payload_t);
+
+  typedef logic [PAYLOAD_ADDR_W-1:0] payload_addr_t;
+
+  typedef enum logic [2:0] {
+    ENTRY_FREE    = 3'd0,
+    ENTRY_MASK    = 3'd1,
+    ENTRY_ISSUE   = 3'd2,
+    ENTRY_FORWARD = 3'd3,
+    ENTRY_READ    = 3'd4,
+    ENTRY_REPLAY  = 3'd5
+  } entry_state_e;
+
+  typedef enum logic [1:0] {
+    ISSUE_IDLE    = 2'd0,
+    ISSUE_CHECK   = 2'd1,
+    ISSUE_READ    = 2'd2,
+    ISSUE_FORWARD = 2'd3
+  } issue_state_e;
+
+  typedef enum logic [1:0] {
+    TARGET_IDLE = 2'd0,
+    TARGET_READ = 2'd1,
+    TARGET_SHOW = 2'd2
+  } target_state_e;
+
+  // fresh_sys is set when the read in flight, or the line it filled, is fresh
+  // for system scope
+  typedef struct packed {
+    entry_state_e                     state;
+    line_addr_t                       addr;
+    l2_way_t                          way;
+    logic                             sys;
+    logic                             err;
+    logic                             issued;
+    logic                             current;
+    logic                             fresh_sys;
+    logic                             fwd_plain;
+    logic                             fwd_sys;
+    wb_id_t                           fwd_id;
+    logic                             busy;
+    byte_mask_t                       merge_mask;
+    target_idx_t                      head;
+    target_count_t                    tail;
+    kd_mshr_target_t [L2_TARGETS-1:0] targets;
+  } entry_t;
+
+  localparam target_count_t TargetsMax = target_count_t'(L2_TARGETS);
+
+  entry_t    entry_q [L2_MSHRS];
+  entry_t    entry_d [L2_MSHRS];
+
+  // --------------------------------------------------------------------------
+  // Address match and view
+  // --------------------------------------------------------------------------
+
+  mshr_vec_t active;
+  mshr_vec_t hit_vec;
+  logic      hit_any;
+
+  always_comb begin
+    lookup_locked_o = '0;
+    for (int unsigned e = 0; e < L2_MSHRS; e++) begin
+      active[e]    = (entry_q[e].state != ENTRY_FREE);
+      hit_vec[e]   = active[e] && (entry_q[e].addr == lookup_addr_i);
+      free_o[e]    = !active[e];
+      current_o[e] = entry_q[e].current;
+      if (active[e] && (set_of(entry_q[e].addr) == set_of(lookup_addr_i))) begin
+        lookup_locked_o[entry_q[e].way] = 1'b1;
+      end
+    end
+  end
+
+  kd_prio_enc #(
+    .N(L2_MSHRS)
+  ) u_hit_enc (
+    .req_i  (hit_vec),
+    .idx_o  (lookup_id_o),
+    .valid_o(hit_any)
+  );
+
+  assign lookup_hit_o = hit_any;
+
+  always_comb begin
+    info_o.way        = entry_q[info_id_i].way;
+    info_o.sys        = entry_q[info_id_i].sys;
+    info_o.fresh_sys  = entry_q[info_id_i].fresh_sys;
+    info_o.merge_mask = entry_q[info_id_i].merge_mask;
+    info_o.head       = entry_q[info_id_i].head;
+    info_o.tail       = entry_q[info_id_i].tail;
+    info_o.targets    = entry_q[info_id_i].targets;
+  end
+
+  // --------------------------------------------------------------------------
+  // Read issue
+  // --------------------------------------------------------------------------
+
+  // A candidate is picked, checked against the write-back buffer the next
+  // cycle, and then held on the chosen request channel until accepted. The
+  // arbiter output goes straight to a register because the 48-way round robin
+  // fills most of a cycle.
+  issue_state_e issue_state_q;
+  mshr_id_t     issue_id_q;
+  wb_id_t       issue_fwd_id_q;
+  logic         issue_sys_q;
+  logic         forward_busy_q;
+  mshr_vec_t    issue_wait;
+  // Only the grant index of the arbiters is used
+  // verilator lint_off UNUSEDSIGNAL
+  mshr_vec_t    issue_grant;
+  mshr_vec_t    reissue_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  mshr_id_t     issue_pick;
+  logic         issue_pick_valid;
+  logic         issue_start;
+  line_addr_t   issue_addr;
+  logic         issue_sys;
+  logic         issue_fwd_ok;
+  logic         check_read;
+  logic         check_forward;
+  logic         read_go;
+  logic         forward_go;
+
+  always_comb begin
+    for (int unsigned e = 0; e < L2_MSHRS; e++) begin
+      issue_wait[e] = (entry_q[e].state == ENTRY_ISSUE);
+    end
+  end
+
+  assign issue_start = (issue_state_q == ISSUE_IDLE) && issue_pick_valid;
+
+  kd_rr_arb #(
+    .N(L2_MSHRS)
+  ) u_issue_arb (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (issue_wait),
+    .advance_i  (issue_start),
+    .gnt_o      (issue_grant),
+    .gnt_idx_o  (issue_pick),
+    .gnt_valid_o(issue_pick_valid)
+  );
+
+  // A forward must be fresh for every target, so a system-scope join in the
+  // meantime changes the choice.
+  assign issue_addr = entry_q[issue_id_q].addr;
+  assign issue_sys = entry_q[issue_id_q].sys;
+  assign issue_fwd_ok = issue_sys ? entry_q[issue_id_q].fwd_sys : entry_q[issue_id_q].fwd_plain;
+  assign check_read = (issue_state_q == ISSUE_CHECK) && !check_hit_i;
+  assign check_forward = (issue_state_q == ISSUE_CHECK) && check_hit_i && issue_fwd_ok
+      && !forward_busy_q;
+
+  assign check_addr_o = issue_addr;
+  assign rd_req_valid_o = (issue_state_q == ISSUE_READ);
+  assign rd_req_o.id = issue_id_q;
+  assign rd_req_o.addr = issue_addr;
+  assign fwd_req_valid_o = (issue_state_q == ISSUE_FORWARD);
+  assign fwd_req_o.mshr = issue_id_q;
+  assign fwd_req_o.id = issue_fwd_id_q;
+  assign fwd_req_o.addr = issue_addr;
+  assign fwd_req_o.sys = issue_sys_q;
+  assign read_go = rd_req_valid_o && rd_req_ready_i;
+  assign forward_go = fwd_req_valid_o && fwd_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_state_q  <= ISSUE_IDLE;
+      issue_id_q     <= '0;
+      issue_fwd_id_q <= '0;
+      issue_sys_q    <= 1'b0;
+    end else begin
+      unique case (issue_state_q)
+        ISSUE_IDLE: begin
+          if (issue_start) begin
+            issue_state_q <= ISSUE_CHECK;
+            issue_id_q    <= issue_pick;
+          end
+        end
+        ISSUE_CHECK: begin
+          issue_fwd_id_q <= entry_q[issue_id_q].fwd_id;
+          issue_sys_q    <= issue_sys;
+          if (check_read) begin
+            issue_state_q <= ISSUE_READ;
+          end else if (check_forward) begin
+            issue_state_q <= ISSUE_FORWARD;
+          end else begin
+            issue_state_q <= ISSUE_IDLE;
+          end
+        end
+        ISSUE_READ: begin
+          if (read_go) begin
+            issue_state_q <= ISSUE_IDLE;
+          end
+        end
+        ISSUE_FORWARD: begin
+          if (forward_go) begin
+            issue_state_q <= ISSUE_IDLE;
+          end
+        end
+        default: issue_state_q <= ISSUE_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Fill sources
+  // --------------------------------------------------------------------------
+
+  // Only one forward is in flight, so its answer always finds the buffer free.
+  logic     forward_valid_q;
+  kd_fill_t forward_fill_q;
+  logic     forward_taken;
+  logic     forward_refused;
+  kd_fill_t fill_pick;
+
+  assign forward_refused  = fwd_rsp_valid_i && !fwd_rsp_ok_i;
+  assign fill_valid_o     = forward_valid_q || mem_fill_valid_i;
+  assign fill_pick        = forward_valid_q ? forward_fill_q : mem_fill_i;
+  assign forward_taken    = forward_valid_q && fill_ready_i;
+  assign mem_fill_ready_o = fill_ready_i && !forward_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_valid_q <= 1'b0;
+      forward_fill_q  <= '0;
+      forward_busy_q  <= 1'b0;
+    end else begin
+      if (fwd_rsp_valid_i && fwd_rsp_ok_i) begin
+        forward_valid_q <= 1'b1;
+        forward_fill_q  <= fwd_rsp_i;
+      end else if (forward_taken) begin
+        forward_valid_q <= 1'b0;
+      end
+      if (forward_go) begin
+        forward_busy_q <= 1'b1;
+      end else if (forward_taken || forward_refused) begin
+        forward_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    fill_op_o        = '0;
+    fill_op_o.source = SOURCE_FILL;
+    fill_op_o.op     = XOP_READ;
+    fill_op_o.mshr   = fill_pick.id;
+    fill_op_o.addr   = entry_q[fill_pick.id].addr;
+    fill_op_o.data   = fill_pick.data;
+    fill_op_o.err    = fill_pick.err;
+  end
+
+  // --------------------------------------------------------------------------
+  // Target re-issue
+  // --------------------------------------------------------------------------
+
+  // One target at a time per entry, and one payload read at a time overall.
+  // The pick is registered before the payload read, and the RAM output is
+  // held while the op waits at the arbiter.
+  mshr_vec_t        reissue_wait;
+  mshr_id_t         reissue_pick;
+  logic             reissue_pick_valid;
+  logic             reissue_start;
+  target_state_e    target_state_q;
+  mshr_id_t         target_id_q;
+  target_idx_t      target_slot_q;
+  logic             payload_re;
+  kd_mshr_payload_t payload_rdata;
+  kd_mshr_target_t  target_meta;
+  logic             payload_we;
+  payload_addr_t    payload_waddr;
+  payload_addr_t    payload_raddr;
+
+  always_comb begin
+    for (int unsigned e = 0; e < L2_MSHRS; e++) begin
+      reissue_wait[e] = (entry_q[e].state == ENTRY_REPLAY) && !entry_q[e].busy;
+    end
+  end
+
+  assign reissue_start = (target_state_q == TARGET_IDLE) && reissue_pick_valid;
+
+  kd_rr_arb #(
+    .N(L2_MSHRS)
+  ) u_reissue_arb (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (reissue_wait),
+    .advance_i  (reissue_start),
+    .gnt_o      (reissue_grant),
+    .gnt_idx_o  (reissue_pick),
+    .gnt_valid_o(reissue_pick_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_state_q <= TARGET_IDLE;
+      target_id_q    <= '0;
+      target_slot_q  <= '0;
+    end else begin
+      unique case (target_state_q)
+        TARGET_IDLE: begin
+          if (reissue_start) begin
+            target_state_q <= TARGET_READ;
+            target_id_q    <= reissue_pick;
+          end
+        end
+        TARGET_READ: begin
+          target_state_q <= TARGET_SHOW;
+          target_slot_q  <= entry_q[target_id_q].head;
+        end
+        TARGET_SHOW: begin
+          if (target_ready_i) begin
+            target_state_q <= TARGET_IDLE;
+          end
+        end
+        default: target_state_q <= TARGET_IDLE;
+      endcase
+    end
+  end
+
+  assign payload_re    = (target_state_q == TARGET_READ);
+  assign payload_raddr = {target_id_q, entry_q[target_id_q].head};
+  assign payload_we    = cmd_valid_i && (cmd_i.cmd == MSHR_JOIN);
+  assign payload_waddr = {cmd_i.id, target_idx_t'(entry_q[cmd_i.id].tail)};
+
+  kd_ram_1r1w #(
+    .WIDTH(PayloadW),
+    .DEPTH(PAYLOAD_ROWS)
+  ) u_payload (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (payload_re),
+    .raddr_i(payload_raddr),
+    .rdata_o(payload_rdata),
+    .we_i   (payload_we),
+    .waddr_i(payload_waddr),
+    .wdata_i(cmd_i.payload)
+  );
+
+  assign target_meta    = entry_q[target_id_q].targets[target_slot_q];
+  assign target_valid_o = (target_state_q == TARGET_SHOW);
+
+  always_comb begin
+    target_op_o         = '0;
+    target_op_o.source  = SOURCE_TARGET;
+    target_op_o.op      = target_meta.op;
+    target_op_o.scope   = target_meta.scope;
+    target_op_o.amo     = target_meta.amo;
+    target_op_o.size    = target_meta.size;
+    target_op_o.src     = target_meta.src;
+    target_op_o.tag     = target_meta.tag;
+    target_op_o.refetch = target_meta.refetch;
+    target_op_o.addr    = entry_q[target_id_q].addr;
+    target_op_o.be      = payload_rdata.be;
+    target_op_o.data    = payload_rdata.data;
+    target_op_o.compare = payload_rdata.compare;
+    target_op_o.mshr    = target_id_q;
+    target_op_o.err     = entry_q[target_id_q].err;
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry update
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int unsigned e = 0; e < L2_MSHRS; e++) begin
+      entry_d[e] = entry_q[e];
+
+      // Read issue and forward answers
+      if (read_go && issue_id_q == mshr_id_t'(e)) begin
+        entry_d[e].state     = ENTRY_READ;
+        entry_d[e].issued    = 1'b1;
+        entry_d[e].current   = 1'b1;
+        entry_d[e].fresh_sys = 1'b1;
+      end
+      // A join after the forward is chosen already sees it as issued
+      if (check_forward && issue_id_q == mshr_id_t'(e)) begin
+        entry_d[e].issued    = 1'b1;
+        entry_d[e].current   = 1'b1;
+        entry_d[e].fresh_sys = entry_q[e].fwd_sys;
+      end
+      if (forward_go && issue_id_q == mshr_id_t'(e)) begin
+        entry_d[e].state = ENTRY_FORWARD;
+      end
+      if (forward_refused && fwd_rsp_i.id == mshr_id_t'(e)) begin
+        entry_d[e].state     = ENTRY_ISSUE;
+        entry_d[e].issued    = 1'b0;
+        entry_d[e].current   = 1'b0;
+        entry_d[e].fwd_plain = 1'b0;
+        entry_d[e].fwd_sys   = 1'b0;
+      end
+      if (fwd_rsp_valid_i && fwd_rsp_ok_i && fwd_rsp_i.id == mshr_id_t'(e)) begin
+        entry_d[e].state = ENTRY_READ;
+      end
+      if (epoch_adv_i) begin
+        entry_d[e].current = 1'b0;
+      end
+
+      // Merge mask from the data stage
+      if (mask_valid_i && mask_id_i == mshr_id_t'(e)) begin
+        entry_d[e].state      = ENTRY_ISSUE;
+        entry_d[e].merge_mask = mask_i;
+      end
+
+      // Pipeline commands
+      if (cmd_valid_i && cmd_i.id == mshr_id_t'(e)) begin
+        unique case (cmd_i.cmd)
+          MSHR_ALLOC: begin
+            entry_d[e]            = '0;
+            entry_d[e].state      = cmd_i.mask_known ? ENTRY_ISSUE : ENTRY_MASK;
+            entry_d[e].addr       = cmd_i.addr;
+            entry_d[e].way        = cmd_i.way;
+            entry_d[e].sys        = cmd_i.sys;
+            entry_d[e].fwd_plain  = cmd_i.fwd_plain;
+            entry_d[e].fwd_sys    = cmd_i.fwd_sys;
+            entry_d[e].fwd_id     = cmd_i.fwd_id;
+            entry_d[e].tail       = target_count_t'(1);
+            entry_d[e].targets[0] = cmd_i.target;
+          end
+          MSHR_JOIN: begin
+            // The refetch decision sees a read issued in this same cycle
+            entry_d[e].targets[target_idx_t'(entry_q[e].tail)] = cmd_i.target;
+            entry_d[e].targets[target_idx_t'(entry_q[e].tail)].refetch =
+                entry_d[e].issued && (!entry_d[e].current
+                || (cmd_i.target.scope == SCOPE_SYS && !entry_d[e].fresh_sys));
+            entry_d[e].tail = entry_q[e].tail + 1'b1;
+            if (cmd_i.target.scope == SCOPE_SYS) begin
+              entry_d[e].sys = 1'b1;
+            end
+          end
+          MSHR_FILL: begin
+            entry_d[e].err  = cmd_i.err;
+            entry_d[e].head = entry_q[e].head + target_idx_t'(cmd_i.lead);
+            if (target_count_t'(entry_q[e].head) + cmd_i.lead == entry_q[e].tail) begin
+              entry_d[e].state = ENTRY_FREE;
+            end else begin
+              entry_d[e].state = ENTRY_REPLAY;
+            end
+          end
+          MSHR_POP: begin
+            entry_d[e].busy = 1'b0;
+            entry_d[e].head = entry_q[e].head + 1'b1;
+            if (target_count_t'(entry_q[e].head) + 1'b1 == entry_q[e].tail) begin
+              entry_d[e].state = ENTRY_FREE;
+            end
+          end
+          MSHR_REFETCH: begin
+            entry_d[e].state      = cmd_i.mask_known ? ENTRY_ISSUE : ENTRY_MASK;
+            entry_d[e].busy       = 1'b0;
+            entry_d[e].merge_mask = '0;
+            entry_d[e].issued     = 1'b0;
+            entry_d[e].current    = 1'b0;
+            entry_d[e].fresh_sys  = 1'b0;
+            entry_d[e].fwd_plain  = 1'b0;
+            entry_d[e].fwd_sys    = 1'b0;
+            entry_d[e].err        = 1'b0;
+          end
+          default: ;
+        endcase
+      end
+
+      // Refetch mark spent
+      if (cmd_valid_i && cmd_i.id == mshr_id_t'(e) && cmd_i.cmd == MSHR_REFETCH) begin
+        entry_d[e].targets[entry_q[e].head].refetch = 1'b0;
+      end
+
+      // Target op taken out of the list
+      if (reissue_start && reissue_pick == mshr_id_t'(e)) begin
+        entry_d[e].busy = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < L2_MSHRS; e++) begin
+        entry_q[e] <= '0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < L2_MSHRS; e++) begin
+        entry_q[e] <= entry_d[e];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  logic line_twice;
+  logic way_twice;
+  logic same_way;
+
+  always_comb begin
+    line_twice = 1'b0;
+    way_twice  = 1'b0;
+    same_way   = 1'b0;
+    for (int unsigned e = 0; e < L2_MSHRS; e++) begin
+      for (int unsigned other = e + 1; other < L2_MSHRS; other++) begin
+        if (active[e] && active[other]) begin
+          line_twice |= (entry_q[e].addr == entry_q[other].addr);
+          same_way = (entry_q[e].way == entry_q[other].way);
+          way_twice |= same_way && (set_of(entry_q[e].addr) == set_of(entry_q[other].addr));
+        end
+      end
+    end
+  end
+
+  entry_state_e  cmd_state;
+  logic          cmd_busy;
+  target_count_t cmd_tail;
+  logic          cmd_needs_active;
+  logic          read_stall;
+  logic          forward_stall;
+  logic          target_stall;
+  logic          cmd_fill;
+  logic          cmd_target;
+
+  assign cmd_state        = entry_q[cmd_i.id].state;
+  assign cmd_busy         = entry_q[cmd_i.id].busy;
+  assign cmd_tail         = entry_q[cmd_i.id].tail;
+  assign cmd_needs_active = cmd_i.cmd inside {MSHR_JOIN, MSHR_FILL, MSHR_POP, MSHR_REFETCH};
+  assign read_stall       = rd_req_valid_o && !rd_req_ready_i;
+  assign forward_stall    = fwd_req_valid_o && !fwd_req_ready_i;
+  assign target_stall     = target_valid_o && !target_ready_i;
+  assign cmd_fill         = cmd_valid_i && cmd_i.cmd == MSHR_FILL;
+  assign cmd_target       = cmd_valid_i && cmd_i.cmd inside {MSHR_POP, MSHR_REFETCH};
+
+  `KD_ASSERT(OneEntryPerLine_A, !line_twice)
+  `KD_ASSERT(OneEntryPerWay_A, !way_twice)
+  `KD_ASSERT(LookupOneHit_A, $onehot0(hit_vec))
+  `KD_ASSERT(AllocFree_A, cmd_valid_i && cmd_i.cmd == MSHR_ALLOC |-> !active[cmd_i.id])
+  `KD_ASSERT(CommandActive_A, cmd_valid_i && cmd_needs_active |-> active[cmd_i.id])
+  `KD_ASSERT(JoinRoom_A, cmd_valid_i && cmd_i.cmd == MSHR_JOIN |-> cmd_tail < TargetsMax)
+  `KD_ASSERT(FillAwaited_A, cmd_fill |-> cmd_state inside {ENTRY_READ, ENTRY_FORWARD})
+  `KD_ASSERT(TargetFromReplay_A, cmd_target |-> cmd_state == ENTRY_REPLAY && cmd_busy)
+  `KD_ASSERT(MaskAwaited_A, mask_valid_i |-> entry_q[mask_id_i].state == ENTRY_MASK)
+  `KD_ASSERT(MaskNotWithCommand_A, mask_valid_i && cmd_valid_i |-> mask_id_i != cmd_i.id)
+  `KD_ASSERT(FillFromReader_A, mem_fill_valid_i |-> entry_q[mem_fill_i.id].state == ENTRY_READ)
+  `KD_ASSERT(ForwardAnswered_A, fwd_rsp_valid_i |-> forward_busy_q && !forward_valid_q)
+  `KD_ASSERT(ReadHeld_A, read_stall |=> rd_req_valid_o && $stable(rd_req_o))
+  `KD_ASSERT(ForwardHeld_A, forward_stall |=> fwd_req_valid_o && $stable(fwd_req_o))
+  `KD_ASSERT(FillHeld_A, fill_valid_o && !fill_ready_i |=> fill_valid_o)
+  `KD_ASSERT(TargetHeld_A, target_stall |=> target_valid_o && $stable(target_op_o))
+
+endmodule
