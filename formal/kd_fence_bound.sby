@@ -1,0 +1,33 @@
+# ============================================================================
+# kd_fence_bound.sby
+# Fence answered within a bound after its responses
+# ============================================================================
+
+[options]
+mode bmc
+depth 16
+timeout 290
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_core_group_fv kd_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_sp.sv kd_l1_mshr.sv kd_l1d.sv kd_scope.sv kd_core_group.sv kd_core_group_fv.sv
+prep -top kd_core_group_fv
+flatten
+memory_map
+opt -fast
+simplemap t:$*dff*
+opt_clean
+
+[files]
+../rtl/kd_pkg.sv
+../rtl/kd_assert.svh
+../rtl/prim/kd_fifo.sv
+../rtl/prim/kd_prio_enc.sv
+../rtl/prim/kd_ram_sp.sv
+../rtl/l1/kd_l1_mshr.sv
+../rtl/l1/kd_l1d.sv
+../rtl/l1/kd_scope.sv
+../rtl/top/kd_core_group.sv
+kd_core_group_fv.sv
