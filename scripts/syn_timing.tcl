@@ -1,17 +1,16 @@
 # ============================================================================
 # syn_timing.tcl
-# OpenSTA slow-corner timing of the synthesized netlist
+# Slow-corner timing of the synthesized netlist
 # ============================================================================
 
 foreach library $::env(SYN_LIBS) {
   read_liberty $library
 }
-read_verilog $::env(SYN_NETLIST)
-link_design $::env(SYN_TOP)
+read_db $::env(SYN_DB)
 read_sdc $::env(SYN_SDC)
 
-# Resets are not buffered before placement, so recovery and removal checks on
-# asynchronous pins are left to the layout flow.
+# The reset tree is built with placement, so recovery and removal checks on
+# the asynchronous pins are left to the layout flow.
 set sta_recovery_removal_checks_enabled 0
 
 # ----------------------------------------------------------------------------
@@ -27,6 +26,16 @@ foreach cell [get_cells -hierarchical *] {
 set macro_cells [get_cells -hierarchical -filter "ref_name =~ fake*" *]
 puts "cells $leaf_cells"
 puts "macros [llength $macro_cells]"
+
+# ----------------------------------------------------------------------------
+# Buffering
+# ----------------------------------------------------------------------------
+
+# ABC sizes and buffers only the logic it maps, so a net that fans out to the
+# address pins of a row of macros is left on one small gate and shows up as a
+# slow path near a nanosecond. Such nets are buffered here as the layout flow
+# would, without placement and without changing any logic.
+repair_design -pre_placement
 
 # ----------------------------------------------------------------------------
 # Setup

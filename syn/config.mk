@@ -13,11 +13,10 @@ export PLATFORM        = asap7
 export DESIGN_NAME    ?= kd_top
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-# Sources come from the file lists. Include paths and the macro models
-# under dv/ are dropped, because the macros are read from their liberty views.
+# Sources come from the file lists, nested lists included
 SYN_FILE_LISTS  ?= rtl/kd_prim.f rtl/kd_ram_asap7.f rtl/kd_units.f
 SYN_EXTRA_FILES ?=
-SYN_SOURCES     := $(shell cd $(KD_ROOT) && sed -e 's|//.*||' -e '/^[[:space:]]*+/d' -e '/^[[:space:]]*dv\//d' $(SYN_FILE_LISTS))
+SYN_SOURCES     := $(shell cd $(KD_ROOT) && scripts/syn_sources.sh $(SYN_FILE_LISTS))
 
 export VERILOG_FILES        = $(addprefix $(KD_ROOT)/,$(SYN_SOURCES)) $(SYN_EXTRA_FILES)
 export VERILOG_INCLUDE_DIRS = $(KD_ROOT)/rtl

@@ -33,8 +33,9 @@ set_input_delay  -clock core_clock -min $io_min_delay $data_inputs
 set_output_delay -clock core_clock -max $io_max_delay $data_outputs
 set_output_delay -clock core_clock -min $io_min_delay $data_outputs
 
-# rst_ni is asynchronous and reaches only the reset synchronizer, whose two
-# flops retime its release. No timed path starts there.
+# rst_ni is asynchronous. In the full design it reaches only the reset
+# synchronizer, whose two flops retime its release, and in a unit run only
+# the asynchronous reset pins. No data path starts there.
 set reset_ports [get_ports -quiet rst_ni]
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
