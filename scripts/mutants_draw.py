@@ -40,8 +40,12 @@ UNITS = {
     "l2tag":    (["rtl/l2/kd_l2tag.sv"],                      "l2slice_random"),
     "l2data":   (["rtl/l2/kd_l2data.sv"],                     "l2slice_random"),
     "mshr":     (["rtl/l2/kd_mshr.sv"],                       "l2slice_mshr_full"),
+    "l2action": (["rtl/l2/kd_l2action.sv"],                   "l2slice_random"),
     "evict":    (["rtl/l2/kd_evict.sv"],                      "evict_random"),
     "axi":      (["rtl/l2/kd_axi.sv"],                        "axi_random"),
+    "l1d":      (["rtl/l1/kd_l1d.sv", "rtl/l1/kd_l1_mshr.sv"], "l1d_random_seed1"),
+    "scope":    (["rtl/l1/kd_scope.sv"],                      "l1d_random_seed1"),
+    "csr":      (["rtl/top/kd_csr.sv"],                       "csr_all"),
 }
 
 # A line is control when it is a condition (if, case) or when the name of the
