@@ -10,7 +10,8 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the timing and throughput budgets. A second pass
 later checked the scope, journal, epoch and atomic rules. Every fault that
 could be shown with a failing case was fixed in the Kaduna-L2 Specification.
-Covering tests and runs that have not yet passed are marked as planned.
+A covering test or run that has not landed is marked as planned, with the
+reason.
 
 The following table lists the faults, the fix and the test or run that covers
 each.
@@ -31,7 +32,7 @@ each.
      - Data corruption
      - Each slice writes every tag row invalid before it returns its first
        ingress credit. The delay is specified.
-     - planned: ``top_reset_first_access``, ``top_reset_mid_traffic``
+     - ``top_reset``, ``l2s_reset_mid_traffic``, ``l2slice_first_access``
    * - 2
      - A system atomic that joined another entry's target list is executed by
        the slice ALU after the fill. A later write-back of the line overwrites
@@ -40,7 +41,7 @@ each.
      - A system atomic never executes in the slice. At the head of a list it
        runs the write-back, invalidate and far-atomic sequence before the
        targets behind it.
-     - planned: ``top_sys_atomic_host_counter``
+     - planned: ``top_sys_atomic_host_counter`` (atomics are not built)
    * - 3
      - A dirty line evicted before a system acquire is forwarded from the
        write-back buffer to a system-scope miss after the acquire and installed
@@ -48,7 +49,8 @@ each.
      - Data corruption
      - Write-back entries record full, S and a current bit that every epoch
        advance clears. An entry forwards only when it is fresh for the request.
-     - planned: ``top_sys_acquire_wb_forward``
+     - ``evict_epochs`` (forward refused for a stale entry); planned:
+       ``top_sys_acquire_wb_forward`` (the slice epoch is not built)
    * - 4
      - A slow fill allocated at epoch 0 returns after 16 system acquires and
        matches the wrapped epoch, so data from before the acquires is
@@ -56,13 +58,14 @@ each.
      - Data corruption
      - A current bit per MSHR, set at read issue and cleared by every epoch
        advance, replaces the epoch compare.
-     - planned: ``top_epoch_wrap_slow_fill``, ``make formal``
+     - planned: ``top_epoch_wrap_slow_fill`` (the slice epoch is not built)
    * - 5
      - A fill with a read error passes the L1 epoch and closed checks and is
        installed, so later hits return garbage without the error bit.
      - Data corruption
      - Error fills are delivered to their targets and never installed.
-     - planned: ``top_rresp_error_reload``
+     - ``top_rresp_error_reload``, ``formal_rresp_error_reload``,
+       ``reduced_rresp_error_reload``, ``l1d_directed``
    * - 6
      - The merge mask is frozen at allocation. After a system atomic
        invalidates the line, or when a refetch follows applied target stores,
@@ -72,13 +75,15 @@ each.
      - The merge mask is taken from the line's valid bytes each time the entry
        issues a read.
      - planned: ``top_sys_atomic_then_load``, ``top_store_join_refetch``
+       (atomics and the slice epoch are not built)
    * - 7
      - A store held by the set-conflict check joins an MSHR in the cycle its
        list is served and freed. It is never applied or acknowledged, and the
        next release waits forever.
      - Hang, lost write
      - Joins and the close of a list are decided in the same stage (P4).
-     - planned: ``top_fill_store_sweep``
+     - ``top_fill_store_sweep``, ``formal_fill_store_sweep``,
+       ``reduced_fill_store_sweep``, ``l2s_fill_store_sweep``
    * - 8
      - With 8 ingress credits held until retirement, the credit loop of about
        10 cycles allows 0.8 requests per cycle per slice, 3.2 for the cluster
@@ -86,14 +91,15 @@ each.
      - Missed target
      - The ingress frees an entry after P3, the last replay point, and has 16
        entries.
-     - planned: ``top_uc1_l2_stream``
+     - ``top_uc1`` (3.83 lines per cycle against 3.6)
    * - 9
      - Two arbiters and the fan-out of a 64-way select of the 711-bit request
        payload do not fit 1,876 ps.
      - Timing
      - Grants are allocated and registered in one stage and the payload moves
        in the next, in both crossbars.
-     - planned: ``make synth``
+     - ``make synth SYN_DESIGN=kd_xbar``: grant stage +947 ps,
+       payload stage +1,204 ps before placement
    * - 10
      - Applying add, add and compare-and-swap from one target list in a single
        fill op needs six or more ALU stages.
@@ -101,22 +107,23 @@ each.
      - The fill installs the line and answers the leading loads. Targets from
        the first store or atomic on are re-issued in order through the normal
        ALU path.
-     - planned: ``top_atomic_target_chain``
+     - planned: ``top_atomic_target_chain`` (atomics are not built)
    * - 11
      - A set index fixed at bits 16:8 with bits 7:6 dropped makes lines alias
        when there are fewer than four slices, which breaks the proved build.
      - Data corruption
      - The address map is defined for any slice and set count and stores the
        bits that the slice number does not imply.
-     - planned: ``top_alias_low_bits`` in the ``KD_CFG_FORMAL`` and
-       ``KD_CFG_REDUCED`` builds
+     - ``formal_low_bits``, ``reduced_low_bits``, ``l2s_formal_alias_s0``,
+       ``l2s_formal_alias_s1``
    * - 12
      - Register-file read, 16-way compare, PLRU over unlocked ways, the victim's
        dirty bit and the replay decision add up to about 2.1 ns in one stage.
      - Timing
      - Compare and victim choice sit in P2, the action in P3 and the writes in
        P4.
-     - planned: ``make synth``
+     - ``make synth SYN_DESIGN=kd_l2slice``: P2 +690 ps, P3 +624 ps
+       before placement
    * - 13
      - A core loads a host-shared word at system scope after a device-scope
        load of the same line refilled its L1 from a non-S L2 line. The L1 hits
@@ -126,7 +133,8 @@ each.
      - Only workgroup-scope loads hit or allocate in the L1. Device- and
        system-scope loads invalidate the L1 copy, close any open L1 MSHR of the
        line and are served by the L2.
-     - planned: ``top_scope_load_bypass``
+     - ``top_stale_copy``, ``formal_stale_copy``, ``formal_stale_copy_bp``,
+       ``l1d_directed``, ``make model``
    * - 14
      - A device-scope store leaves a line dirty and non-S, then a system-scope
        load makes it S. Only stores append to the journal, so the next system
@@ -134,7 +142,8 @@ each.
      - Data corruption
      - Any op that leaves a line S and dirty with J clear appends it to the
        journal and sets J.
-     - planned: ``top_sys_load_journal_release``
+     - ``make model`` (rule checked in the message model); planned:
+       ``top_sys_load_journal_release`` (the journal is not built)
    * - 15
      - A system atomic finds the line clean while an earlier write-back of it
        is still on AXI. The far atomic reaches memory first, and the older
@@ -142,7 +151,8 @@ each.
      - Data corruption
      - Before sending a far atomic, the slice waits until the write-back buffer
        holds no entry for the line, whoever created it.
-     - planned: ``top_far_atomic_after_writeback``
+     - ``make model``; planned: ``top_far_atomic_after_writeback`` (the
+       far-atomic channel is not built)
    * - 16
      - A device atomic and a store wait in an MSHR when a system acquire clears
        its current bit. The fill is installed not full, the re-issued atomic
@@ -151,7 +161,8 @@ each.
      - Re-issued targets without a refetch mark treat the entry's line as full
        and fresh whatever the epoch. F is cleared after the last of them, and
        the scrubber and walks leave the locked way alone until then.
-     - planned: ``top_acquire_during_fill_targets``
+     - ``make model``; planned: ``top_acquire_during_fill_targets`` (atomics
+       and the slice epoch are not built)
    * - 17
      - A non-S line filled at device scope survives a full epoch wrap. A
        system-scope store makes it S with F still set and E equal to the slice
@@ -159,7 +170,8 @@ each.
      - Data corruption
      - A system-scope store or atomic that turns a line from non-S to S clears
        F in the same tag write.
-     - planned: ``top_sys_store_epoch_wrap``
+     - ``make model``; planned: ``top_sys_store_epoch_wrap`` (the slice epoch
+       is not built)
    * - 18
      - A system-scope load joins, before its read is issued, an MSHR whose fill
        will be forwarded from a non-S write-back entry, and receives a clean
@@ -167,7 +179,8 @@ each.
      - Data corruption
      - A system-scope request joins plainly only if the fill will be fresh for
        system scope. Otherwise it joins with a refetch mark.
-     - planned: ``top_sys_join_forward``
+     - ``make model``; planned: ``top_sys_join_forward`` (the slice epoch is
+       not built)
 
 2 Budgets Checked
 =================
@@ -185,13 +198,14 @@ their targets.
    * - MSHR lifetime for streaming from memory
      - About 92 cycles, so 48 entries sustain 0.52 lines per cycle per slice
        against 0.45
-     - planned: ``top_uc2_mem_stream``
+     - ``top_uc2`` (100.0 % read-data busy on every port against 90 %)
    * - System release after 256 sparse writes
      - About 265 cycles from fence to completion against 400
-     - planned: ``top_uc3_sparse_release``
+     - planned: ``top_uc3_sparse_release`` (the journal is not built)
    * - L1 data port in the L2-resident stream
      - About 90% busy
-     - planned: ``top_uc1_l2_stream``
+     - ``l1d_directed`` measures one hit per cycle; ``top_uc1``
    * - 48-entry MSHR address match
      - Fits one stage
-     - planned: ``make synth``
+     - ``make synth SYN_DESIGN=kd_l2slice``: worst slice path +495 ps
+       before placement

@@ -493,6 +493,15 @@ and is the dirty mask, with any applied target stores, for a partial or stale
 line. A read is issued only when ``kd_evict`` holds no entry for the line
 (``check_hit_o`` low), or it is served by a forward (section 5.5).
 
+Read issue is a three-stage pipeline that overlaps entries. A round-robin
+arbiter picks one waiting entry per cycle into a register, the picked line is
+checked against ``kd_evict`` in the next cycle, and the resulting read or
+forward request is then held on its channel until it is accepted. An entry in
+either of the last two stages is not offered to the arbiter again. An entry
+that may neither read nor forward is dropped at the check and waits for its
+next turn. A slice can therefore issue one read per cycle, while only one
+forward is outstanding at a time.
+
 Each entry has a current bit. It is set when the entry issues its read and is
 cleared by every slice epoch advance. A request joins plainly while the read is
 not yet issued or the bit is set, and otherwise joins with a refetch mark. A
@@ -575,8 +584,9 @@ combined into an existing entry, and ``WB_ENTRIES`` times after reset.
 index as ARID. Beats of different ids may interleave, so the first beat of
 each read is kept in a 64 x 256-bit 1R1W RAM indexed by id until the second
 arrives. The fill carries ``err`` if either beat had a response other than
-``OKAY``. Fills leave through a small FIFO, and ``RREADY`` is lowered only when
-that FIFO is full.
+``OKAY``. Fills leave through a three-entry FIFO, and ``RREADY`` is lowered
+only when that FIFO is full, counting the line being joined. The third entry
+lets two lines complete in consecutive cycles without a gap in ``RREADY``.
 
 A write sends AW and the W beats as independent handshakes. A line with strobes
 in both halves is a two-beat burst at the line address. A line with strobes in

@@ -41,7 +41,7 @@ module kd_axi
   localparam int unsigned ArDepth = 2;
   localparam int unsigned AwDepth = 2;
   localparam int unsigned WDepth = 2;
-  localparam int unsigned FillDepth = 2;
+  localparam int unsigned FillDepth = 3;
   localparam int unsigned FillCountWidth = $clog2(FillDepth + 1);
   localparam int unsigned HalfBytes = LINE_BYTES / 2;
   localparam int unsigned HalfBits = LINE_W / 2;
@@ -130,7 +130,9 @@ module kd_axi
 
   assign rd_accept = rd_req_valid_i && rd_req_ready_o;
 
-  // A line in the join stage holds its place in the fill queue
+  // A line in the join stage holds its place in the fill queue. The third
+  // place covers the line being taken this cycle, so two last beats in a row
+  // do not lower RREADY.
   assign m_axi_r_ready_o = running_q
       && ((FillCountWidth'(join_valid_q) + fill_count) < FillCountWidth'(FillDepth));
 

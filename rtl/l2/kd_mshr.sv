@@ -69,13 +69,6 @@ module kd_mshr
   } entry_state_e;
 
   typedef enum logic [1:0] {
-    ISSUE_IDLE    = 2'd0,
-    ISSUE_CHECK   = 2'd1,
-    ISSUE_READ    = 2'd2,
-    ISSUE_FORWARD = 2'd3
-  } issue_state_e;
-
-  typedef enum logic [1:0] {
     TARGET_IDLE = 2'd0,
     TARGET_READ = 2'd1,
     TARGET_SHOW = 2'd2
@@ -152,39 +145,52 @@ module kd_mshr
   // Read issue
   // --------------------------------------------------------------------------
 
-  // A candidate is picked, checked against the write-back buffer the next
-  // cycle, and then held on the chosen request channel until accepted. The
-  // arbiter output goes straight to a register because the 48-way round robin
-  // fills most of a cycle.
-  issue_state_e issue_state_q;
-  mshr_id_t     issue_id_q;
-  wb_id_t       issue_fwd_id_q;
-  logic         issue_sys_q;
-  logic         forward_busy_q;
-  mshr_vec_t    issue_wait;
+  // Entries overlap in three stages: pick, check and send. The arbiter output
+  // goes straight to a register because the 48-way round robin fills most of
+  // a cycle, and the write-back check of the picked entry follows in the next
+  // cycle. An entry held in either stage is kept out of the arbiter.
+  logic       pick_valid_q;
+  mshr_id_t   pick_id_q;
+  logic       send_valid_q;
+  logic       send_forward_q;
+  mshr_id_t   send_id_q;
+  line_addr_t send_addr_q;
+  wb_id_t     send_fwd_id_q;
+  logic       send_sys_q;
+  logic       forward_busy_q;
+  mshr_vec_t  issue_wait;
   // Only the grant index of the arbiters is used
   // verilator lint_off UNUSEDSIGNAL
-  mshr_vec_t    issue_grant;
-  mshr_vec_t    reissue_grant;
+  mshr_vec_t  issue_grant;
+  mshr_vec_t  reissue_grant;
   // verilator lint_on UNUSEDSIGNAL
-  mshr_id_t     issue_pick;
-  logic         issue_pick_valid;
-  logic         issue_start;
-  line_addr_t   issue_addr;
-  logic         issue_sys;
-  logic         issue_fwd_ok;
-  logic         check_read;
-  logic         check_forward;
-  logic         read_go;
-  logic         forward_go;
+  mshr_id_t   issue_pick;
+  logic       issue_pick_valid;
+  logic       issue_start;
+  logic       send_free;
+  logic       pick_free;
+  logic       check_sys;
+  logic       check_fwd_ok;
+  logic       forward_free;
+  logic       check_read;
+  logic       check_forward;
+  logic       read_go;
+  logic       forward_go;
 
+  // Arbitration
   always_comb begin
     for (int unsigned e = 0; e < L2_MSHRS; e++) begin
-      issue_wait[e] = (entry_q[e].state == ENTRY_ISSUE);
+      issue_wait[e] = (entry_q[e].state == ENTRY_ISSUE)
+          && !(pick_valid_q && pick_id_q == mshr_id_t'(e))
+          && !(send_valid_q && send_id_q == mshr_id_t'(e));
     end
   end
 
-  assign issue_start = (issue_state_q == ISSUE_IDLE) && issue_pick_valid;
+  assign read_go     = rd_req_valid_o && rd_req_ready_i;
+  assign forward_go  = fwd_req_valid_o && fwd_req_ready_i;
+  assign send_free   = !send_valid_q || read_go || forward_go;
+  assign pick_free   = !pick_valid_q || send_free;
+  assign issue_start = pick_free && issue_pick_valid;
 
   kd_rr_arb #(
     .N(L2_MSHRS)
@@ -198,64 +204,50 @@ module kd_mshr
     .gnt_valid_o(issue_pick_valid)
   );
 
+  // Write-back check
   // A forward must be fresh for every target, so a system-scope join in the
-  // meantime changes the choice.
-  assign issue_addr = entry_q[issue_id_q].addr;
-  assign issue_sys = entry_q[issue_id_q].sys;
-  assign issue_fwd_ok = issue_sys ? entry_q[issue_id_q].fwd_sys : entry_q[issue_id_q].fwd_plain;
-  assign check_read = (issue_state_q == ISSUE_CHECK) && !check_hit_i;
-  assign check_forward = (issue_state_q == ISSUE_CHECK) && check_hit_i && issue_fwd_ok
-      && !forward_busy_q;
+  // meantime changes the choice. A picked entry that may neither read nor
+  // forward is dropped and waits for its next turn at the arbiter.
+  assign check_addr_o    = entry_q[pick_id_q].addr;
+  assign check_sys       = entry_q[pick_id_q].sys;
+  assign check_fwd_ok    = check_sys ? entry_q[pick_id_q].fwd_sys : entry_q[pick_id_q].fwd_plain;
+  assign forward_free    = !forward_busy_q && !(send_valid_q && send_forward_q);
+  assign check_read      = pick_valid_q && send_free && !check_hit_i;
+  assign check_forward   = pick_valid_q && send_free && check_hit_i && check_fwd_ok && forward_free;
 
-  assign check_addr_o = issue_addr;
-  assign rd_req_valid_o = (issue_state_q == ISSUE_READ);
-  assign rd_req_o.id = issue_id_q;
-  assign rd_req_o.addr = issue_addr;
-  assign fwd_req_valid_o = (issue_state_q == ISSUE_FORWARD);
-  assign fwd_req_o.mshr = issue_id_q;
-  assign fwd_req_o.id = issue_fwd_id_q;
-  assign fwd_req_o.addr = issue_addr;
-  assign fwd_req_o.sys = issue_sys_q;
-  assign read_go = rd_req_valid_o && rd_req_ready_i;
-  assign forward_go = fwd_req_valid_o && fwd_req_ready_i;
+  // Request channels
+  assign rd_req_valid_o  = send_valid_q && !send_forward_q;
+  assign rd_req_o.id     = send_id_q;
+  assign rd_req_o.addr   = send_addr_q;
+  assign fwd_req_valid_o = send_valid_q && send_forward_q;
+  assign fwd_req_o.mshr  = send_id_q;
+  assign fwd_req_o.id    = send_fwd_id_q;
+  assign fwd_req_o.addr  = send_addr_q;
+  assign fwd_req_o.sys   = send_sys_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_state_q  <= ISSUE_IDLE;
-      issue_id_q     <= '0;
-      issue_fwd_id_q <= '0;
-      issue_sys_q    <= 1'b0;
+      pick_valid_q   <= 1'b0;
+      pick_id_q      <= '0;
+      send_valid_q   <= 1'b0;
+      send_forward_q <= 1'b0;
+      send_id_q      <= '0;
+      send_addr_q    <= '0;
+      send_fwd_id_q  <= '0;
+      send_sys_q     <= 1'b0;
     end else begin
-      unique case (issue_state_q)
-        ISSUE_IDLE: begin
-          if (issue_start) begin
-            issue_state_q <= ISSUE_CHECK;
-            issue_id_q    <= issue_pick;
-          end
-        end
-        ISSUE_CHECK: begin
-          issue_fwd_id_q <= entry_q[issue_id_q].fwd_id;
-          issue_sys_q    <= issue_sys;
-          if (check_read) begin
-            issue_state_q <= ISSUE_READ;
-          end else if (check_forward) begin
-            issue_state_q <= ISSUE_FORWARD;
-          end else begin
-            issue_state_q <= ISSUE_IDLE;
-          end
-        end
-        ISSUE_READ: begin
-          if (read_go) begin
-            issue_state_q <= ISSUE_IDLE;
-          end
-        end
-        ISSUE_FORWARD: begin
-          if (forward_go) begin
-            issue_state_q <= ISSUE_IDLE;
-          end
-        end
-        default: issue_state_q <= ISSUE_IDLE;
-      endcase
+      if (pick_free) begin
+        pick_valid_q <= issue_pick_valid;
+        pick_id_q    <= issue_pick;
+      end
+      if (send_free) begin
+        send_valid_q   <= check_read || check_forward;
+        send_forward_q <= check_forward;
+        send_id_q      <= pick_id_q;
+        send_addr_q    <= check_addr_o;
+        send_fwd_id_q  <= entry_q[pick_id_q].fwd_id;
+        send_sys_q     <= check_sys;
+      end
     end
   end
 
@@ -423,19 +415,19 @@ module kd_mshr
       entry_d[e] = entry_q[e];
 
       // Read issue and forward answers
-      if (read_go && issue_id_q == mshr_id_t'(e)) begin
+      if (read_go && send_id_q == mshr_id_t'(e)) begin
         entry_d[e].state     = ENTRY_READ;
         entry_d[e].issued    = 1'b1;
         entry_d[e].current   = 1'b1;
         entry_d[e].fresh_sys = 1'b1;
       end
       // A join after the forward is chosen already sees it as issued
-      if (check_forward && issue_id_q == mshr_id_t'(e)) begin
+      if (check_forward && pick_id_q == mshr_id_t'(e)) begin
         entry_d[e].issued    = 1'b1;
         entry_d[e].current   = 1'b1;
         entry_d[e].fresh_sys = entry_q[e].fwd_sys;
       end
-      if (forward_go && issue_id_q == mshr_id_t'(e)) begin
+      if (forward_go && send_id_q == mshr_id_t'(e)) begin
         entry_d[e].state = ENTRY_FORWARD;
       end
       if (forward_refused && fwd_rsp_i.id == mshr_id_t'(e)) begin
@@ -594,6 +586,11 @@ module kd_mshr
   `KD_ASSERT(MaskNotWithCommand_A, mask_valid_i && cmd_valid_i |-> mask_id_i != cmd_i.id)
   `KD_ASSERT(FillFromReader_A, mem_fill_valid_i |-> entry_q[mem_fill_i.id].state == ENTRY_READ)
   `KD_ASSERT(ForwardAnswered_A, fwd_rsp_valid_i |-> forward_busy_q && !forward_valid_q)
+  `KD_ASSERT(PickIssuable_A, pick_valid_q |-> entry_q[pick_id_q].state == ENTRY_ISSUE)
+  `KD_ASSERT(SendIssuable_A, send_valid_q |-> entry_q[send_id_q].state == ENTRY_ISSUE)
+  `KD_ASSERT(SendAddress_A, send_valid_q |-> send_addr_q == entry_q[send_id_q].addr)
+  `KD_ASSERT(PickNotSent_A, pick_valid_q && send_valid_q |-> pick_id_q != send_id_q)
+  `KD_ASSERT(ForwardAlone_A, fwd_req_valid_o |-> !forward_busy_q)
   `KD_ASSERT(ReadHeld_A, read_stall |=> rd_req_valid_o && $stable(rd_req_o))
   `KD_ASSERT(ForwardHeld_A, forward_stall |=> fwd_req_valid_o && $stable(fwd_req_o))
   `KD_ASSERT(FillHeld_A, fill_valid_o && !fill_ready_i |=> fill_valid_o)

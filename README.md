@@ -37,24 +37,28 @@ hand-written SystemVerilog for one 533 MHz clock in ASAP7.
 
 ## Features
 
-- Eight 16 KiB, 4-way write-through L1s with 16 MSHRs, one-cycle flash
-  invalidate and epoch-tagged fills
-- Workgroup, device and system scopes on loads, stores and atomics, with
-  release, acquire and acquire-release fences
-- Four 512 KiB, 16-way L2 slices with tree PLRU and a 64-bit dirty byte mask
-  per line
+Built and tested:
+
+- Eight 16 KiB, 4-way write-through L1s with 16 MSHRs, non-allocating reads
+  when the MSHRs are full, one-cycle flash invalidate and epoch-tagged fills
+- Workgroup-scope loads served by the L1, device- and system-scope loads,
+  stores and atomics sent through to the L2, and device fences sequenced per
+  core
+- An 8x4 request and 4x8 response crossbar with per-output ordered input
+  buffers, a two-stage allocator and credit flow control
+- Four 512 KiB, 16-way L2 slices with tree PLRU, a 64-bit dirty byte mask per
+  line and a five-stage tag pipeline with replay
 - 48 MSHRs per slice with ordered target lists, stores that allocate without a
   fetch, and fills merged under the dirty mask
-- Write-back and write-combining buffer with partial-line writes under WSTRB
-  and forwarding to reads
-- 1,024-entry dirty-line journal per slice for system releases, with a tag walk
-  on overflow
-- Per-slice epoch for system acquires, with a background scrubber
-- 32- and 64-bit integer atomics in the slice, and system-scope atomics on a
-  far-atomic channel
-- Four 256-bit AXI4 master ports with out-of-order reads
-- APB4 registers for flush-all, invalidate-all, journal thresholds, error log
-  and counters, described in `sw/kd_regs.h`
+- A 32-entry write-back and write-combining buffer per slice with partial-line
+  writes under WSTRB and forwarding of fresh lines to reads
+- Four 256-bit AXI4 master ports with out-of-order, interleaved read data
+- APB4 registers for commands, journal thresholds, the error log and
+  48-bit counters, described in `sw/kd_regs.h`
+
+Specified but not built yet (see Known issues): the dirty-line journal and
+system release drains, the slice epoch and scrubber, atomics in the slice and
+on the far-atomic channel, and the flush-all and invalidate-all walks.
 
 The ports and registers are specified in `doc/interface.rst`, the
 microarchitecture in `doc/spec.rst` and the review of the architecture in
@@ -64,30 +68,103 @@ microarchitecture in `doc/spec.rst` and the review of the architecture in
 
 The tests use Verilator 5.052, slang, Yosys with `read_slang` and Verible. The
 full build is the default, and `KD_CFG_FORMAL` or `KD_CFG_REDUCED` selects a
-smaller one.
+smaller one. The test command is `make ci`.
 
-| Target      | Runs                                                              |
-|-------------|-------------------------------------------------------------------|
-| `make ci`   | `lint`, `elab` and `test`, as in continuous integration           |
-| `make lint` | Verilator `-Wall` and slang on each shipped build                 |
-| `make elab` | Yosys reads the whole design and checks latches, loops and drivers |
-| `make test` | Self-checking unit and top-level tests on fixed seeds             |
+| Target        | Runs                                                              |
+|---------------|-------------------------------------------------------------------|
+| `make ci`     | `lint`, `elab`, the mutants of `MUTANT_UNITS` and `test`, as in CI |
+| `make lint`   | Verilator `-Wall` and slang on each shipped build, and Verible     |
+| `make elab`   | Yosys reads the whole design and checks latches, loops and drivers |
+| `make test`   | Self-checking unit and top-level tests on fixed seeds             |
+| `make mutants`| Planted one-line faults from `dv/mutants.tsv`, each in a copy      |
+| `make formal` | SymbiYosys proofs on the formal build (outside CI)                |
+| `make model`  | rumur models of the release and acquire protocol (outside CI)     |
+| `make synth`  | ASAP7 synthesis and slow-corner timing before placement (outside CI) |
+
+Tests that are expected to fail are listed in `dv/known_failures.txt`. They
+run in every `make test` and are counted apart from the passing and failing
+ones.
 
 ## Measured results
 
-Figures are added here together with the make target that measured them.
+The following figures were measured on the full build.
 
 | Measurement | Target | Result | Make target |
 |-------------|--------|--------|-------------|
+| Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.83 | `make test` (`top_uc1`) |
+| Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 100.0 % on every port | `make test` (`top_uc2`) |
+| Crossbar requests accepted per slice port, uniform saturated traffic | at least 0.92 | 0.966 to 0.982 | `make test` (`xbar_throughput`) |
+| Crossbar responses accepted per slice port, uniform saturated traffic | at least 0.92 | 0.994 to 0.996 | `make test` (`xbar_throughput`) |
+| L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
+| Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
+
+The following synthesis results are for the slow corner before placement,
+after pre-placement buffering, against the 1,876 ps clock.
+
+| Design | Cells | Macros | Worst setup slack | Make target |
+|--------|-------|--------|-------------------|-------------|
+| `kd_xbar` | 605,021 | 0 | +625 ps | `make synth SYN_DESIGN=kd_xbar` |
+| `kd_core_group` (one `kd_scope` and `kd_l1d`) | 93,430 | 2 | +269 ps | `make synth SYN_DESIGN=kd_core_group` |
+| `kd_l2slice` | 419,014 | 171 | +495 ps | `make synth SYN_DESIGN=kd_l2slice` |
+
+`make pnr` does not exist yet, so no layout has been run. The plan is that one
+L1 and one slice reduced to 64 KiB (`KD_CFG_REDUCED`) go through layout unit
+by unit.
+
+The `kd_core_group` figure comes from an earlier L1 whose tag array and
+response buffer were unpacked arrays, which needed `SYNTH_MEMORY_MAX_BITS=8192`.
+Both are packed now, and the group has not been synthesized again since.
 
 ## Known issues
 
-- The journal and system release drains are not built yet.
-- The slice epoch and the scrubber are not built yet.
-- Atomics are not built yet.
-- System release and acquire messages are not handled in the slice yet.
-- The far-atomic channel is not built yet.
-- The flush-all and invalidate-all commands of the registers are not built yet.
-- The slice answers atomics and system fence messages with an error response
-  and no state change, so atomics and system fences complete with `err` set.
-- The far-atomic ports are driven idle (request valid low, response ready high).
+Features not built yet:
+
+- The dirty-line journal, system release drains and the tag walk.
+- The slice epoch and the scrubber, so the slice epoch stays at zero.
+- Atomics in the slice and on the far-atomic channel. The far-atomic request
+  port is driven idle (valid low).
+- System release and acquire messages in the slice. The slice answers atomics
+  and system fence messages with an error response and no state change, so
+  atomics and system fences complete with `err` set, and the slice logs
+  `ERR_REQUEST`.
+- The flush-all and invalidate-all walks in the slice. The register commands
+  pulse the slices, whose walk busy output stays low, so the commands finish
+  at once.
+- `make pnr` and `make coverage`.
+- The directed tests that wait for these features are described in
+  `dv/tb/PLANNED.rst`: the protocol-model counterexamples that need the
+  journal, the epoch, system fences or atomics, the review findings on
+  atomics and epochs, and the sparse-release budget of use case 3.
+
+Targets missed and tests that fail:
+
+- `top_uc2_aligned`: eight streams that hit the same set of every slice at
+  once reach about 59 % read-data busy against 90 %. The ingress head is held
+  by the set-conflict check in 38 % of cycles. Hashing tag bits into the set
+  index, or letting younger requests to free sets pass a held head, would
+  help; neither is built.
+- `make synth` of the whole `kd_top` did not finish: the mapper was still
+  running after 78 minutes. The three units above were synthesized and timed
+  separately.
+
+Weaknesses found and not yet covered:
+
+- The `kd_evict_once` proof is bounded at 15 cycles, and a planted fault
+  that lets a second write of a line pass the first is found only at 16
+  cycles. The unbounded `kd_xbar_order` induction takes up to six minutes, so
+  `make formal` runs it as a 10-cycle bounded proof.
+- No top-level test injects write-response errors, because the reference
+  model cannot yet represent bytes missing from memory. The slice and
+  write-back benches do (`l2s_bresp_errors`, `evict_errors`).
+- `kd_evict` forwards an entry's line even when a younger entry held behind
+  it has newer bytes of the same line. The slice never asks for such a
+  forward, but the unit does not refuse it.
+- The spec lets `kd_l2tag` read the slice epoch in P3 and the MSHR current
+  bit at the P4 tag write, where the pipeline model samples both in P1. This
+  is safe while the epoch is read no later than the current bit, but no model
+  or test has checked it, and the epoch does not advance yet.
+- Store and atomic targets re-issued from an MSHR leave it at most one every
+  three cycles per slice. No measured target depends on it.
+- `core_req_ready_o` depends combinationally on `core_req_i` through the
+  per-slice counter check in `kd_scope`. It meets timing with 30 % port
+  budgets on each side.
