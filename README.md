@@ -143,9 +143,9 @@ Targets missed and tests that fail:
   by the set-conflict check in 38 % of cycles. Hashing tag bits into the set
   index, or letting younger requests to free sets pass a held head, would
   help; neither is built.
-- `make synth` of the whole `kd_top` did not finish: the mapper was still
-  running after 78 minutes. The three units above were synthesized and timed
-  separately.
+- `make synth` of the whole `kd_top` did not finish: its technology mapping
+  was still running after 110 minutes and was stopped. The three units above
+  were synthesized and timed separately.
 
 Weaknesses found and not yet covered:
 
