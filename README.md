@@ -41,8 +41,8 @@ Built and tested:
 
 - Eight 16 KiB, 4-way write-through L1s with 16 MSHRs, non-allocating reads
   when the MSHRs are full, one-cycle flash invalidate and epoch-tagged fills
-- Workgroup-scope loads served by the L1, device- and system-scope loads,
-  stores and atomics sent through to the L2, and device fences sequenced per
+- Workgroup-scope loads served by the L1, device- and system-scope loads
+  and every store sent through to the L2, and device fences sequenced per
   core
 - An 8x4 request and 4x8 response crossbar with per-output ordered input
   buffers, a two-stage allocator and credit flow control
@@ -62,7 +62,9 @@ on the far-atomic channel, and the flush-all and invalidate-all walks.
 
 The ports and registers are specified in `doc/interface.rst`, the
 microarchitecture in `doc/spec.rst` and the review of the architecture in
-`doc/design_review.rst`.
+`doc/design_review.rst`. The protocol models are described in
+`doc/model.rst`, the reference model in `doc/refmodel.rst` and the proofs in
+`formal/README.md`.
 
 ## Build and test
 
