@@ -15,7 +15,8 @@ import time
 import zlib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-BUILD_ROOT = os.path.join(ROOT, "build", "test")
+# KD_BUILD_DIR lets two checkouts of one tree build apart
+BUILD_ROOT = os.environ.get("KD_BUILD_DIR") or os.path.join(ROOT, "build", "test")
 
 # Common to every build: assertions on, random initial state for X and flops.
 # Warnings are left to make lint, so a width warning does not stop a test.

@@ -798,6 +798,9 @@ module tb_kd_top
   endtask
 
   `include "tb_kd_top_directed.svh"
+  `include "tb_kd_top_release.svh"
+  `include "tb_kd_top_acquire.svh"
+  `include "tb_kd_top_atomic.svh"
 
   // --------------------------------------------------------------------------
   // Main
@@ -851,7 +854,19 @@ module tb_kd_top
       "error_reload":        test_error_reload(6);
       "fill_store_sweep":    test_fill_store_sweep(12);
       "load_store_adjacent": test_load_store_adjacent(18);
-      default:               env.fail($sformatf("unknown test %s", env.test_name));
+      default: begin
+        bit found;
+        run_release_test(env.test_name, found);
+        if (!found) begin
+          run_acquire_test(env.test_name, found);
+        end
+        if (!found) begin
+          run_atomic_test(env.test_name, found);
+        end
+        if (!found) begin
+          env.fail($sformatf("unknown test %s", env.test_name));
+        end
+      end
     endcase
 
     $display("%0d cycles, %0d loads checked, %0d stores, %0d fences", env.cycle, env.loads_checked,

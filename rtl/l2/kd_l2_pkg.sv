@@ -19,6 +19,7 @@ package kd_l2_pkg;
   localparam int unsigned ENTRY_W        = $bits(kd_l2_tag_entry_t);
   localparam int unsigned TAG_ROW_W      = L2_WAYS * ENTRY_W;
   localparam int unsigned PLRU_W         = L2_WAYS - 1;
+  localparam int unsigned SET_ROW_W      = TAG_ROW_W + PLRU_W;
   localparam int unsigned PLRU_LEVELS    = L2_WAY_W;
   localparam int unsigned SLOT_W         = $clog2(INGRESS_DEPTH);
   localparam int unsigned COUNT_W        = TARGET_W + 1;
@@ -41,16 +42,34 @@ package kd_l2_pkg;
   // Pipeline op
   // --------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    SOURCE_CORE   = 2'd0,
-    SOURCE_FILL   = 2'd1,
-    SOURCE_TARGET = 2'd2
+  // Sources in the priority order of the specification, section 5.2. Far
+  // results come from kd_atomic, maintenance ops from kd_journal (release
+  // drains and walks) and scrub ops from kd_epoch.
+  typedef enum logic [2:0] {
+    SOURCE_CORE   = 3'd0,
+    SOURCE_FILL   = 3'd1,
+    SOURCE_TARGET = 3'd2,
+    SOURCE_FAR    = 3'd3,
+    SOURCE_MAINT  = 3'd4,
+    SOURCE_SCRUB  = 3'd5
   } kd_l2_source_e;
 
+  // Maintenance op kinds. A drain op names one set and way from the journal.
+  // A scan op names one set of a walk, and a walk write-back names one way
+  // that the scan found dirty.
+  typedef enum logic [1:0] {
+    MAINT_DRAIN = 2'd0,
+    MAINT_SCAN  = 2'd1,
+    MAINT_WB    = 2'd2
+  } kd_l2_maint_e;
+
   // Fill ops carry the MSHR index and memory data. Re-issued targets carry the
-  // MSHR index and their own request fields.
+  // MSHR index and their own request fields. Maintenance and scrub ops carry
+  // the set in addr (tag bits zero) and, where they name one, the way.
   typedef struct packed {
     kd_l2_source_e source;
+    kd_l2_maint_e  maint;
+    l2_way_t       way;
     kd_xop_e       op;
     kd_scope_e     scope;
     kd_amo_e       amo;

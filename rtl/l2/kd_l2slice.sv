@@ -205,6 +205,9 @@ module kd_l2slice
   l2_way_t       journal_way;
   logic          fill_err_valid;
   line_addr_t    fill_err_addr;
+  logic          far_ready;
+  logic          maint_ready;
+  logic          scrub_ready;
 
   kd_l2tag u_tag (
     .clk_i             (clk_i),
@@ -218,9 +221,19 @@ module kd_l2slice
     .target_valid_i    (target_valid),
     .target_ready_o    (target_ready),
     .target_op_i       (target_op),
+    .far_valid_i       (1'b0),
+    .far_ready_o       (far_ready),
+    .far_op_i          ('0),
+    .maint_valid_i     (1'b0),
+    .maint_ready_o     (maint_ready),
+    .maint_op_i        ('0),
     .core_valid_i      (core_valid),
     .core_ready_o      (core_ready),
     .core_op_i         (core_op),
+    .scrub_valid_i     (1'b0),
+    .scrub_urgent_i    (1'b0),
+    .scrub_ready_o     (scrub_ready),
+    .scrub_op_i        ('0),
     .replay_o          (replay),
     .core_pass_o       (core_pass),
     .core_pass_slot_o  (core_pass_slot),
@@ -544,7 +557,7 @@ module kd_l2slice
   assign unused_inputs = ^{journal_limit_i, journal_watermark_i, flush_req_i, inval_req_i,
                            far_req_ready_i, far_rsp_valid_i, far_rsp_i, journal_valid,
                            journal_set, journal_way, done.id, core_pass_slot, rsp_count,
-                           wb_credit_count};
+                           wb_credit_count, far_ready, maint_ready, scrub_ready};
   // verilator lint_on UNUSEDSIGNAL
 
   // --------------------------------------------------------------------------

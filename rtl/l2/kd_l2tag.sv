@@ -21,9 +21,19 @@ module kd_l2tag
   input  logic      target_valid_i,
   output logic      target_ready_o,
   input  kd_l2_op_t target_op_i,
+  input  logic      far_valid_i,
+  output logic      far_ready_o,
+  input  kd_l2_op_t far_op_i,
+  input  logic      maint_valid_i,
+  output logic      maint_ready_o,
+  input  kd_l2_op_t maint_op_i,
   input  logic      core_valid_i,
   output logic      core_ready_o,
   input  kd_l2_op_t core_op_i,
+  input  logic      scrub_valid_i,
+  input  logic      scrub_urgent_i,
+  output logic      scrub_ready_o,
+  input  kd_l2_op_t scrub_op_i,
 
   output logic  replay_o,
   output logic  core_pass_o,
@@ -98,7 +108,6 @@ module kd_l2tag
   logic          p2_wb_hit_q;
   logic          p2_wb_pending_q;
   kd_wb_match_t  p2_wb_q;
-  plru_t         p2_plru_q;
 
   logic          p3_valid_q;
   kd_l2_op_t     p3_op_q;
@@ -131,10 +140,17 @@ module kd_l2tag
   l2_set_t   p3_set;
   logic      fill_go;
   logic      target_go;
+  logic      far_go;
+  logic      maint_go;
   logic      core_go;
+  logic      scrub_go;
   logic      fill_clear;
   logic      target_clear;
+  logic      far_clear;
+  logic      maint_clear;
   logic      core_clear;
+  logic      scrub_clear;
+  logic      core_offer;
   logic      accept;
   kd_l2_op_t p0_op;
 
@@ -151,56 +167,91 @@ module kd_l2tag
   always_comb begin
     fill_clear   = !set_busy(set_of(fill_op_i.addr));
     target_clear = !set_busy(set_of(target_op_i.addr));
+    far_clear    = !set_busy(set_of(far_op_i.addr));
+    maint_clear  = !set_busy(set_of(maint_op_i.addr));
     core_clear   = !set_busy(set_of(core_op_i.addr));
+    scrub_clear  = !set_busy(set_of(scrub_op_i.addr));
   end
 
-  // Internal ops first, then the ingress head
+  // Internal ops first, then the ingress head, then the scrubber unless it
+  // is urgent. An op held by the set-conflict check lets a lower source go.
+  assign core_offer = core_valid_i && core_clear && !replay;
+
   always_comb begin
     fill_go   = 1'b0;
     target_go = 1'b0;
+    far_go    = 1'b0;
+    maint_go  = 1'b0;
     core_go   = 1'b0;
+    scrub_go  = 1'b0;
     if (advance && init_done_o) begin
       if (fill_valid_i && fill_clear) begin
         fill_go = 1'b1;
       end else if (target_valid_i && target_clear) begin
         target_go = 1'b1;
-      end else if (core_valid_i && core_clear && !replay) begin
+      end else if (far_valid_i && far_clear) begin
+        far_go = 1'b1;
+      end else if (maint_valid_i && maint_clear) begin
+        maint_go = 1'b1;
+      end else if (scrub_valid_i && scrub_clear && scrub_urgent_i) begin
+        scrub_go = 1'b1;
+      end else if (core_offer) begin
         core_go = 1'b1;
+      end else if (scrub_valid_i && scrub_clear) begin
+        scrub_go = 1'b1;
       end
     end
   end
 
   assign fill_ready_o   = fill_go;
   assign target_ready_o = target_go;
+  assign far_ready_o    = far_go;
+  assign maint_ready_o  = maint_go;
   assign core_ready_o   = core_go;
-  assign accept         = fill_go || target_go || core_go;
-  assign p0_op          = fill_go ? fill_op_i : (target_go ? target_op_i : core_op_i);
+  assign scrub_ready_o  = scrub_go;
+  assign accept         = fill_go || target_go || far_go || maint_go || core_go || scrub_go;
+
+  always_comb begin
+    unique case (1'b1)
+      fill_go:   p0_op = fill_op_i;
+      target_go: p0_op = target_op_i;
+      far_go:    p0_op = far_op_i;
+      maint_go:  p0_op = maint_op_i;
+      scrub_go:  p0_op = scrub_op_i;
+      default:   p0_op = core_op_i;
+    endcase
+  end
 
   // --------------------------------------------------------------------------
-  // P1 tag read and address match
+  // P1 tag and PLRU read, address match
   // --------------------------------------------------------------------------
 
-  logic     [TAG_ROW_W-1:0] tag_rdata;
+  // A set row holds the tag entries of every way and the PLRU bits of the
+  // set, so the PLRU is read in P1 and written in P4 beside the tags.
+  logic     [SET_ROW_W-1:0] set_rdata;
+  logic     [SET_ROW_W-1:0] set_wdata;
   logic                     tag_we;
   l2_set_t                  tag_waddr;
   tag_row_t                 tag_wdata;
-  plru_t    [  L2_SETS-1:0] plru_q;
+  plru_t                    plru_wdata;
 
   assign mshr_lookup_addr_o = p1_op_q.addr;
   assign wb_lookup_addr_o   = p1_op_q.addr;
 
+  assign set_wdata          = {plru_wdata, tag_wdata};
+
   kd_ram_1r1w #(
-    .WIDTH(TAG_ROW_W),
+    .WIDTH(SET_ROW_W),
     .DEPTH(L2_SETS)
   ) u_tags (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .re_i   (p1_valid_q && advance),
     .raddr_i(p1_set),
-    .rdata_o(tag_rdata),
+    .rdata_o(set_rdata),
     .we_i   (tag_we),
     .waddr_i(tag_waddr),
-    .wdata_i(tag_wdata)
+    .wdata_i(set_wdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,7 +276,6 @@ module kd_l2tag
       p2_wb_hit_q     <= 1'b0;
       p2_wb_pending_q <= 1'b0;
       p2_wb_q         <= '0;
-      p2_plru_q       <= '0;
     end else if (advance) begin
       p2_valid_q      <= p1_valid_q && !(replay && p1_op_q.source == SOURCE_CORE);
       p2_op_q         <= p1_op_q;
@@ -235,7 +285,6 @@ module kd_l2tag
       p2_wb_hit_q     <= wb_lookup_hit_i;
       p2_wb_pending_q <= wb_pending_i;
       p2_wb_q         <= wb_lookup_i;
-      p2_plru_q       <= plru_q[p1_set];
     end
   end
 
@@ -244,6 +293,7 @@ module kd_l2tag
   // --------------------------------------------------------------------------
 
   tag_row_t         p2_row;
+  plru_t            p2_plru;
   way_vec_t         p2_match;
   way_vec_t         p2_free_ways;
   way_vec_t         p2_open_ways;
@@ -255,7 +305,8 @@ module kd_l2tag
   kd_l2_tag_entry_t p2_hit_entry;
   logic             p2_fresh;
 
-  assign p2_row = tag_row_t'(tag_rdata);
+  assign p2_row  = tag_row_t'(set_rdata[TAG_ROW_W-1:0]);
+  assign p2_plru = set_rdata[SET_ROW_W-1:TAG_ROW_W];
 
   always_comb begin
     for (int unsigned way = 0; way < L2_WAYS; way++) begin
@@ -284,13 +335,14 @@ module kd_l2tag
 
   assign p2_hit_entry = p2_row[p2_hit_way];
 
-  assign p2_victim_way = p2_free_found ? p2_free_way : plru_victim(p2_plru_q, p2_open_ways);
+  assign p2_victim_way = p2_free_found ? p2_free_way : plru_victim(p2_plru, p2_open_ways);
 
   // A system-scope access never trusts a line that is not yet S
   assign p2_fresh       = p2_hit_entry.sys ? (p2_hit_entry.epoch == epoch_i)
                                            : (p2_op_q.scope != SCOPE_SYS);
 
-  assign mshr_info_id_o = (p2_op_q.source == SOURCE_CORE) ? p2_mshr_id_q : p2_op_q.mshr;
+  assign mshr_info_id_o = (p2_op_q.source inside {SOURCE_FILL, SOURCE_TARGET, SOURCE_FAR})
+      ? p2_op_q.mshr : p2_mshr_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,7 +370,7 @@ module kd_l2tag
       p3_lookup_q.wb           <= p2_wb_q;
       p3_info_q                <= mshr_info_i;
       p3_row_q                 <= p2_row;
-      p3_plru_q                <= p2_plru_q;
+      p3_plru_q                <= p2_plru;
     end
   end
 
@@ -363,8 +415,10 @@ module kd_l2tag
   );
 
   always_comb begin
-    next_row             = p3_row_q;
-    next_row[action.way] = action.entry;
+    next_row = p3_row_q;
+    if (action.tag_write) begin
+      next_row[action.way] = action.entry;
+    end
   end
 
   assign p3_core          = p3_valid_q && (p3_op_q.source == SOURCE_CORE) && advance;
@@ -391,7 +445,7 @@ module kd_l2tag
       p4_set_q    <= p3_set;
       p4_addr_q   <= p3_op_q.addr;
       p4_row_q    <= next_row;
-      p4_plru_q   <= plru_touch(p3_plru_q, action.way);
+      p4_plru_q   <= action.plru_touch ? plru_touch(p3_plru_q, action.way) : p3_plru_q;
       p4_action_q <= action;
     end
   end
@@ -405,20 +459,16 @@ module kd_l2tag
     if (p4_action_q.fill) begin
       tag_wdata[p4_action_q.way].full = p4_action_q.fill_full && fill_current;
     end
-    tag_we    = p4_valid_q && p4_action_q.tag_write && advance;
-    tag_waddr = p4_set_q;
+    plru_wdata = p4_plru_q;
+    // The row read in P1 is still the set's state, so a PLRU touch rewrites
+    // the tags unchanged
+    tag_we     = p4_valid_q && (p4_action_q.tag_write || p4_action_q.plru_touch) && advance;
+    tag_waddr  = p4_set_q;
     if (init_busy_q) begin
-      tag_wdata = '0;
-      tag_we    = 1'b1;
-      tag_waddr = init_set_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plru_q <= '0;
-    end else if (p4_valid_q && p4_action_q.plru_touch && advance) begin
-      plru_q[p4_set_q] <= p4_plru_q;
+      tag_wdata  = '0;
+      plru_wdata = '0;
+      tag_we     = 1'b1;
+      tag_waddr  = init_set_q;
     end
   end
 
@@ -445,7 +495,7 @@ module kd_l2tag
 
   assign victim_taken = p3_valid_q && p3_op_q.source == SOURCE_CORE && action.tag_write
       && !p3_lookup_q.hit;
-  assign p3_internal = p3_valid_q && p3_op_q.source != SOURCE_CORE;
+  assign p3_internal = p3_valid_q && p3_op_q.source inside {SOURCE_FILL, SOURCE_TARGET};
   assign own_way = (p3_lookup_q.hit_way == p3_info_q.way);
 
   assign sets_apart = !(p1_valid_q && p2_valid_q && p1_set == p2_set)
@@ -455,7 +505,7 @@ module kd_l2tag
       && !(p2_valid_q && p4_valid_q && p2_set == p4_set_q)
       && !(p3_valid_q && p4_valid_q && p3_set == p4_set_q);
 
-  `KD_ASSERT(OneSource_A, $onehot0({fill_go, target_go, core_go}))
+  `KD_ASSERT(OneSource_A, $onehot0({fill_go, target_go, far_go, maint_go, core_go, scrub_go}))
   `KD_ASSERT(SetsApart_A, sets_apart)
   `KD_ASSERT(NoneBeforeInit_A, init_busy_q |-> !accept)
   `KD_ASSERT(InitOnce_A, init_done_o |=> init_done_o)
