@@ -31,6 +31,9 @@ Device release answered    Every earlier store of the core still unanswered
                            is known to be performed from this cycle
 Device acquire answered    Later loads of the core open their window at the
                            acquire's acceptance
+System acquire answered    As a device acquire, and later system-scope loads
+                           of the core must see the host writes made before
+                           the acquire's acceptance
 Load accepted              The load is pending, with the core's current
                            acquire window
 Load answered              Every byte is checked, and a device-scope load
@@ -41,8 +44,8 @@ Host write                 Memory is updated and a host record is added
 Reset                      Every line restarts from the memory contents
 =========================  ===================================================
 
-Workgroup fences have no effect. A store with a zero byte enable adds no
-record.
+Workgroup fences have no effect. A system release is treated as a device
+release. A store with a zero byte enable adds no record.
 
 3 Store Records
 ===============
@@ -111,14 +114,32 @@ A store that a later one has overwritten may still leave the block in a
 write-back buffered before the overwrite. Such a byte stays dirty until 20,000
 cycles after the later store is known to be performed.
 
-6 Host Writes
-=============
+6 Host Writes and System Acquires
+=================================
 
-The host writes memory directly and only between kernels, when no request is
-outstanding. A host record is never known to be performed for device- and
-workgroup-scope loads, so the earlier memory contents stay legal for them. The
-tests write only lines that no cache holds, and the cores only read those
-lines afterwards.
+The host writes memory directly, through the same memory image that the AXI
+ports read. A host write adds a host record with the cycle of the write as its
+acceptance, and it is never written back, so an AXI write of one of its bytes
+is reported. A host record is never known to be performed for device- and
+workgroup-scope loads, which may therefore still return the earlier contents.
+
+For a system-scope load, each core keeps the acceptance cycle of its latest
+system acquire that was answered before the load was accepted. A host record
+accepted before that cycle is known to be performed before the load's window,
+so it enters the floor of the load. It then excludes every store of its bytes
+known to be performed before the host write, and every earlier host record
+with the memory contents. This is the rule of the Kaduna-L2 Interface
+Specification, section 6.3, and it holds only when the host keeps the rule of
+section 6.4. The tests keep it by writing only bytes that no core writes. A
+host write may fall while a read of its line is in flight, and that read
+returns the memory contents at its address handshake.
+
+A load that returns a host value records no observation for that byte, because
+a later device-scope load of the same core need not see the host value. A host
+write to a line that the model does not yet hold only changes memory, and the
+line starts from the new contents at its first access. This suits only lines
+that no cache holds and no load reads at the time. The acquire tests enter
+every line into the model before the host writes it.
 
 7 Reset
 =======
@@ -143,5 +164,7 @@ The following constraints are not checked by the model:
 
 * orderings between loads of different cores beyond the floors above, which
   the litmus tests cover;
-* atomics, system-scope requests and system fences, which are not yet built;
+* atomics, which are not yet built;
+* the memory contents that a system release must leave, which the release
+  tests check;
 * outstanding requests that share an id, because the agents never issue them.

@@ -245,11 +245,14 @@ package kd_ref_pkg;
   class kd_ref_core;
 
     int acquire_floor;
+    int system_floor;
     int pending       [$];
     int pending_floor [$];
+    int pending_system[$];
 
     function new();
       acquire_floor = BEFORE_START;
+      system_floor  = BEFORE_START;
     endfunction
 
     function int oldest();
@@ -338,6 +341,17 @@ package kd_ref_pkg;
     function void load_accept(int core, int cycle);
       cores[core].pending.push_back(cycle);
       cores[core].pending_floor.push_back(cores[core].acquire_floor);
+      cores[core].pending_system.push_back(cores[core].system_floor);
+    endfunction
+
+    // Acceptance of the latest system acquire answered before the load
+    function int system_window(int core, int accepted);
+      foreach (cores[core].pending[position]) begin
+        if (cores[core].pending[position] == accepted) begin
+          return cores[core].pending_system[position];
+        end
+      end
+      return cores[core].system_floor;
     endfunction
 
     function int load_drop(int core, int accepted);
@@ -348,20 +362,25 @@ package kd_ref_pkg;
           floor = cores[core].pending_floor[position];
           cores[core].pending.delete(position);
           cores[core].pending_floor.delete(position);
+          cores[core].pending_system.delete(position);
           break;
         end
       end
       return floor;
     endfunction
 
-    function void acquire_done(int core, int accepted);
+    function void acquire_done(int core, int accepted, kd_scope_e scope = SCOPE_DEV);
       if (accepted > cores[core].acquire_floor) begin
         cores[core].acquire_floor = accepted;
       end
+      if (scope == SCOPE_SYS && accepted > cores[core].system_floor) begin
+        cores[core].system_floor = accepted;
+      end
     endfunction
 
-    // Host writes are never known to be performed for device- and
-    // workgroup-scope loads, so the earlier contents stay legal
+    // A host write is known to be performed only for a system-scope load
+    // whose core made a system acquire after it. For every other load the
+    // earlier contents stay legal.
     function void host_write(line_addr_t addr, line_data_t data, byte_mask_t mask, int cycle);
       kd_ref_store store;
       memory.write(addr, data, mask);
@@ -382,7 +401,9 @@ package kd_ref_pkg;
       kd_ref_view   view;
       kd_ref_update observation;
       int           window;
+      int           system_floor;
       int           hits;
+      bit           from_host;
       int           earliest;
       int           common;
       int unsigned  bad_bytes;
@@ -396,7 +417,8 @@ package kd_ref_pkg;
       if (view != null) begin
         view.settle(cores[core].oldest());
       end
-      window = load_drop(core, accepted);
+      system_floor = (scope == SCOPE_SYS) ? system_window(core, accepted) : BEFORE_START;
+      window       = load_drop(core, accepted);
       if (device) begin
         window = accepted;
       end
@@ -440,21 +462,27 @@ package kd_ref_pkg;
           end
         end
 
-        // Stores known to be performed before the window opened
+        // Stores known to be performed before the window opened. A host
+        // write counts when a system acquire of the core followed it.
         foreach (state.stores[position]) begin
           kd_ref_store store;
+          bit          known;
           store = state.stores[position];
-          if (store.mask[index] && store.performed < window) begin
+          known = store.performed < window
+              || (store.source == HOST && store.accepted > BEFORE_START
+                  && store.accepted < system_floor);
+          if (store.mask[index] && known) begin
             time_floor                = max(time_floor, store.accepted);
             order_floor[store.source] = max(order_floor[store.source], store.accepted);
           end
         end
 
         // Candidates
-        hits     = 0;
-        earliest = NEVER;
-        common   = NO_SOURCE;
-        legal    = "";
+        hits      = 0;
+        earliest  = NEVER;
+        common    = NO_SOURCE;
+        legal     = "";
+        from_host = 1'b0;
         foreach (state.stores[position]) begin
           kd_ref_store store;
           store = state.stores[position];
@@ -474,6 +502,7 @@ package kd_ref_pkg;
           if (store.accepted < earliest) begin
             earliest = store.accepted;
           end
+          from_host |= store.source == HOST && store.accepted > BEFORE_START;
           hits++;
         end
 
@@ -482,7 +511,9 @@ package kd_ref_pkg;
             report = $sformatf("byte %0d is 0x%02h, legal {%s}", index, value, legal);
           end
           bad_bytes++;
-        end else if (earliest > BEFORE_START) begin
+        end else if (earliest > BEFORE_START && !from_host) begin
+          // A later device-scope load need not see a host value that this
+          // one saw, so host values bind no later load
           observation.set(index, earliest, common);
         end
       end

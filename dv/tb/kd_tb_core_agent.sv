@@ -161,7 +161,7 @@ module kd_tb_core_agent
       end
     end
     if (acquire_part) begin
-      env.model.acquire_done(CORE, entry.accepted);
+      env.model.acquire_done(CORE, entry.accepted, entry.op.scope);
     end
   endfunction
 
