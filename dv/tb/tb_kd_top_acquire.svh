@@ -367,20 +367,24 @@ task automatic stop_pressure(int unsigned first_core, ref kd_tb_pool_stream pool
   wait_idle("pressure drained");
 endtask
 
+// An acquire that took longer than a scrub pass has waited on the floor
 function automatic void report_acquires(string what, int unsigned first);
-  int     longest;
-  longint total;
+  int          longest;
+  longint      total;
+  int unsigned count;
+  int unsigned waited;
   longest = 0;
   total   = 0;
+  waited  = 0;
+  count   = acquire_latencies.size() - first;
   for (int unsigned position = first; position < acquire_latencies.size(); position++) begin
     total += acquire_latencies[position];
-    if (acquire_latencies[position] > longest) begin
-      longest = acquire_latencies[position];
-    end
+    longest = (acquire_latencies[position] > longest) ? acquire_latencies[position] : longest;
+    waited += acquire_latencies[position] > int'(L2_SETS);
   end
-  if (acquire_latencies.size() > first) begin
-    $display("%s: %0d system acquires, mean %0d cycles, longest %0d", what,
-             acquire_latencies.size() - first, total / (acquire_latencies.size() - first), longest);
+  if (count != 0) begin
+    $display("%s: %0d system acquires, mean %0d cycles, longest %0d, %0d longer than %0d", what,
+             count, total / count, longest, waited, L2_SETS);
   end
 endfunction
 
@@ -398,6 +402,7 @@ task automatic test_uc4_host_rewrite(int unsigned requests);
   byte_mask_t         gpu_masks       [    $];
   byte_mask_t         host_masks      [    $];
   line_data_t         host_data       [    $];
+  line_data_t         gpu_data        [    $];
   kd_tb_op_t          ops             [CORES] [$];
   longint             loads_before;
   int unsigned        acquires_before;
@@ -459,11 +464,43 @@ task automatic test_uc4_host_rewrite(int unsigned requests);
   end
   report_acquires("use case 4", acquires_before);
 
+  // Known GPU bytes left dirty, a second rewrite, then exact values
+  for (int unsigned core = 0; core < CORES; core++) begin
+    ops[core].delete();
+  end
+  foreach (lines[position]) begin
+    gpu_data.push_back(random.line_data());
+    ops[position%CORES].push_back(
+        store_op(lines[position], SCOPE_DEV, gpu_masks[position], gpu_data[position]));
+  end
+  for (int unsigned core = 0; core < CORES; core++) begin
+    set_queue(core, ops[core]);
+  end
+  wait_idle("dirty GPU bytes");
+  foreach (lines[position]) begin
+    host_data[position] = random.line_data();
+    host_write(lines[position], host_masks[position], host_data[position]);
+  end
+  for (int unsigned core = 0; core < CORES; core++) begin
+    kd_tb_op_t final_ops[$];
+    final_ops = '{fence_op(FENCE_ACQ, SCOPE_SYS)};
+    foreach (lines[position]) begin
+      final_ops.push_back(load_op(lines[position], SCOPE_SYS));
+    end
+    run_keyed(core, final_ops, keyed);
+    foreach (lines[position]) begin
+      expect_bytes($sformatf("core %0d system load after the second rewrite", core),
+                   lines[position], keyed.answer(lines[position], SCOPE_SYS),
+                   host_masks[position] | gpu_masks[position], merged(
+                   host_data[position], gpu_masks[position], gpu_data[position]));
+    end
+  end
+
   require("loads checked in kernel 2", env.loads_checked - loads_before,
           longint'(CORES * requests / 2));
   require("system acquires in kernel 2", longint'(acquire_latencies.size() - acquires_before),
           longint'(3 * CORES));
-  require("host byte checks", longint'(acquire_checks), longint'(CORES * lines.size()));
+  require("exact line checks", longint'(acquire_checks), longint'(2 * CORES * lines.size()));
 endtask
 
 // --------------------------------------------------------------------------
