@@ -200,10 +200,12 @@ package kd_l2_pkg;
   } kd_l2_lookup_t;
 
   // fill_full is the F bit of an installed line before its MSHR current bit
-  // is applied at P4.
+  // is applied at P4, where the fill also takes E. A scrub op rewrites the
+  // whole row read in P1.
   typedef struct packed {
     logic             replay;
     logic             tag_write;
+    logic             scrub;
     l2_way_t          way;
     kd_l2_tag_entry_t entry;
     logic             fill;
@@ -230,6 +232,28 @@ package kd_l2_pkg;
 
   function automatic mshr_vec_t mshr_onehot(mshr_id_t id);
     return mshr_vec_t'(1) << id;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Scrub
+  // --------------------------------------------------------------------------
+
+  // A stale S line is invalidated when it is clean and no MSHR holds its way.
+  // Otherwise it loses F and E restarts at the slice epoch.
+  function automatic tag_row_t scrub_row(tag_row_t row, way_vec_t locked, epoch_t epoch);
+    tag_row_t scrubbed;
+    scrubbed = row;
+    for (int unsigned way = 0; way < L2_WAYS; way++) begin
+      if (row[way].valid && row[way].sys && row[way].epoch != epoch) begin
+        if (row[way].dirty || locked[way]) begin
+          scrubbed[way].full  = 1'b0;
+          scrubbed[way].epoch = epoch;
+        end else begin
+          scrubbed[way].valid = 1'b0;
+        end
+      end
+    end
+    return scrubbed;
   endfunction
 
   // --------------------------------------------------------------------------

@@ -20,6 +20,7 @@ module kd_l2action
   input  logic          alloc_found_i,
   input  mshr_id_t      alloc_id_i,
   input  logic          wb_credit_avail_i,
+  input  logic          acquire_ready_i,
   output kd_l2_action_t action_o
 );
 
@@ -43,6 +44,7 @@ module kd_l2action
 
   logic             need_replay;
   logic             tag_write;
+  logic             scrub;
   l2_way_t          write_way;
   kd_l2_tag_entry_t write_entry;
   logic             fill_full;
@@ -119,6 +121,7 @@ module kd_l2action
   always_comb begin
     need_replay   = 1'b0;
     tag_write     = 1'b0;
+    scrub         = 1'b0;
     write_way     = lookup_i.hit_way;
     write_entry   = lookup_i.hit_entry;
     fill_full     = 1'b0;
@@ -149,7 +152,13 @@ module kd_l2action
 
       // Core requests
       SOURCE_CORE: begin
-        if (op.op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ}) begin
+        if (op.op == XOP_SYS_ACQ) begin
+          // The epoch advances as the acquire passes here, so its fence
+          // response leaves the data stage after the advance
+          need_replay  = !acquire_ready_i;
+          dop_valid    = 1'b1;
+          dop.rsp_kind = XRSP_FENCE;
+        end else if (op.op inside {XOP_ATOMIC, XOP_SYS_REL}) begin
           dop_valid    = 1'b1;
           dop.rsp_kind = (op.op == XOP_ATOMIC) ? XRSP_DATA : XRSP_FENCE;
           dop.rsp_err  = 1'b1;
@@ -316,17 +325,26 @@ module kd_l2action
           dop_valid    = 1'b1;
           dop.rsp_kind = XRSP_ACK;
         end else begin
-          tag_write     = 1'b1;
-          write_way     = info_i.way;
-          write_entry   = store_entry(lookup_i.hit_entry, sys_req, 1'b1, epoch_i);
+          // A system store that makes the line S still drops F. The line may
+          // have been filled non-S before an advance, and its old E would
+          // otherwise come back into the epoch window after a wrap.
+          tag_write = 1'b1;
+          write_way = info_i.way;
+          write_entry =
+              store_entry(lookup_i.hit_entry, sys_req, !sys_req || lookup_i.hit_entry.sys, epoch_i);
           plru_touch_en = 1'b1;
-          dop_valid     = 1'b1;
-          dop.read      = !be_all;
-          dop.write     = 1'b1;
-          dop.mode      = WRITE_MERGE;
+          dop_valid = 1'b1;
+          dop.read = !be_all;
+          dop.write = 1'b1;
+          dop.mode = WRITE_MERGE;
           dop.keep_mask = lookup_i.hit_entry.dirty;
-          dop.rsp_kind  = XRSP_ACK;
+          dop.rsp_kind = XRSP_ACK;
         end
+      end
+
+      // Stale S lines of the whole set
+      SOURCE_SCRUB: begin
+        scrub = 1'b1;
       end
 
       default: ;
@@ -347,6 +365,7 @@ module kd_l2action
 
   assign action_o.replay     = need_replay;
   assign action_o.tag_write  = tag_write;
+  assign action_o.scrub      = scrub;
   assign action_o.way        = write_way;
   assign action_o.entry      = write_entry;
   assign action_o.fill       = (op.source == SOURCE_FILL);

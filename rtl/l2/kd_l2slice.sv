@@ -72,17 +72,6 @@ module kd_l2slice
   // verilog_format: on
 
   // --------------------------------------------------------------------------
-  // Slice epoch
-  // --------------------------------------------------------------------------
-
-  // No system acquire is executed yet, so the epoch stays at its reset value.
-  epoch_t epoch;
-  logic   epoch_adv;
-
-  assign epoch     = '0;
-  assign epoch_adv = 1'b0;
-
-  // --------------------------------------------------------------------------
   // Ingress
   // --------------------------------------------------------------------------
 
@@ -207,7 +196,16 @@ module kd_l2slice
   line_addr_t    fill_err_addr;
   logic          far_ready;
   logic          maint_ready;
+  logic          scrub_valid;
+  logic          scrub_urgent;
   logic          scrub_ready;
+  kd_l2_op_t     scrub_op;
+  logic          scrub_done;
+  l2_set_t       scrub_done_set;
+  logic          acquire_valid;
+  logic          acquire_ready;
+  epoch_t        epoch;
+  logic          clear_current;
 
   kd_l2tag u_tag (
     .clk_i             (clk_i),
@@ -230,10 +228,14 @@ module kd_l2slice
     .core_valid_i      (core_valid),
     .core_ready_o      (core_ready),
     .core_op_i         (core_op),
-    .scrub_valid_i     (1'b0),
-    .scrub_urgent_i    (1'b0),
+    .scrub_valid_i     (scrub_valid),
+    .scrub_urgent_i    (scrub_urgent),
     .scrub_ready_o     (scrub_ready),
-    .scrub_op_i        ('0),
+    .scrub_op_i        (scrub_op),
+    .scrub_done_o      (scrub_done),
+    .scrub_done_set_o  (scrub_done_set),
+    .acquire_valid_o   (acquire_valid),
+    .acquire_ready_i   (acquire_ready),
     .replay_o          (replay),
     .core_pass_o       (core_pass),
     .core_pass_slot_o  (core_pass_slot),
@@ -314,6 +316,30 @@ module kd_l2slice
   );
 
   // --------------------------------------------------------------------------
+  // Slice epoch and scrubber
+  // --------------------------------------------------------------------------
+
+  // The invalidate walk that shares the current-bit clear is not built yet
+  kd_epoch u_epoch (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .slice_id_i       (slice_id_i),
+    .acquire_valid_i  (acquire_valid),
+    .acquire_ready_o  (acquire_ready),
+    .writeback_take_i (wb_credit_take),
+    .writeback_alloc_i(wb_alloc_valid),
+    .clear_current_i  (1'b0),
+    .epoch_o          (epoch),
+    .clear_current_o  (clear_current),
+    .scrub_valid_o    (scrub_valid),
+    .scrub_urgent_o   (scrub_urgent),
+    .scrub_ready_i    (scrub_ready),
+    .scrub_op_o       (scrub_op),
+    .scrub_done_i     (scrub_done),
+    .scrub_done_set_i (scrub_done_set)
+  );
+
+  // --------------------------------------------------------------------------
   // MSHRs
   // --------------------------------------------------------------------------
 
@@ -368,7 +394,7 @@ module kd_l2slice
     .fwd_rsp_valid_i (fwd_rsp_valid),
     .fwd_rsp_i       (fwd_rsp),
     .fwd_rsp_ok_i    (fwd_rsp_ok),
-    .epoch_adv_i     (epoch_adv)
+    .epoch_adv_i     (clear_current)
   );
 
   // --------------------------------------------------------------------------
@@ -417,7 +443,7 @@ module kd_l2slice
     .fwd_rsp_valid_o(fwd_rsp_valid),
     .fwd_rsp_o      (fwd_rsp),
     .fwd_rsp_ok_o   (fwd_rsp_ok),
-    .epoch_adv_i    (epoch_adv),
+    .epoch_adv_i    (clear_current),
     .wr_req_valid_o (wr_req_valid),
     .wr_req_ready_i (wr_req_ready),
     .wr_req_o       (wr_req),
@@ -468,7 +494,7 @@ module kd_l2slice
 
   // One event per kind waits here, so errors of different kinds in the same
   // cycle all reach the log. A repeat of a waiting kind adds nothing to it.
-  // Atomics and system fences are answered with err and logged as requests
+  // Atomics and system releases are answered with err and logged as requests
   // the slice cannot perform.
   localparam int unsigned EventKinds = 3;
 
@@ -492,7 +518,7 @@ module kd_l2slice
   assign event_new[1]  = done_valid && done.err;
   assign event_addr[1] = done_addr;
   assign event_kind[1] = ERR_BRESP;
-  assign event_new[2]  = core_pass && (pass_op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ});
+  assign event_new[2]  = core_pass && (pass_op inside {XOP_ATOMIC, XOP_SYS_REL});
   assign event_addr[2] = pass_addr;
   assign event_kind[2] = ERR_REQUEST;
 
@@ -557,7 +583,7 @@ module kd_l2slice
   assign unused_inputs = ^{journal_limit_i, journal_watermark_i, flush_req_i, inval_req_i,
                            far_req_ready_i, far_rsp_valid_i, far_rsp_i, journal_valid,
                            journal_set, journal_way, done.id, core_pass_slot, rsp_count,
-                           wb_credit_count, far_ready, maint_ready, scrub_ready};
+                           wb_credit_count, far_ready, maint_ready};
   // verilator lint_on UNUSEDSIGNAL
 
   // --------------------------------------------------------------------------

@@ -34,6 +34,11 @@ module kd_l2tag
   input  logic      scrub_urgent_i,
   output logic      scrub_ready_o,
   input  kd_l2_op_t scrub_op_i,
+  output logic      scrub_done_o,
+  output l2_set_t   scrub_done_set_o,
+
+  output logic acquire_valid_o,
+  input  logic acquire_ready_i,
 
   output logic  replay_o,
   output logic  core_pass_o,
@@ -411,6 +416,7 @@ module kd_l2tag
     .alloc_found_i    (alloc_found),
     .alloc_id_i       (alloc_id),
     .wb_credit_avail_i(wb_credit_avail_i),
+    .acquire_ready_i  (acquire_ready_i),
     .action_o         (action)
   );
 
@@ -418,6 +424,9 @@ module kd_l2tag
     next_row = p3_row_q;
     if (action.tag_write) begin
       next_row[action.way] = action.entry;
+    end
+    if (action.scrub) begin
+      next_row = scrub_row(p3_row_q, p3_lookup_q.locked, epoch_i);
     end
   end
 
@@ -427,6 +436,9 @@ module kd_l2tag
   assign core_pass_o      = p3_core && !action.replay;
   assign core_pass_slot_o = p3_op_q.slot;
   assign wb_credit_take_o = p3_valid_q && !action.replay && action.take_wb && advance;
+
+  // An acquire that passes here advances the epoch at the end of this cycle
+  assign acquire_valid_o  = p3_core && (p3_op_q.op == XOP_SYS_ACQ);
 
   // --------------------------------------------------------------------------
   // P4 tag, PLRU and MSHR update
@@ -450,20 +462,23 @@ module kd_l2tag
     end
   end
 
-  // A fill installs full only if no epoch advance has cleared its current bit
-  // by the time of the write, so the bit is read here and not at P2.
+  // A fill takes E and the current bit that decides F in the same cycle. An
+  // epoch read any later than the bit could install data read before an
+  // acquire as full and fresh under the new epoch.
   assign fill_current = mshr_current_i[p4_action_q.cmd.id];
 
   always_comb begin
     tag_wdata = p4_row_q;
     if (p4_action_q.fill) begin
-      tag_wdata[p4_action_q.way].full = p4_action_q.fill_full && fill_current;
+      tag_wdata[p4_action_q.way].full  = p4_action_q.fill_full && fill_current;
+      tag_wdata[p4_action_q.way].epoch = epoch_i;
     end
     plru_wdata = p4_plru_q;
     // The row read in P1 is still the set's state, so a PLRU touch rewrites
     // the tags unchanged
-    tag_we     = p4_valid_q && (p4_action_q.tag_write || p4_action_q.plru_touch) && advance;
-    tag_waddr  = p4_set_q;
+    tag_we = p4_valid_q && (p4_action_q.tag_write || p4_action_q.scrub || p4_action_q.plru_touch)
+        && advance;
+    tag_waddr = p4_set_q;
     if (init_busy_q) begin
       tag_wdata  = '0;
       plru_wdata = '0;
@@ -483,6 +498,8 @@ module kd_l2tag
   assign stat_miss_o      = p4_valid_q && p4_action_q.count_miss && advance;
   assign fill_err_valid_o = p4_valid_q && p4_action_q.fill_err && advance;
   assign fill_err_addr_o  = p4_addr_q;
+  assign scrub_done_o     = p4_valid_q && p4_action_q.scrub && advance;
+  assign scrub_done_set_o = p4_set_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -515,5 +532,7 @@ module kd_l2tag
   `KD_ASSERT(MshrLineResident_A, p3_valid_q && p3_lookup_q.mshr_hit |-> p3_lookup_q.hit && own_way)
   `KD_ASSERT(CreditForEvict_A, wb_credit_take_o |-> wb_credit_avail_i)
   `KD_ASSERT(NoTagWriteInInit_A, init_busy_q |-> !(p4_valid_q && p4_action_q.tag_write))
+  `KD_ASSERT(ScrubNoReplay_A, p3_valid_q && p3_op_q.source == SOURCE_SCRUB |-> !action.replay)
+  `KD_ASSERT(ScrubAlone_A, p3_valid_q && action.scrub |-> !action.tag_write && !action.cmd_valid)
 
 endmodule
