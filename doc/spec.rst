@@ -354,7 +354,9 @@ its dirty bytes then stay valid. This covers a system store to a non-S line
 and any store to a stale S line. Without it, an old clean byte could become
 fresh S data, either when E matches the slice epoch again after a wrap or when
 a non-S line filled after an acquire is made S (Kaduna-L2 Protocol Models,
-section 7.5). A store to a fresh line leaves F and E as they were.
+section 7.5). A store to a fresh line leaves F and E as they were. The
+pipeline stage in which each of these rules reads the slice epoch is given in
+section 5.9.
 
 The following table lists the action for each request at P3.
 
@@ -390,7 +392,8 @@ Priority  Source                                        Note
 2         Re-issued MSHR targets, far-atomic results
 3         Release drain and walk operations
 4         Core requests from the ingress FIFO
-5         Scrubber                                      Above core requests near epoch wrap
+5         Scrubber                                      Above core requests while an acquire
+                                                        waits on the floor (section 5.9)
 ========  ============================================  ====================================
 
 The following table lists the stages.
@@ -519,14 +522,18 @@ F only if the entry's current bit is still set when the fill is installed. The
 slice epoch that the fill installs as E must be sampled no later than the
 current bit that decides F. If the epoch were sampled later, an advance
 between the two samples would install data read before the acquire as full and
-fresh under the new epoch (Kaduna-L2 Protocol Models, section 7.8). The models sample both in P1, and
-``kd_l2tag`` reads the epoch in P3 and the current bit at the P4 tag write.
+fresh under the new epoch (Kaduna-L2 Protocol Models, section 7.8).
+``kd_l2tag`` reads both at the P4 tag write, and the models read both in P1.
 
 The targets from the first store or atomic on are re-issued in order as
 internal ops through the normal pipeline and ALU. A chain of atomics in one
 fill op would need six or more ALU stages, which is why they are re-issued.
 Targets that joined without a refetch mark are served from their entry's line
-as if it were full and fresh, whatever its F and E. A re-issued target must
+as if it were full and fresh, whatever its F and E. A system-scope target store
+that makes a non-S line S still clears F and sets E to the slice epoch, as
+the store rule of section 5.1 requires. Otherwise a line filled non-S before
+an advance would become S with its old E, which a scrub pass that had already
+visited the set would leave for the epoch to wrap onto. A re-issued target must
 never miss and rejoin the list behind later targets (Kaduna-L2 Protocol
 Models, section 7.4). The entry keeps its way locked until its list is empty
 and keeps taking joins until then. An invalidate walk leaves a locked way
@@ -648,22 +655,114 @@ walk has finished and every ``kd_evict`` entry occupied at its end has retired.
 5.9 Epoch and Scrubber
 ----------------------
 
-A system acquire at a slice increments the slice epoch (``EPOCH_W`` bits) and
-pulses ``epoch_adv``, which clears the current bits of the MSHRs and of the
-write-back entries. That one step makes every clean S line stale. The slice
-then answers with ``XRSP_FENCE``.
+The slice epoch (``EPOCH_W`` bits) is held in ``kd_epoch``. A system acquire
+(``XOP_SYS_ACQ``) passes the ingress and P0 to P3 like a core request. In the
+cycle in which it passes P3, ``kd_epoch`` increments the epoch, which takes
+effect at the end of that cycle, and pulses ``clear_current_o``, which clears
+the current bits of the MSHRs and of the write-back entries. That one step
+makes every clean S line stale. The acquire then goes on through P4 and D0 to
+D2 as an op without a data access and is answered there with ``XRSP_FENCE``
+through the response queue, so its response always follows its advance. An
+acquire is never counted as a hit or a miss and logs no error.
 
-The scrubber walks the sets in idle pipeline slots and retires the S lines
-whose E differs from the slice epoch. A stale clean line is invalidated when
-no MSHR holds its way. A stale dirty line, and a stale line whose way an MSHR
-holds, loses F instead. A locked way must still lose F, because a skipped
-line would look fresh again after a wrap.
+An acquire also waits at P3, replayed without error, while a dirty victim
+that an older op took at P3 has not yet been allocated in ``kd_evict`` at D2.
+The victim's full flag is decided against the epoch at P3, and ``kd_evict``
+sets the entry's current bit at allocation, so an advance in between would
+leave data from before the acquire current and forwardable to a system-scope
+miss. ``kd_epoch`` counts these victims from the write-back credits taken at
+P3 and the allocations, and the wait lasts at most the four cycles from P4 to
+D2 plus data-stage stalls.
 
-The slice tracks the floor, which is the epoch at which the last complete
-scrub pass started. An acquire that would advance the epoch to the floor value
-(modulo 16 in the full build) waits until a pass completes, so a stale line
-can never look fresh after a wrap. While an acquire waits for it, the scrubber
-runs above core requests.
+Every use of the epoch reads the register in its own stage. The following
+table gives the stage of each use.
+
+=========================================================  =====
+Use of the slice epoch                                     Stage
+=========================================================  =====
+Freshness compare of every op                              P2
+E written by a store to a line that is not fresh, by a     P3
+miss that allocates, and by a system request that makes
+a line S
+Scrub compare, and E of a way that the scrubber keeps      P3
+E of a fill, read with the MSHR current bit that decides   P4
+F
+=========================================================  =====
+
+An op that is older than the acquire (in P4 when it passes P3) sees the old
+epoch in every stage, and an op in P1 or P0 sees the new one. An op in P2 sees
+the old epoch in its freshness compare and writes E from the new one. This is
+safe because only a fill sets F, E decides nothing for a line with F clear,
+and the fill reads E and its current bit in the same cycle. A fill in P4 in
+the advance cycle installs full under the old epoch, so the line is stale from
+the next cycle on. A fill of a read issued before the advance that reaches P4
+later installs not full. No request of the
+acquiring core is in the pipeline, because ``kd_scope`` sends the message only
+after the core's reads have completed and accepts nothing more until every
+slice has answered.
+
+5.9.1 Scrubber
+~~~~~~~~~~~~~~
+
+The scrubber walks the sets in passes of one op per set (``SOURCE_SCRUB``,
+with the set in the line address and a zero tag). A pass begins when no pass
+is running and the epoch differs from the floor, and it records the epoch of
+that cycle as its start. Scrub ops have the lowest priority of the pipeline
+unless an acquire waits (section 5.9.2), and they are never replayed. At P3 a
+scrub op compares the E of every valid S way of its set with the slice epoch,
+and at P4 it writes back the whole row. The following table gives the action
+for a valid S way whose E differs from the slice epoch. Other ways, non-S
+lines included, are left as they are.
+
+===================================  ========================================
+Stale S way                          Action
+===================================  ========================================
+Clean, and no MSHR holds the way     Invalidated
+Dirty                                F cleared, E set to the slice epoch
+Held by an MSHR                      F cleared, E set to the slice epoch
+===================================  ========================================
+
+A locked way must still lose F, because a skipped line would look fresh again
+after a wrap. The targets of its entry are still served as if the line were
+full and fresh (section 5.4). E is set when F is cleared, so the next pass
+leaves the way as it is.
+
+5.9.2 Wrap Guard
+~~~~~~~~~~~~~~~~
+
+The floor is the start epoch of the last complete pass. It is updated when
+the last scrub op of a pass leaves P4 (``scrub_done_o`` with the last set).
+Counted in advances, every S line with F set then has an E between the floor
+and the epoch, so E equals the epoch only for a line filled since the last
+advance. An acquire whose advance would make the epoch equal to the floor
+(modulo 2\ :sup:`EPOCH_W`) is replayed at P3 without error and waits at the
+ingress head. From its first replay until the guard opens, ``scrub_urgent_o``
+is high and scrub ops go above core requests. A pass that is running always
+began above the floor, so its end opens the guard.
+
+After reset the epoch and the floor are both 0, so 2\ :sup:`EPOCH_W` - 1
+acquires (15 in the full build, 3 in the formal build) can advance back to
+back before the first pass ends. The following table gives the length of a
+pass and the longest wait of an acquire. The figures hold for a pipeline with
+no other op and no data-stage stall. Each op of a higher-priority source
+(fills, targets, far results, maintenance ops) and each stall cycle in the
+interval adds one cycle.
+
+=======================================================  ===================  =============
+Interval                                                 Cycles               Full build
+=======================================================  ===================  =============
+Pass begins to floor updated                             ``L2_SETS`` + 5      517
+First refusal of an acquire at P3 to its pass of P3      ``L2_SETS`` + 10     522
+=======================================================  ===================  =============
+
+5.9.3 Shared Clear
+~~~~~~~~~~~~~~~~~~
+
+``clear_current_o`` drives the ``epoch_adv_i`` inputs of ``kd_mshr`` and
+``kd_evict``. It pulses for every advance and for every ``clear_current_i``
+pulse, which is meant for the invalidate walk of section 5.8. Such a pulse
+clears every MSHR and write-back current bit without changing the epoch or
+the floor. The walk is not built yet, and the input is tied low.
 
 5.10 Atomics
 ------------
@@ -763,8 +862,8 @@ Malformed requests never reach a slice from the L1, so they are answered in
 the core group and are not logged. A slice logs ``ERR_REQUEST`` for a request
 that it has accepted and cannot perform, when the request passes P3 at the
 ingress head. This covers a malformed atomic, which the L1 never sends, and,
-while a slice is built without ``kd_atomic``, ``kd_journal`` and ``kd_epoch``,
-every atomic and every system fence.
+while a slice is built without ``kd_atomic`` and ``kd_journal``, every atomic
+and every system release.
 
 8 Reset
 =======
@@ -976,8 +1075,9 @@ Port                     Dir  Type               Description
 
 The remaining outputs of ``kd_l2tag`` feed the data stage, the journal and the
 slice events, as the following table shows. Every core load or store is
-counted once, at P4. Atomics and system fences are not counted while the slice
-answers them with ``ERR_REQUEST`` (section 7).
+counted once, at P4. System acquires are never counted, and atomics and system
+releases are not counted while the slice answers them with ``ERR_REQUEST``
+(section 7).
 
 ======================  ===  =================  ==============================================
 Port                    Dir  Type               Description
@@ -1065,3 +1165,34 @@ Port                                                       Dir   Description
 ``wr_rsp_valid_o``, ``wr_rsp_o``                           out   One pulse per B response (``kd_wr_rsp_t``)
 ``m_axi_*``                                                both  AXI4 master channels
 =========================================================  ====  ========================================================
+
+9.8 Slice Epoch
+---------------
+
+The following table lists the ports of ``kd_epoch``.
+
+====================  ===  ===============  ====================================================
+Port                  Dir  Type             Description
+====================  ===  ===============  ====================================================
+``slice_id_i``        in   ``slice_id_t``   Constant per instance, for the scrub op address
+``acquire_valid_i``   in   logic            A system acquire is in P3 and the pipeline moves
+``acquire_ready_o``   out  logic            The advance stays off the floor and no victim is
+                                            between P3 and ``kd_evict``. When low, the
+                                            acquire is replayed
+``writeback_take_i``  in   logic            A write-back credit was taken at P3
+``writeback_alloc_i`` in   logic            ``kd_evict`` allocated a write-back
+``clear_current_i``   in   logic            Pulse, clear every current bit without an advance
+``epoch_o``           out  ``epoch_t``      Slice epoch, registered
+``clear_current_o``   out  logic            Pulse, clear every MSHR and write-back current bit
+``scrub_valid_o``     out  logic            A scrub op is offered
+``scrub_urgent_o``    out  logic            An acquire waits on the floor
+``scrub_ready_i``     in   logic            Scrub op taken into P1
+``scrub_op_o``        out  ``kd_l2_op_t``   Scrub op, set in the line address
+``scrub_done_i``      in   logic            A scrub op left P4
+``scrub_done_set_i``  in   ``l2_set_t``     Set of that op
+====================  ===  ===============  ====================================================
+
+The matching ports of ``kd_l2tag`` are ``acquire_valid_o``,
+``acquire_ready_i``, ``scrub_valid_i``, ``scrub_urgent_i``, ``scrub_ready_o``,
+``scrub_op_i``, ``scrub_done_o`` and ``scrub_done_set_o``, and its
+``epoch_i`` takes ``epoch_o``.
