@@ -27,6 +27,12 @@ module tb_l2slice_bringup;
   int unsigned op_count;
   int unsigned random_sets;
   int unsigned random_extra;
+  int unsigned acquire_pct;
+  int unsigned need_passes;
+  int unsigned need_refusals;
+  int unsigned wait_limit;
+  int          sweep_first;
+  int          sweep_last;
 
   // --------------------------------------------------------------------------
   // Design under test
@@ -131,11 +137,18 @@ module tb_l2slice_bringup;
   byte_mask_t store_mask [line_addr_t] [$];
   line_addr_t touched    [          $];
 
+  // A load may also return alt while a host write of its line is not yet
+  // covered by an acquire
   typedef struct {
     kd_xrsp_kind_e kind;
     logic          err;
     logic          check_data;
     line_data_t    data;
+    logic          alt_ok;
+    line_data_t    alt;
+    line_addr_t    line;
+    logic          acquire;
+    int unsigned   host_seen;
   } expect_t;
 
   expect_t     expected         [  src_tag_t];
@@ -163,6 +176,12 @@ module tb_l2slice_bringup;
   int unsigned reissues;
   int unsigned conflicts;
   int unsigned refetches;
+
+  // Host writes and acquires
+  line_data_t  host_before      [line_addr_t];
+  int unsigned host_number      [line_addr_t];
+  int unsigned host_writes;
+  int unsigned acquires_done;
 
   function automatic line_data_t initial_line(line_addr_t line);
     line_data_t value;
@@ -240,10 +259,19 @@ module tb_l2slice_bringup;
     entry.err        = 1'b0;
     entry.check_data = 1'b1;
     entry.data       = '0;
+    entry.alt_ok     = 1'b0;
+    entry.alt        = '0;
+    entry.line       = line;
+    entry.acquire    = 1'b0;
+    entry.host_seen  = host_writes;
     unique case (op)
       XOP_READ: begin
         entry.kind = XRSP_DATA;
         entry.data = golden_line(line);
+        if (host_before.exists(line) && (scope != SCOPE_SYS || host_number.exists(line))) begin
+          entry.alt_ok = 1'b1;
+          entry.alt    = host_before[line];
+        end
         if (bad_lines.exists(line)) begin
           entry.err        = 1'b1;
           entry.check_data = 1'b0;
@@ -256,7 +284,14 @@ module tb_l2slice_bringup;
           stored_ever[line] = (stored_ever.exists(line) ? stored_ever[line] : '0) | be;
           store_data[line].push_back(data);
           store_mask[line].push_back(be);
+          if (host_before.exists(line)) begin
+            host_before[line] = merge_bytes(host_before[line], data, be);
+          end
         end
+      end
+      XOP_SYS_ACQ: begin
+        entry.kind    = XRSP_FENCE;
+        entry.acquire = 1'b1;
       end
       XOP_ATOMIC: begin
         entry.kind       = XRSP_DATA;
@@ -269,9 +304,9 @@ module tb_l2slice_bringup;
       end
     endcase
     expected[tag] = entry;
-    if (op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ}) begin
+    if (op inside {XOP_ATOMIC, XOP_SYS_REL}) begin
       refused_lines[line] = 1'b1;
-    end else begin
+    end else if (op != XOP_SYS_ACQ) begin
       counted++;
     end
     if (verbose) $display("[%0d] send tag %0d", cycle, tag);
@@ -292,6 +327,40 @@ module tb_l2slice_bringup;
     send(XOP_WRITE, scope, line, be, data);
   endtask
 
+  task automatic acquire();
+    send(XOP_SYS_ACQ, SCOPE_SYS, line_addr_t'(SliceId), '0, '0);
+  endtask
+
+  // The host changes memory behind the slice. Only bytes that no store has
+  // written may change, and no load of the line may be waiting unless its
+  // read has already taken memory.
+  function automatic void host_write(line_addr_t line, byte_mask_t be, line_data_t data,
+                                     logic reads_taken = 1'b0);
+    if (stored_ever.exists(line) && (stored_ever[line] & be) != '0) begin
+      fail($sformatf("host write of line %h overlaps stored bytes", line));
+    end
+    foreach (expected[tag]) begin
+      if (expected[tag].line == line && expected[tag].kind == XRSP_DATA && !reads_taken) begin
+        fail($sformatf("host write of line %h with tag %0d waiting", line, tag));
+      end
+    end
+    if (!host_before.exists(line)) begin
+      host_before[line] = golden_line(line);
+    end
+    host_writes++;
+    host_number[line] = host_writes;
+    memory[line]      = merge_bytes(memory_line(line), data, be);
+    golden[line]      = merge_bytes(golden_line(line), data, be);
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t data;
+    for (int unsigned word = 0; word < LINE_W / 32; word++) begin
+      data[word*32+:32] = $urandom();
+    end
+    return data;
+  endfunction
+
   function automatic byte_mask_t random_be();
     byte_mask_t  be;
     int unsigned choice;
@@ -308,6 +377,12 @@ module tb_l2slice_bringup;
   function automatic logic settled();
     return expected.size() == 0 && pending.size() == 0 && !aw_valid && !w_valid && !ar_valid;
   endfunction
+
+  task automatic wait_responses();
+    while (expected.size() != 0 || pending.size() != 0) begin
+      @(posedge clk);
+    end
+  endtask
 
   task automatic wait_idle();
     int unsigned quiet;
@@ -358,7 +433,8 @@ module tb_l2slice_bringup;
                expected[rsp.tag].err
                ));
         end
-        if (expected[rsp.tag].check_data && rsp.data != expected[rsp.tag].data) begin
+        if (expected[rsp.tag].check_data && rsp.data != expected[rsp.tag].data
+            && !(expected[rsp.tag].alt_ok && rsp.data == expected[rsp.tag].alt)) begin
           fail($sformatf(
                "tag %0d data\n  got      %h\n  expected %h",
                rsp.tag,
@@ -368,6 +444,20 @@ module tb_l2slice_bringup;
         end
         if (rsp.src != SliceId || rsp.dst != core_id_t'((32'(rsp.tag) + 1) % CORES)) begin
           fail($sformatf("tag %0d routed to core %0d from slice %0d", rsp.tag, rsp.dst, rsp.src));
+        end
+        // Host writes made before this acquire was sent are now owed to
+        // system loads
+        if (expected[rsp.tag].acquire) begin
+          line_addr_t covered[$];
+          acquires_done++;
+          foreach (host_number[line]) begin
+            if (host_number[line] <= expected[rsp.tag].host_seen) begin
+              covered.push_back(line);
+            end
+          end
+          foreach (covered[index]) begin
+            host_number.delete(covered[index]);
+          end
         end
         expected.delete(rsp.tag);
       end
@@ -441,6 +531,105 @@ module tb_l2slice_bringup;
   end
 
   // --------------------------------------------------------------------------
+  // Epoch monitor
+  // --------------------------------------------------------------------------
+
+  // Stage of the watched fill at each advance: 0 not in P1 to P4, 1 to 4 the
+  // stage. The watched fill is the one of watch_mshr while watch_fill is set.
+  logic        watch_fill;
+  mshr_id_t    watch_mshr;
+  int unsigned fill_stage_seen[5];
+  int unsigned advances;
+  int unsigned refusals;
+  longint      wait_started;
+  longint      longest_wait;
+  int unsigned urgent_cycles;
+  int unsigned passes;
+  longint      pass_started;
+  longint      longest_pass;
+
+  function automatic logic watched(logic valid, kd_l2_pkg::kd_l2_op_t op);
+    return valid && op.source == kd_l2_pkg::SOURCE_FILL && op.mshr == watch_mshr;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_epoch.advance) begin
+        int unsigned stage;
+        advances++;
+        stage = 0;
+        if (watched(dut.u_tag.p1_valid_q, dut.u_tag.p1_op_q)) stage = 1;
+        if (watched(dut.u_tag.p2_valid_q, dut.u_tag.p2_op_q)) stage = 2;
+        if (watched(dut.u_tag.p3_valid_q, dut.u_tag.p3_op_q)) stage = 3;
+        if (dut.u_tag.p4_valid_q && dut.u_tag.p4_action_q.fill
+            && dut.u_tag.p4_action_q.cmd.id == watch_mshr)
+          stage = 4;
+        if (watch_fill) fill_stage_seen[stage]++;
+        if (wait_started >= 0) begin
+          if (cycle - wait_started > longest_wait) longest_wait = cycle - wait_started;
+          wait_started = -1;
+        end
+      end
+      if (dut.acquire_valid && !dut.acquire_ready) begin
+        refusals++;
+        if (wait_started < 0) wait_started = cycle;
+      end
+      urgent_cycles += 32'(dut.scrub_urgent);
+      if (dut.u_epoch.pass_begin) pass_started = cycle;
+      if (dut.u_epoch.pass_end) begin
+        passes++;
+        if (cycle - pass_started > longest_pass) longest_pass = cycle - pass_started;
+      end
+    end
+  end
+
+  // No S line is full with a stale E once a pass that started at the current
+  // epoch has completed. Read straight from the behavioral tag RAM.
+  function automatic kd_l2_pkg::tag_row_t tag_row(int unsigned set);
+    return kd_l2_pkg::tag_row_t'(dut.u_tag.u_tags.memory_q[set][kd_l2_pkg::TAG_ROW_W-1:0]);
+  endfunction
+
+  function automatic int find_way(line_addr_t line);
+    kd_l2_pkg::tag_row_t row;
+    row = tag_row(32'(set_of(line)));
+    for (int unsigned way = 0; way < L2_WAYS; way++) begin
+      if (row[way].valid && row[way].tag == tag_of(line)) return int'(way);
+    end
+    return -1;
+  endfunction
+
+  task automatic check_no_stale_full();
+    epoch_t epoch;
+    epoch = dut.u_epoch.epoch_q;
+    for (int unsigned set = 0; set < L2_SETS; set++) begin
+      kd_l2_pkg::tag_row_t row;
+      row = tag_row(set);
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        if (row[way].valid && row[way].sys && row[way].full && row[way].epoch != epoch) begin
+          fail($sformatf(
+               "set %0d way %0d S and full with epoch %0d at epoch %0d",
+               set,
+               way,
+               row[way].epoch,
+               epoch
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic wait_pass_done();
+    int unsigned waited;
+    waited = 0;
+    while ((dut.u_epoch.pass_active_q || dut.u_epoch.floor_q != dut.u_epoch.epoch_q)
+           && waited < 20 * L2_SETS) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20 * L2_SETS) fail("scrub pass did not complete");
+  endtask
+
+  // --------------------------------------------------------------------------
   // AXI memory: reads
   // --------------------------------------------------------------------------
 
@@ -453,6 +642,7 @@ module tb_l2slice_bringup;
   } read_t;
 
   read_t       reads     [$];
+  logic        read_hold;
   int unsigned read_pick;
   logic        read_busy [logic [AXI_RID_W-1:0]];
 
@@ -496,12 +686,12 @@ module tb_l2slice_bringup;
         int unsigned choice;
         ready_count = 0;
         foreach (reads[index]) begin
-          if (reads[index].due <= cycle) ready_count++;
+          if (reads[index].due <= cycle && !read_hold) ready_count++;
         end
         if (ready_count != 0 && $urandom_range(3) != 0) begin
           choice = $urandom_range(ready_count - 1);
           foreach (reads[index]) begin
-            if (reads[index].due <= cycle) begin
+            if (reads[index].due <= cycle && !read_hold) begin
               if (choice == 0) begin
                 read_pick = index;
               end
@@ -750,6 +940,10 @@ module tb_l2slice_bringup;
       line = line_in_set($urandom_range(random_sets - 1) % L2_SETS,
                          $urandom_range(L2_WAYS + random_extra));
       scope = kd_scope_e'($urandom_range(2));
+      if (acquire_pct != 0 && $urandom_range(99) < acquire_pct) begin
+        acquire();
+        continue;
+      end
       unique case ($urandom_range(
           19
       ))
@@ -851,6 +1045,164 @@ module tb_l2slice_bringup;
     end
   endtask
 
+  // Clean, dirty and non-S lines of one set take the host's bytes after an
+  // acquire, and the dirty bytes survive the refill merge
+  task automatic test_acquire();
+    for (int unsigned round = 0; round < op_count; round++) begin
+      int unsigned set;
+      line_addr_t  clean;
+      line_addr_t  dirty;
+      line_addr_t  plain;
+      byte_mask_t  stored;
+      set    = $urandom_range(L2_SETS - 1);
+      clean  = line_in_set(set, 300 + 3 * round);
+      dirty  = line_in_set(set, 301 + 3 * round);
+      plain  = line_in_set(set, 302 + 3 * round);
+      stored = random_be();
+      load(clean, SCOPE_SYS);
+      store(dirty, stored, SCOPE_SYS);
+      load(dirty, SCOPE_SYS);
+      load(plain, SCOPE_DEV);
+      wait_idle();
+      host_write(clean, random_be(), random_line());
+      host_write(dirty, ~stored, random_line());
+      host_write(plain, random_be(), random_line());
+      load(clean, SCOPE_SYS);
+      acquire();
+      wait_responses();
+      load(clean, SCOPE_SYS);
+      load(dirty, SCOPE_SYS);
+      load(plain, SCOPE_SYS);
+      load(plain, SCOPE_DEV);
+      load(clean, SCOPE_DEV);
+      wait_idle();
+    end
+  endtask
+
+  // One set of the last row holds a stale clean line, a stale dirty line, a
+  // stale line whose MSHR waits on a held read and a non-S line. A pass
+  // invalidates only the first and takes F from the next two.
+  task automatic test_scrub();
+    for (int unsigned round = 0; round < op_count; round++) begin
+      int unsigned         set;
+      line_addr_t          clean;
+      line_addr_t          dirty;
+      line_addr_t          held;
+      line_addr_t          plain;
+      epoch_t              epoch;
+      int                  way;
+      kd_l2_pkg::tag_row_t row;
+      set   = L2_SETS - 1 - round % 4;
+      clean = line_in_set(set, 400 + 4 * round);
+      dirty = line_in_set(set, 401 + 4 * round);
+      held  = line_in_set(set, 402 + 4 * round);
+      plain = line_in_set(set, 403 + 4 * round);
+      store(dirty, byte_mask_t'(64'h00ff_0000_0000_ff00), SCOPE_SYS);
+      load(clean, SCOPE_SYS);
+      load(dirty, SCOPE_SYS);
+      load(held, SCOPE_SYS);
+      load(plain, SCOPE_DEV);
+      wait_idle();
+      wait_pass_done();
+      host_write(held, '1, random_line());
+      host_write(clean, byte_mask_t'(64'hff), random_line());
+      read_hold = 1'b1;
+      acquire();
+      wait_responses();
+      load(held, SCOPE_SYS);
+      wait_pass_done();
+      epoch = dut.u_epoch.epoch_q;
+      row   = tag_row(set);
+      if (find_way(clean) >= 0) begin
+        fail($sformatf("stale clean line %h kept", clean));
+      end
+      way = find_way(dirty);
+      if (way < 0 || row[way].full || !row[way].dirty || row[way].epoch != epoch) begin
+        fail($sformatf("stale dirty line %h not kept without F", dirty));
+      end
+      way = find_way(held);
+      if (way < 0 || row[way].full) begin
+        fail($sformatf("stale line %h under an MSHR not kept without F", held));
+      end
+      way = find_way(plain);
+      if (way < 0 || !row[way].full || row[way].sys) begin
+        fail($sformatf("non-S line %h changed by the scrubber", plain));
+      end
+      check_no_stale_full();
+      read_hold = 1'b0;
+      wait_idle();
+      load(clean, SCOPE_SYS);
+      load(dirty, SCOPE_SYS);
+      load(held, SCOPE_SYS);
+      wait_idle();
+    end
+  endtask
+
+  // Acquires back to back, faster than the scrubber. The one that would bring
+  // the epoch back to the floor waits for a pass, and a line filled before
+  // the first acquire is not fresh when the epoch returns to its value.
+  task automatic test_wrap();
+    for (int unsigned round = 0; round < op_count; round++) begin
+      line_addr_t line;
+      line = line_in_set(L2_SETS - 1 - $urandom_range(L2_SETS / 4), 500 + round);
+      load(line, SCOPE_SYS);
+      wait_idle();
+      wait_pass_done();
+      host_write(line, '1, random_line());
+      for (int unsigned count = 0; count < (1 << EPOCH_W); count++) begin
+        acquire();
+      end
+      wait_responses();
+      load(line, SCOPE_SYS);
+      wait_idle();
+    end
+  endtask
+
+  // A system load misses and its read takes memory before a host write. The
+  // read is then released and an acquire sent at a swept offset, so the
+  // advance meets the fill in each stage it can. Both the load sent after the
+  // acquire and the one after that must see the host's bytes.
+  task automatic test_acquire_fill_sweep();
+    int unsigned index;
+    index = 0;
+    for (int offset = sweep_first; offset <= sweep_last; offset++) begin
+      for (int unsigned repeat_count = 0; repeat_count < op_count; repeat_count++) begin
+        line_addr_t  line;
+        int unsigned answered;
+        line     = line_in_set(index % L2_SETS, 600 + index);
+        answered = acquires_done;
+        index++;
+        read_hold = 1'b1;
+        load(line, SCOPE_SYS);
+        while (reads.size() == 0) @(posedge clk);
+        watch_mshr = mshr_id_t'(reads[0].id);
+        watch_fill = 1'b1;
+        host_write(line, '1, random_line(), 1'b1);
+        if (offset < 0) begin
+          acquire();
+          repeat (-offset) @(posedge clk);
+          read_hold = 1'b0;
+        end else begin
+          read_hold = 1'b0;
+          repeat (offset) @(posedge clk);
+          acquire();
+        end
+        while (acquires_done == answered) @(posedge clk);
+        load(line, SCOPE_SYS);
+        wait_idle();
+        watch_fill = 1'b0;
+        load(line, SCOPE_SYS);
+        wait_idle();
+      end
+    end
+    $display("fill stage at the advance: none %0d, P1 %0d, P2 %0d, P3 %0d, P4 %0d",
+             fill_stage_seen[0], fill_stage_seen[1], fill_stage_seen[2], fill_stage_seen[3],
+             fill_stage_seen[4]);
+    if (fill_stage_seen[1] == 0 || fill_stage_seen[2] == 0 || fill_stage_seen[4] == 0) begin
+      fail("advance not seen with the fill in P1, P2 and P4");
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -872,6 +1224,12 @@ module tb_l2slice_bringup;
     if (!$value$plusargs("ops=%d", op_count)) op_count = 2000;
     if (!$value$plusargs("sets=%d", random_sets)) random_sets = 8;
     if (!$value$plusargs("extra_lines=%d", random_extra)) random_extra = 8;
+    if (!$value$plusargs("acquire_pct=%d", acquire_pct)) acquire_pct = 0;
+    if (!$value$plusargs("need_passes=%d", need_passes)) need_passes = 0;
+    if (!$value$plusargs("need_refusals=%d", need_refusals)) need_refusals = 0;
+    if (!$value$plusargs("wait_limit=%d", wait_limit)) wait_limit = L2_SETS + 10;
+    if (!$value$plusargs("sweep_first=%d", sweep_first)) sweep_first = -8;
+    if (!$value$plusargs("sweep_last=%d", sweep_last)) sweep_last = 14;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
 
@@ -895,6 +1253,20 @@ module tb_l2slice_bringup;
     read_errors      = 0;
     request_errors   = 0;
     counted          = 0;
+    host_writes      = 0;
+    acquires_done    = 0;
+    read_hold        = 1'b0;
+    watch_fill       = 1'b0;
+    watch_mshr       = '0;
+    fill_stage_seen  = '{default: 0};
+    advances         = 0;
+    refusals         = 0;
+    wait_started     = -1;
+    longest_wait     = 0;
+    urgent_cycles    = 0;
+    passes           = 0;
+    pass_started     = 0;
+    longest_pass     = 0;
     req              = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -910,6 +1282,10 @@ module tb_l2slice_bringup;
       "stream":               test_stream();
       "read_error":           test_read_error();
       "forward_behind_evict": test_forward_behind_evict();
+      "acquire":              test_acquire();
+      "scrub":                test_scrub();
+      "wrap":                 test_wrap();
+      "acquire_fill_sweep":   test_acquire_fill_sweep();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
     sweep();
@@ -924,6 +1300,28 @@ module tb_l2slice_bringup;
     end
     if (refused_lines.size() != 0 && request_errors == 0) begin
       fail("no request error reported");
+    end
+    $display("%0d acquires, %0d advances, %0d refused at P3, longest wait %0d cycles",
+             acquires_done, advances, refusals, longest_wait);
+    $display("%0d scrub passes, longest %0d cycles, %0d urgent cycles", passes, longest_pass,
+             urgent_cycles);
+    if (advances != acquires_done) begin
+      fail($sformatf("%0d advances for %0d acquires answered", advances, acquires_done));
+    end
+    if (passes < need_passes || refusals < need_refusals) begin
+      fail($sformatf(
+           "%0d passes and %0d refusals, %0d and %0d needed",
+           passes,
+           refusals,
+           need_passes,
+           need_refusals
+           ));
+    end
+    if (longest_wait > longint'(wait_limit)) begin
+      fail($sformatf("acquire waited %0d cycles, limit %0d", longest_wait, wait_limit));
+    end
+    if (refusals != 0 && urgent_cycles == 0) begin
+      fail("scrubber never urgent while an acquire waited");
     end
     if (errors == 0 && expected.size() == 0) begin
       $display("TEST PASSED");
