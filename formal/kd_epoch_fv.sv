@@ -1,0 +1,267 @@
+// ============================================================================
+// kd_epoch_fv.sv
+// Slice epoch, scrubber and fill freshness proof
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_epoch_fv
+  import kd_pkg::*;
+  import kd_l2_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Free stimulus
+  input logic          fill_valid_i,
+  input kd_l2_op_t     fill_op_i,
+  input logic          target_valid_i,
+  input kd_l2_op_t     target_op_i,
+  input logic          core_valid_i,
+  input kd_l2_op_t     core_op_i,
+  input logic          mshr_lookup_hit_i,
+  input mshr_id_t      mshr_lookup_id_i,
+  input way_vec_t      mshr_locked_i,
+  input kd_mshr_info_t mshr_info_i,
+  input mshr_vec_t     mshr_free_i,
+  input mshr_vec_t     mshr_current_i,
+  input logic          wb_lookup_hit_i,
+  input kd_wb_match_t  wb_lookup_i,
+  input logic          wb_pending_i,
+  input logic          wb_credit_avail_i,
+  input logic          stall_i
+);
+
+  localparam slice_id_t SliceId = '0;
+  localparam int unsigned TagBits = 2;
+
+  // --------------------------------------------------------------------------
+  // Units under proof
+  // --------------------------------------------------------------------------
+
+  kd_l2_op_t    fill_op;
+  kd_l2_op_t    target_op;
+  kd_l2_op_t    core_op;
+  logic         scrub_valid;
+  logic         scrub_urgent;
+  logic         scrub_ready;
+  kd_l2_op_t    scrub_op;
+  logic         scrub_done;
+  l2_set_t      scrub_done_set;
+  logic         acquire_valid;
+  logic         acquire_ready;
+  epoch_t       epoch;
+  logic         clear_current;
+  logic         init_done;
+  logic         fill_ready;
+  logic         target_ready;
+  logic         far_ready;
+  logic         maint_ready;
+  logic         core_ready;
+  logic         replay;
+  logic         core_pass;
+  slot_t        core_pass_slot;
+  line_addr_t   mshr_lookup_addr;
+  mshr_id_t     mshr_info_id;
+  logic         mshr_cmd_valid;
+  kd_mshr_cmd_t mshr_cmd;
+  line_addr_t   wb_lookup_addr;
+  logic         wb_credit_take;
+  logic         dop_valid;
+  kd_l2_dop_t   dop;
+  logic         journal_valid;
+  l2_set_t      journal_set;
+  l2_way_t      journal_way;
+  logic         stat_hit;
+  logic         stat_miss;
+  logic         fill_err_valid;
+  line_addr_t   fill_err_addr;
+
+  // Four tags per set reach every way conflict of a two-way set, and the
+  // payload fields that no tag or epoch decision reads are tied off. Each
+  // port carries ops of its own source only.
+  function automatic kd_l2_op_t narrow(kd_l2_op_t op, kd_l2_source_e source);
+    kd_l2_op_t narrowed;
+    narrowed = op;
+    narrowed.source = source;
+    narrowed.addr =
+        line_of(SliceId, set_of(op.addr), l2_tag_t'(op.addr[L2_SET_W+TagBits:L2_SET_W+1]));
+    narrowed.data = '0;
+    narrowed.compare = '0;
+    narrowed.tag = '0;
+    narrowed.src = '0;
+    return narrowed;
+  endfunction
+
+  assign fill_op   = narrow(fill_op_i, SOURCE_FILL);
+  assign target_op = narrow(target_op_i, SOURCE_TARGET);
+  assign core_op   = narrow(core_op_i, SOURCE_CORE);
+
+  kd_l2tag u_tag (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .slice_id_i        (SliceId),
+    .epoch_i           (epoch),
+    .init_done_o       (init_done),
+    .fill_valid_i      (fill_valid_i),
+    .fill_ready_o      (fill_ready),
+    .fill_op_i         (fill_op),
+    .target_valid_i    (target_valid_i),
+    .target_ready_o    (target_ready),
+    .target_op_i       (target_op),
+    .far_valid_i       (1'b0),
+    .far_ready_o       (far_ready),
+    .far_op_i          ('0),
+    .maint_valid_i     (1'b0),
+    .maint_ready_o     (maint_ready),
+    .maint_op_i        ('0),
+    .core_valid_i      (core_valid_i),
+    .core_ready_o      (core_ready),
+    .core_op_i         (core_op),
+    .scrub_valid_i     (scrub_valid),
+    .scrub_urgent_i    (scrub_urgent),
+    .scrub_ready_o     (scrub_ready),
+    .scrub_op_i        (scrub_op),
+    .scrub_done_o      (scrub_done),
+    .scrub_done_set_o  (scrub_done_set),
+    .acquire_valid_o   (acquire_valid),
+    .acquire_ready_i   (acquire_ready),
+    .replay_o          (replay),
+    .core_pass_o       (core_pass),
+    .core_pass_slot_o  (core_pass_slot),
+    .mshr_lookup_addr_o(mshr_lookup_addr),
+    .mshr_lookup_hit_i (mshr_lookup_hit_i),
+    .mshr_lookup_id_i  (mshr_lookup_id_i),
+    .mshr_locked_i     (mshr_locked_i),
+    .mshr_info_id_o    (mshr_info_id),
+    .mshr_info_i       (mshr_info_i),
+    .mshr_free_i       (mshr_free_i),
+    .mshr_current_i    (mshr_current_i),
+    .mshr_cmd_valid_o  (mshr_cmd_valid),
+    .mshr_cmd_o        (mshr_cmd),
+    .wb_lookup_addr_o  (wb_lookup_addr),
+    .wb_lookup_hit_i   (wb_lookup_hit_i),
+    .wb_lookup_i       (wb_lookup_i),
+    .wb_pending_i      (wb_pending_i),
+    .wb_credit_avail_i (wb_credit_avail_i),
+    .wb_credit_take_o  (wb_credit_take),
+    .stall_i           (stall_i),
+    .dop_valid_o       (dop_valid),
+    .dop_o             (dop),
+    .journal_valid_o   (journal_valid),
+    .journal_set_o     (journal_set),
+    .journal_way_o     (journal_way),
+    .stat_hit_o        (stat_hit),
+    .stat_miss_o       (stat_miss),
+    .fill_err_valid_o  (fill_err_valid),
+    .fill_err_addr_o   (fill_err_addr)
+  );
+
+  kd_epoch u_epoch (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .slice_id_i      (SliceId),
+    .acquire_valid_i (acquire_valid),
+    .acquire_ready_o (acquire_ready),
+    .clear_current_i (1'b0),
+    .epoch_o         (epoch),
+    .clear_current_o (clear_current),
+    .scrub_valid_o   (scrub_valid),
+    .scrub_urgent_o  (scrub_urgent),
+    .scrub_ready_i   (scrub_ready),
+    .scrub_op_o      (scrub_op),
+    .scrub_done_i    (scrub_done),
+    .scrub_done_set_i(scrub_done_set)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+
+  logic first_cycle_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_cycle_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_cycle_q);
+  end
+
+  // --------------------------------------------------------------------------
+  // MSHR side
+  // --------------------------------------------------------------------------
+
+  // A re-issued target works on its own entry's way, where its line sits.
+  // kd_l2tag checks this in simulation (InternalOnOwnWay_A).
+  `KD_PROVE_ASSUME(
+      TargetOwnWay_M,
+      !(u_tag.p3_valid_q && u_tag.p3_op_q.source == SOURCE_TARGET) || (u_tag.p3_lookup_q.hit && u_tag.p3_lookup_q.hit_way == u_tag.p3_info_q.way))
+
+  // --------------------------------------------------------------------------
+  // Ghost freshness
+  // --------------------------------------------------------------------------
+
+  // A way is new when a fill installed it from a read whose current bit was
+  // still set at the tag write, and no advance has happened since. A way
+  // written with another tag or left invalid is not new.
+  logic     [L2_WAYS-1:0] new_q      [L2_SETS];
+  tag_row_t               shadow_q   [L2_SETS];
+  logic                   advance;
+  logic                   fill_write;
+  l2_way_t                fill_way;
+  logic                   fill_new;
+
+  assign advance    = acquire_valid && acquire_ready;
+  assign fill_write = u_tag.tag_we && u_tag.p4_valid_q && u_tag.p4_action_q.fill;
+  assign fill_way   = u_tag.p4_action_q.way;
+  assign fill_new   = mshr_current_i[u_tag.p4_action_q.cmd.id];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        new_q[set]    <= '0;
+        shadow_q[set] <= '0;
+      end
+    end else begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        if (u_tag.tag_we && u_tag.tag_waddr == l2_set_t'(set)) begin
+          shadow_q[set] <= u_tag.tag_wdata;
+          for (int unsigned way = 0; way < L2_WAYS; way++) begin
+            if (fill_write && fill_way == l2_way_t'(way)) begin
+              new_q[set][way] <= fill_new && !advance;
+            end else begin
+              new_q[set][way] <= new_q[set][way] && !advance && u_tag.tag_wdata[way].valid
+                  && u_tag.tag_wdata[way].tag == shadow_q[set][way].tag;
+            end
+          end
+        end else if (advance) begin
+          new_q[set] <= '0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  // A full S line whose E equals the epoch holds data read since the last
+  // advance, whatever the number of advances since it was filled
+  logic fresh_is_new;
+
+  always_comb begin
+    fresh_is_new = 1'b1;
+    for (int unsigned set = 0; set < L2_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        if (shadow_q[set][way].valid && shadow_q[set][way].sys && shadow_q[set][way].full
+            && shadow_q[set][way].epoch == epoch && !new_q[set][way]) begin
+          fresh_is_new = 1'b0;
+        end
+      end
+    end
+  end
+
+  `KD_PROVE(FreshIsNew_A, fresh_is_new)
+
+endmodule
