@@ -29,6 +29,7 @@ module kd_epoch_fv
   input kd_wb_match_t  wb_lookup_i,
   input logic          wb_pending_i,
   input logic          wb_credit_avail_i,
+  input logic          wb_alloc_i,
   input logic          stall_i
 );
 
@@ -158,20 +159,22 @@ module kd_epoch_fv
   );
 
   kd_epoch u_epoch (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .slice_id_i      (SliceId),
-    .acquire_valid_i (acquire_valid),
-    .acquire_ready_o (acquire_ready),
-    .clear_current_i (1'b0),
-    .epoch_o         (epoch),
-    .clear_current_o (clear_current),
-    .scrub_valid_o   (scrub_valid),
-    .scrub_urgent_o  (scrub_urgent),
-    .scrub_ready_i   (scrub_ready),
-    .scrub_op_o      (scrub_op),
-    .scrub_done_i    (scrub_done),
-    .scrub_done_set_i(scrub_done_set)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .slice_id_i       (SliceId),
+    .acquire_valid_i  (acquire_valid),
+    .acquire_ready_o  (acquire_ready),
+    .writeback_take_i (wb_credit_take),
+    .writeback_alloc_i(wb_alloc_i),
+    .clear_current_i  (1'b0),
+    .epoch_o          (epoch),
+    .clear_current_o  (clear_current),
+    .scrub_valid_o    (scrub_valid),
+    .scrub_urgent_o   (scrub_urgent),
+    .scrub_ready_i    (scrub_ready),
+    .scrub_op_o       (scrub_op),
+    .scrub_done_i     (scrub_done),
+    .scrub_done_set_i (scrub_done_set)
   );
 
   // --------------------------------------------------------------------------

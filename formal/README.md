@@ -27,6 +27,7 @@ trace of the stated number of cycles, reset included.
 | `kd_evict_once`  | `kd_evict`, `kd_axi`  | A dirty byte reaches memory once, newest value    | smtbmc yices, BMC       | 15 cycles         | 57    |
 | `kd_scope_bound` | `kd_scope`            | A fence completes within 2 cycles once ready      | abc pdr                 | unbounded         | 1     |
 | `kd_fence_bound` | `kd_core_group`       | A fence is answered within 3 cycles once ready    | smtbmc yices, BMC       | 16 cycles         | 79    |
+| `kd_epoch_fresh` | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last advance | smtbmc yices, BMC | 20 cycles | 147 |
 
 Times are wall-clock seconds on a shared 8-core machine. Every proof has a
 timeout of 290 seconds, after which it counts as failed.
@@ -57,7 +58,16 @@ The properties are stated as follows.
    marker value in the tracked byte. The marker is written to memory at most
    once, only if that store made the byte dirty, and once every write has its
    B response, memory holds the newest value written to the byte.
-4. `kd_scope_bound` and `kd_fence_bound`: a fence is ready once every earlier
+4. `kd_epoch_fresh`: a ghost bit per way is set when a fill installs the way
+   while the MSHR current bit it reads at P4 is set, and every advance clears
+   all of them. A valid, full S way whose E equals the slice epoch must have
+   its bit set (`FreshIsNew_A`). The tag array is followed through its write
+   port. The property covers the fill sampling of E and F, the store rules,
+   the scrubber and the wrap guard, since a wrap of the two-bit epoch takes
+   four advances. The current bits and the rest of the MSHR and write-back
+   state are free inputs, so the MSHR rule that sets the bit only at read
+   issue is not part of this proof.
+5. `kd_scope_bound` and `kd_fence_bound`: a fence is ready once every earlier
    request of the core has its response and, at system scope, every slice has
    acknowledged each message phase. The fence response of `kd_scope` comes no
    later than 2 cycles after the first ready cycle, and the core response of
@@ -79,6 +89,7 @@ The following table lists what each wrapper assumes of the inputs it drives.
 | `kd_xbar_order`  | Requests carry their own core as source, with the payload beyond op, address and tag tied off because the crossbar does not read it. Ingress credits are honoured and the response network is idle |
 | `kd_evict_once`  | Write-backs use lines 0 to 3, respect the credits and are never clean, and a full line carries the newest value in its clean bytes |
 | `kd_evict_once`  | Memory takes W beats behind their AW and lands a write at its B response, and reads are idle |
+| `kd_epoch_fresh` | Fill, target and core ops carry their own source and four tags per set, with data, tag and source core tied off. The MSHR view, lock vector, current bits, write-back lookup, credits and stalls are free. A re-issued target finds its line at its entry's way, as `InternalOnOwnWay_A` checks in simulation. Far and maintenance ops are idle |
 
 ## 4 Not Proved
 
@@ -89,8 +100,11 @@ remain.
 * No dirty byte lost or written twice is proved on the write-back path from
   `kd_evict` to memory only, and only to 15 cycles (see fault 6 in section 5).
   Stores merged in the slice data array, fills and forwards are not covered.
-* No stale fill is proved at the L1 only. The slice epoch, which makes system
-  acquires work at the L2, is not built.
+* No stale fill is proved at the L1 and, to 20 cycles, at the slice tags
+  (`kd_epoch_fresh`). An unbounded `abc pdr` run of the same property
+  (`sby -f kd_epoch_fresh.sby pdr`) found the fault described below at step
+  38 and, after the fix, did not finish within 290 seconds. The MSHR current
+  bit and the write-back current bit are not proved.
 * Same-address order is proved for the request crossbar. The order inside the
   slice (ingress, replay, target lists) is not covered, and neither is the
   response network.
@@ -118,6 +132,8 @@ step alone shows no trace. The following table lists the results.
 | 6     | `kd_evict_once`  | A second write of a line is not held behind the first    | missed at 15 cycles, see below       |
 | 7     | `kd_fence_bound` | Release drain condition made an AND, so a release hangs  | caught by `FenceBound_A`             |
 | 8     | `kd_scope_bound` | As fault 7                                               | caught by `FenceBound_A`             |
+| 9     | `kd_epoch_fresh` | An acquire may advance the epoch onto the floor          | caught by `FreshIsNew_A` at step 15  |
+| 10    | `kd_epoch_fresh` | A fill installs full without its current bit             | caught by `FreshIsNew_A` at step 11  |
 
 Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 6
 needs two writes of one line on AXI and their B responses in reverse order,
@@ -125,3 +141,11 @@ and its shortest counterexample is 17 cycles long (`NewestInMemory_A` fails
 at step 16 of a 22-cycle abc bmc3 run). The 15-cycle bound of
 `kd_evict_once` is therefore too short to cover the rule that one write per
 line is on AXI at a time.
+
+The first unbounded run of `kd_epoch_fresh` found a design fault at step 38.
+A re-issued system-scope store made a line S that had been filled non-S
+before an advance, and kept its F and its old E. A scrub pass that had
+visited the set while the line was non-S then let the epoch wrap onto that E.
+The target store now clears F when it makes a line S. The 20-cycle bound is
+too short to reach this trace again, so the bounded proof would not catch
+the fault if it came back.
