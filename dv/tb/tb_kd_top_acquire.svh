@@ -368,7 +368,7 @@ task automatic stop_pressure(int unsigned first_core, ref kd_tb_pool_stream pool
 endtask
 
 // An acquire that took longer than a scrub pass has waited on the floor
-function automatic void report_acquires(string what, int unsigned first);
+function automatic int unsigned report_acquires(string what, int unsigned first);
   int          longest;
   longint      total;
   int unsigned count;
@@ -386,6 +386,7 @@ function automatic void report_acquires(string what, int unsigned first);
     $display("%s: %0d system acquires, mean %0d cycles, longest %0d, %0d longer than %0d", what,
              count, total / count, longest, waited, L2_SETS);
   end
+  return waited;
 endfunction
 
 // --------------------------------------------------------------------------
@@ -462,7 +463,7 @@ task automatic test_uc4_host_rewrite(int unsigned requests);
                    lines[position], SCOPE_SYS), host_masks[position], host_data[position]);
     end
   end
-  report_acquires("use case 4", acquires_before);
+  void'(report_acquires("use case 4", acquires_before));
 
   // Known GPU bytes left dirty, a second rewrite, then exact values
   for (int unsigned core = 0; core < CORES; core++) begin
@@ -520,6 +521,7 @@ task automatic test_epoch_wrap_lag(int unsigned rounds);
   line_data_t       seen;
   line_data_t       expected;
   int unsigned      acquires_before;
+  int unsigned      waited;
   int               started;
   longint           loads_before;
 
@@ -559,11 +561,17 @@ task automatic test_epoch_wrap_lag(int unsigned rounds);
   end
   $display("[%0d] %0d rounds in %0d cycles, %0d pool loads checked", env.cycle, rounds,
            env.cycle - started, env.loads_checked - loads_before);
-  report_acquires("epoch wrap under load", acquires_before);
+  waited = report_acquires("epoch wrap under load", acquires_before);
   stop_pressure(1, pools);
 
   require("system acquires answered", longint'(acquire_latencies.size() - acquires_before),
           longint'(rounds));
+
+  // A pass of the full build is long enough that a lagging scrubber must
+  // hold back at least one acquire
+  if (CORES == 8) begin
+    require("acquires that waited on the floor", longint'(waited), 1);
+  end
   require("directed checks", longint'(directed_checks), longint'(rounds - EpochSpan));
   require("pool loads during the rounds", env.loads_checked - loads_before,
           (CORES > 1) ? longint'(env.cycle - started) / 4 : 0);
