@@ -752,7 +752,7 @@ interval adds one cycle.
 Interval                                                 Cycles               Full build
 =======================================================  ===================  =============
 Pass begins to floor updated                             ``L2_SETS`` + 5      517
-First refusal of an acquire at P3 to its pass of P3      ``L2_SETS`` + 10     522
+First refusal of an acquire at P3 to its pass of P3      ``L2_SETS`` + 8      520
 =======================================================  ===================  =============
 
 5.9.3 Shared Clear

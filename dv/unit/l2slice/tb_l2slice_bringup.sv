@@ -541,12 +541,14 @@ module tb_l2slice_bringup;
   int unsigned fill_stage_seen[5];
   int unsigned advances;
   int unsigned refusals;
+  int unsigned floor_waits;
   longint      wait_started;
   longint      longest_wait;
   int unsigned urgent_cycles;
   int unsigned passes;
   longint      pass_started;
   longint      longest_pass;
+  longint      last_pass;
 
   function automatic logic watched(logic valid, kd_l2_pkg::kd_l2_op_t op);
     return valid && op.source == kd_l2_pkg::SOURCE_FILL && op.mshr == watch_mshr;
@@ -572,13 +574,16 @@ module tb_l2slice_bringup;
       end
       if (dut.acquire_valid && !dut.acquire_ready) begin
         refusals++;
+        floor_waits += 32'(!dut.u_epoch.guard_open);
         if (wait_started < 0) wait_started = cycle;
       end
       urgent_cycles += 32'(dut.scrub_urgent);
       if (dut.u_epoch.pass_begin) pass_started = cycle;
+      // The floor takes the pass's start epoch one cycle after its end
       if (dut.u_epoch.pass_end) begin
         passes++;
-        if (cycle - pass_started > longest_pass) longest_pass = cycle - pass_started;
+        last_pass = cycle - pass_started + 1;
+        if (last_pass > longest_pass) longest_pass = last_pass;
       end
     end
   end
@@ -1147,6 +1152,13 @@ module tb_l2slice_bringup;
       line = line_in_set(L2_SETS - 1 - $urandom_range(L2_SETS / 4), 500 + round);
       load(line, SCOPE_SYS);
       wait_idle();
+      acquire();
+      wait_pass_done();
+      if (last_pass != L2_SETS + 5) begin
+        fail($sformatf("pass in an idle pipeline took %0d cycles", last_pass));
+      end
+      load(line, SCOPE_SYS);
+      wait_idle();
       wait_pass_done();
       host_write(line, '1, random_line());
       for (int unsigned count = 0; count < (1 << EPOCH_W); count++) begin
@@ -1227,7 +1239,7 @@ module tb_l2slice_bringup;
     if (!$value$plusargs("acquire_pct=%d", acquire_pct)) acquire_pct = 0;
     if (!$value$plusargs("need_passes=%d", need_passes)) need_passes = 0;
     if (!$value$plusargs("need_refusals=%d", need_refusals)) need_refusals = 0;
-    if (!$value$plusargs("wait_limit=%d", wait_limit)) wait_limit = L2_SETS + 10;
+    if (!$value$plusargs("wait_limit=%d", wait_limit)) wait_limit = L2_SETS + 8;
     if (!$value$plusargs("sweep_first=%d", sweep_first)) sweep_first = -8;
     if (!$value$plusargs("sweep_last=%d", sweep_last)) sweep_last = 14;
     verbose = $test$plusargs("verbose");
@@ -1261,12 +1273,14 @@ module tb_l2slice_bringup;
     fill_stage_seen  = '{default: 0};
     advances         = 0;
     refusals         = 0;
+    floor_waits      = 0;
     wait_started     = -1;
     longest_wait     = 0;
     urgent_cycles    = 0;
     passes           = 0;
     pass_started     = 0;
     longest_pass     = 0;
+    last_pass        = 0;
     req              = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1301,18 +1315,18 @@ module tb_l2slice_bringup;
     if (refused_lines.size() != 0 && request_errors == 0) begin
       fail("no request error reported");
     end
-    $display("%0d acquires, %0d advances, %0d refused at P3, longest wait %0d cycles",
-             acquires_done, advances, refusals, longest_wait);
+    $display("%0d acquires, %0d advances, %0d refused at P3 (%0d on the floor), longest wait %0d",
+             acquires_done, advances, refusals, floor_waits, longest_wait);
     $display("%0d scrub passes, longest %0d cycles, %0d urgent cycles", passes, longest_pass,
              urgent_cycles);
     if (advances != acquires_done) begin
       fail($sformatf("%0d advances for %0d acquires answered", advances, acquires_done));
     end
-    if (passes < need_passes || refusals < need_refusals) begin
+    if (passes < need_passes || floor_waits < need_refusals) begin
       fail($sformatf(
-           "%0d passes and %0d refusals, %0d and %0d needed",
+           "%0d passes and %0d floor waits, %0d and %0d needed",
            passes,
-           refusals,
+           floor_waits,
            need_passes,
            need_refusals
            ));
@@ -1320,7 +1334,7 @@ module tb_l2slice_bringup;
     if (longest_wait > longint'(wait_limit)) begin
       fail($sformatf("acquire waited %0d cycles, limit %0d", longest_wait, wait_limit));
     end
-    if (refusals != 0 && urgent_cycles == 0) begin
+    if (floor_waits != 0 && urgent_cycles == 0) begin
       fail("scrubber never urgent while an acquire waited");
     end
     if (errors == 0 && expected.size() == 0) begin
