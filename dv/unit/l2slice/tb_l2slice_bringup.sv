@@ -1153,6 +1153,7 @@ module tb_l2slice_bringup;
       load(line, SCOPE_SYS);
       wait_idle();
       acquire();
+      wait_responses();
       wait_pass_done();
       if (last_pass != L2_SETS + 5) begin
         fail($sformatf("pass in an idle pipeline took %0d cycles", last_pass));
