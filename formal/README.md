@@ -103,8 +103,9 @@ remain.
 * No stale fill is proved at the L1 and, to 20 cycles, at the slice tags
   (`kd_epoch_fresh`). An unbounded `abc pdr` run of the same property
   (`sby -f kd_epoch_fresh.sby pdr`) found the fault described below at step
-  38 and, after the fix, did not finish within 290 seconds. The MSHR current
-  bit and the write-back current bit are not proved.
+  38. After the fix it was stopped undecided at frame 15 after 1,700 seconds,
+  so the property is proved to 20 cycles only. The MSHR current bit and the
+  write-back current bit are not proved.
 * Same-address order is proved for the request crossbar. The order inside the
   slice (ingress, replay, target lists) is not covered, and neither is the
   response network.
