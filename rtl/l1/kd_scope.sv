@@ -121,18 +121,27 @@ module kd_scope
   // Request decode and hold-off
   // --------------------------------------------------------------------------
 
-  assign is_fence         = (core_req_i.op == OP_FENCE);
-  assign is_read          = (core_req_i.op == OP_LOAD) || (core_req_i.op == OP_ATOMIC);
-  assign is_write         = (core_req_i.op == OP_STORE) || (core_req_i.op == OP_ATOMIC);
-  assign req_slice        = slice_of(core_req_i.addr);
-  assign read_full        = is_read && (reads_q == MaxCount);
-  assign write_full       = is_write && (writes_q[req_slice] == MaxCount);
-  assign counter_full     = read_full || write_full;
-  assign open_for_core    = enable_i && (state_q == ST_IDLE);
+  assign is_fence  = (core_req_i.op == OP_FENCE);
+  assign is_read   = (core_req_i.op == OP_LOAD) || (core_req_i.op == OP_ATOMIC);
+  assign is_write  = (core_req_i.op == OP_STORE) || (core_req_i.op == OP_ATOMIC);
+  assign req_slice = slice_of(core_req_i.addr);
 
-  assign l1_req_valid_o   = core_req_valid_i && open_for_core && !is_fence && !counter_full;
+  // Ready must not depend on the request, so any counter at its limit holds
+  // every op, fences included, until a response brings it down.
+  always_comb begin
+    read_full  = (reads_q == MaxCount);
+    write_full = 1'b0;
+    for (int unsigned s = 0; s < SLICES; s++) begin
+      write_full |= (writes_q[s] == MaxCount);
+    end
+  end
+
+  assign counter_full     = read_full || write_full;
+  assign open_for_core    = enable_i && (state_q == ST_IDLE) && !counter_full;
+
+  assign core_req_ready_o = open_for_core && l1_req_ready_i;
+  assign l1_req_valid_o   = core_req_valid_i && open_for_core && !is_fence;
   assign l1_req_o         = core_req_i;
-  assign core_req_ready_o = open_for_core && (is_fence || (l1_req_ready_i && !counter_full));
   assign l1_accept        = l1_req_valid_o && l1_req_ready_i;
   assign fence_accept     = core_req_valid_i && core_req_ready_o && is_fence;
 

@@ -130,6 +130,64 @@ module tb_l1d;
     .xrsp_credit_o    (xrsp_credit)
   );
 
+  // A second kd_scope sees the same inputs, except that its request payload
+  // is replaced by random values whenever valid is low. Both copies stay in
+  // step because nothing is accepted then, so their ready outputs must agree.
+  kd_core_req_t shadow_junk;
+  kd_core_req_t shadow_req;
+  logic         shadow_ready;
+
+  assign shadow_req = core_req_valid ? core_req : shadow_junk;
+
+  // The junk comes from its own generator, so the stimulus of the test is
+  // the same with and without the shadow copy.
+  logic [63:0] junk_state = 64'h9e37_79b9_7f4a_7c15;
+
+  function automatic logic [63:0] next_junk();
+    junk_state ^= junk_state << 13;
+    junk_state ^= junk_state >> 7;
+    junk_state ^= junk_state << 17;
+    return junk_state;
+  endfunction
+
+  always @(negedge clk_i) begin
+    shadow_junk = '0;
+    for (int unsigned word = 0; word < $bits(kd_core_req_t) / 64 + 1; word++) begin
+      shadow_junk = {shadow_junk, next_junk()};
+    end
+  end
+
+  kd_scope #(
+    .CORE_ID(CoreId)
+  ) u_scope_shadow (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .enable_i         (enable),
+    .inval_all_i      (inval_all),
+    .core_req_valid_i (core_req_valid),
+    .core_req_ready_o (shadow_ready),
+    .core_req_i       (shadow_req),
+    .l1_req_valid_o   (),
+    .l1_req_ready_i   (l1_req_ready),
+    .l1_req_o         (),
+    .inval_valid_o    (),
+    .inval_ready_i    (inval_ready),
+    .msg_valid_o      (),
+    .msg_ready_i      (msg_ready),
+    .msg_o            (),
+    .ack_valid_i      (ack_valid),
+    .ack_err_i        (ack_err),
+    .fence_rsp_valid_o(),
+    .fence_rsp_ready_i(fence_rsp_ready),
+    .fence_rsp_id_o   (),
+    .fence_rsp_err_o  (),
+    .rsp_valid_i      (core_rsp_valid),
+    .rsp_kind_i       (core_rsp.kind),
+    .rsp_slice_i      (rsp_slice),
+    .rel_done_o       (),
+    .rel_cycles_o     ()
+  );
+
   // --------------------------------------------------------------------------
   // Bookkeeping
   // --------------------------------------------------------------------------
@@ -819,6 +877,9 @@ module tb_l1d;
       in_reset = 1'b0;
       if (!enable) begin
         check(!core_req_ready, "core ready while enable is low");
+      end
+      if (!core_req_valid) begin
+        check(core_req_ready == shadow_ready, "core ready follows the request while valid is low");
       end
 
       // Credits returned by the L1
