@@ -195,11 +195,22 @@ module kd_evict
   assign fwd_req_ready_o = !combine && !(stage_valid_q && (stage_row_q == fwd_req_i.id));
   assign fwd_go          = fwd_req_valid_i && fwd_req_ready_o;
 
+  // A younger entry of the line, held behind this one or placed in this
+  // cycle, has newer bytes, so the forward is refused.
+  logic fwd_younger;
+
+  always_comb begin
+    fwd_younger = alloc_valid_i && alloc_match[fwd_req_i.id];
+    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
+      fwd_younger |= held_q[i] && (held_by_q[i] == fwd_req_i.id);
+    end
+  end
+
   // Freshness at the time of the forward. An epoch advance in the same cycle
   // counts as earlier, so a system entry is refused then.
   always_comb begin
     fwd_fresh = busy_q[fwd_req_i.id] && (addr_q[fwd_req_i.id] == fwd_req_i.addr)
-        && full_q[fwd_req_i.id];
+        && full_q[fwd_req_i.id] && !fwd_younger;
     if (sys_q[fwd_req_i.id]) begin
       fwd_fresh = fwd_fresh && current_q[fwd_req_i.id] && !epoch_adv_i;
     end else begin
@@ -486,14 +497,17 @@ module kd_evict
 `ifndef FORMAL
   logic          two_on_axi;
   logic          held_orphan;
+  logic          newer_of_line;
   credit_count_t busy_count;
 
   always_comb begin
-    two_on_axi  = 1'b0;
-    held_orphan = 1'b0;
-    busy_count  = '0;
+    two_on_axi    = 1'b0;
+    held_orphan   = 1'b0;
+    newer_of_line = alloc_valid_i && (alloc_i.addr == fwd_req_i.addr);
+    busy_count    = '0;
     for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
       busy_count = busy_count + credit_count_t'(busy_q[i]);
+      newer_of_line |= busy_q[i] && older_q[i][fwd_req_i.id] && (addr_q[i] == fwd_req_i.addr);
       for (int unsigned j = i + 1; j < WB_ENTRIES; j++) begin
         two_on_axi |= busy_q[i] && busy_q[j] && issued_q[i] && issued_q[j]
             && (addr_q[i] == addr_q[j]);
@@ -523,6 +537,7 @@ module kd_evict
       ForwardFresh_A,
       fwd_go && fwd_fresh |-> full_q[fwd_req_i.id] && busy_q[fwd_req_i.id] && (sys_q[fwd_req_i.id] ? current_q[fwd_req_i.id] : !fwd_req_i.sys))
   `KD_ASSERT(ForwardLine_A, fwd_go && fwd_fresh |-> addr_q[fwd_req_i.id] == fwd_req_i.addr)
+  `KD_ASSERT(ForwardNewest_A, fwd_go && fwd_fresh |-> !newer_of_line)
   `KD_ASSERT(ForwardHeld_A, fwd_req_valid_i && !fwd_req_ready_o |=> fwd_req_valid_i && $stable
                             (fwd_req_i))
 

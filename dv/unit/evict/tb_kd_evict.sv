@@ -149,6 +149,7 @@ module tb_kd_evict;
   int unsigned target_allocs;
   int unsigned alloc_pct;
   int unsigned fwd_pct;
+  int unsigned fwd_older_pct;
   int unsigned epoch_pct;
   int unsigned repeat_pct;
   int unsigned pool_size;
@@ -170,6 +171,7 @@ module tb_kd_evict;
     if (!$value$plusargs("epoch_pct=%d", epoch_pct)) epoch_pct = 3;
     if (!$value$plusargs("repeat_pct=%d", repeat_pct)) repeat_pct = 30;
     if (!$value$plusargs("pool=%d", pool_size)) pool_size = 8;
+    if (!$value$plusargs("fwd_older_pct=%d", fwd_older_pct)) fwd_older_pct = 0;
     if (pool_size > PoolLines) pool_size = PoolLines;
     void'($urandom(seed));
     errors = 0;
@@ -229,6 +231,19 @@ module tb_kd_evict;
     return -1;
   endfunction
 
+  // Oldest group of a line with a known id, when a younger group follows it
+  function automatic int older_known(line_addr_t line);
+    int first;
+    first = -1;
+    foreach (groups[i]) begin
+      if (groups[i].line != line) continue;
+      if (first >= 0) return first;
+      if (groups[i].id >= 0) first = i;
+      else return -1;
+    end
+    return -1;
+  endfunction
+
   function automatic int group_with_id(int id);
     foreach (groups[i]) begin
       if (groups[i].id == id) return i;
@@ -267,6 +282,7 @@ module tb_kd_evict;
   int unsigned fwd_scope;
   int unsigned fwd_partial;
   int unsigned fwd_moved;
+  int unsigned fwd_younger;
   int unsigned fwd_unknown;
   int unsigned max_busy;
 
@@ -312,6 +328,7 @@ module tb_kd_evict;
       fwd_scope      = 0;
       fwd_partial    = 0;
       fwd_moved      = 0;
+      fwd_younger    = 0;
       fwd_unknown    = 0;
       max_busy       = 0;
       fwd_expect_q   = 1'b0;
@@ -380,12 +397,18 @@ module tb_kd_evict;
         fwd_expect_known_q <= 1'b1;
         if (target >= 0) begin
           automatic logic ok;
-          ok = (groups[target].line == fwd_req.addr) &&
+          automatic logic younger;
+          // A younger write-back of the line, queued or arriving now, has
+          // newer bytes than the target
+          younger = (youngest(fwd_req.addr) != target) ||
+              (alloc_valid && alloc.addr == fwd_req.addr);
+          ok = (groups[target].line == fwd_req.addr) && !younger &&
               fresh(groups[target], fwd_req.sys, epoch_adv);
           fwd_expect_ok_q   <= ok;
           fwd_expect_data_q <= groups[target].data;
           if (ok) fwd_ok++;
           else if (groups[target].line != fwd_req.addr) fwd_moved++;
+          else if (younger) fwd_younger++;
           else if (!groups[target].full) fwd_partial++;
           else if (groups[target].sys) fwd_stale++;
           else fwd_scope++;
@@ -514,8 +537,12 @@ module tb_kd_evict;
         fwd_req_valid <= 1'b1;
         fwd_req.mshr  <= mshr_id_t'($urandom_range(L2_MSHRS - 1));
         fwd_req.sys   <= chance(50);
-        fwd_req.id    <= lookup_hit ? lookup.id : wb_id_t'($urandom_range(WB_ENTRIES - 1));
-        fwd_req.addr  <= chance(90) ? plan_line_q : pool_line();
+        if (older_known(plan_line_q) >= 0 && chance(fwd_older_pct)) begin
+          fwd_req.id <= wb_id_t'(groups[older_known(plan_line_q)].id);
+        end else begin
+          fwd_req.id <= lookup_hit ? lookup.id : wb_id_t'($urandom_range(WB_ENTRIES - 1));
+        end
+        fwd_req.addr <= chance(90) ? plan_line_q : pool_line();
       end
       plan_fwd_q  <= 1'b0;
 
@@ -600,14 +627,16 @@ module tb_kd_evict;
     if (fwd_ok == 0 || fwd_stale == 0 || fwd_scope == 0 || fwd_partial == 0 || fwd_moved == 0)
       fail("forward outcomes not all seen");
     if (retired_err == 0) fail("no write error retired");
+    if (fwd_older_pct > 0 && fwd_younger == 0) fail("no forward from behind a younger entry");
     if (2 * pool_size >= WB_ENTRIES && max_busy < WB_ENTRIES) fail("the buffer never filled");
     errors += u_mem.errors;
 
     $display("write-backs %0d: combined %0d (%0d back to back), held %0d, retired %0d (%0d err)",
              allocs_sent, combines, back_to_back, holds, retired, retired_err);
     $display(
-        "forwards: ok %0d, stale %0d, scope %0d, partial %0d, other line %0d, no entry %0d, unknown %0d",
-        fwd_ok, fwd_stale, fwd_scope, fwd_partial, fwd_moved, fwd_refused, fwd_unknown);
+        "forwards: ok %0d, stale %0d, scope %0d, partial %0d, other line %0d, younger %0d, no entry %0d, unknown %0d",
+        fwd_ok, fwd_stale, fwd_scope, fwd_partial, fwd_moved, fwd_younger, fwd_refused,
+        fwd_unknown);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
