@@ -483,12 +483,25 @@ package kd_pkg;
     return slice_fold(line);
   endfunction
 
-  function automatic l2_set_t set_of(line_addr_t line);
-    return l2_set_t'(line >> SLICE_BITS);
+  // XOR of the tag folded L2_SET_W bits at a time
+  function automatic l2_set_t set_fold(l2_tag_t tag);
+    l2_set_t folded;
+    folded = '0;
+    for (int unsigned lsb = 0; lsb < L2_TAG_W; lsb += L2_SET_W) begin
+      folded ^= l2_set_t'(tag >> lsb);
+    end
+    return folded;
   endfunction
 
   function automatic l2_tag_t tag_of(line_addr_t line);
     return l2_tag_t'(line >> (SLICE_BITS + L2_SET_W));
+  endfunction
+
+  // The tag is folded into the set index because GPU buffers are often
+  // aligned on large powers of two, and streams through such buffers would
+  // otherwise meet in one set of every slice at once.
+  function automatic l2_set_t set_of(line_addr_t line);
+    return l2_set_t'(line >> SLICE_BITS) ^ set_fold(tag_of(line));
   endfunction
 
   // The slice bits are not stored: they follow from the slice number and the
@@ -496,8 +509,9 @@ package kd_pkg;
   function automatic line_addr_t line_of(slice_id_t slice, l2_set_t set, l2_tag_t tag);
     line_addr_t upper;
     line_addr_t line;
-    upper = (line_addr_t'(tag) << (SLICE_BITS + L2_SET_W)) | (line_addr_t'(set) << SLICE_BITS);
-    line  = upper;
+    upper = (line_addr_t'(tag) << (SLICE_BITS + L2_SET_W)) |
+        (line_addr_t'(set ^ set_fold(tag)) << SLICE_BITS);
+    line = upper;
     if (SLICE_BITS > 0) begin
       line = upper | line_addr_t'(slice_id_t'(slice ^ slice_fold(upper)));
     end

@@ -33,14 +33,29 @@ package kd_tb_pkg;
     return fold(line);
   endfunction
 
+  // Tag bits XORed into the set index, SET_BITS at a time
+  function automatic int unsigned tag_fold(longint unsigned tag);
+    int unsigned folded;
+    folded = 0;
+    while (tag != 0) begin
+      folded ^= int'(tag & longint'(L2_SETS - 1));
+      tag = tag >> SET_BITS;
+    end
+    return folded;
+  endfunction
+
   function automatic int unsigned set_of_line(line_addr_t line);
-    return int'((line >> SLICE_BITS) & line_addr_t'(L2_SETS - 1));
+    longint unsigned tag;
+    tag = longint'(line >> (SLICE_BITS + SET_BITS));
+    return int'((line >> SLICE_BITS) & line_addr_t'(L2_SETS - 1)) ^ tag_fold(tag);
   endfunction
 
   function automatic line_addr_t line_in_set(int unsigned slice, int unsigned set,
                                              longint unsigned tag);
     line_addr_t upper;
-    upper = (line_addr_t'(tag) << (SLICE_BITS + SET_BITS)) | (line_addr_t'(set) << SLICE_BITS);
+    tag = tag & ((64'd1 << (LINE_ADDR_W - SLICE_BITS - SET_BITS)) - 1);
+    upper = (line_addr_t'(tag) << (SLICE_BITS + SET_BITS)) |
+        (line_addr_t'(set ^ tag_fold(tag)) << SLICE_BITS);
     return upper | line_addr_t'(slice ^ fold(upper));
   endfunction
 
