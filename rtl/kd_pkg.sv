@@ -505,12 +505,14 @@ package kd_pkg;
   endfunction
 
   // The slice bits are not stored: they follow from the slice number and the
-  // XOR of every bit above them.
+  // XOR of every bit above them. Folding the tag out of the set index again
+  // gives the set bits.
   function automatic line_addr_t line_of(slice_id_t slice, l2_set_t set, l2_tag_t tag);
+    l2_set_t    set_bits;
     line_addr_t upper;
     line_addr_t line;
-    upper = (line_addr_t'(tag) << (SLICE_BITS + L2_SET_W)) |
-        (line_addr_t'(set ^ set_fold(tag)) << SLICE_BITS);
+    set_bits = set ^ set_fold(tag);
+    upper = (line_addr_t'(tag) << (SLICE_BITS + L2_SET_W)) | (line_addr_t'(set_bits) << SLICE_BITS);
     line = upper;
     if (SLICE_BITS > 0) begin
       line = upper | line_addr_t'(slice_id_t'(slice ^ slice_fold(upper)));

@@ -121,27 +121,18 @@ module kd_scope
   // Request decode and hold-off
   // --------------------------------------------------------------------------
 
-  assign is_fence  = (core_req_i.op == OP_FENCE);
-  assign is_read   = (core_req_i.op == OP_LOAD) || (core_req_i.op == OP_ATOMIC);
-  assign is_write  = (core_req_i.op == OP_STORE) || (core_req_i.op == OP_ATOMIC);
-  assign req_slice = slice_of(core_req_i.addr);
-
-  // Ready must not depend on the request, so any counter at its limit holds
-  // every op, fences included, until a response brings it down.
-  always_comb begin
-    read_full  = (reads_q == MaxCount);
-    write_full = 1'b0;
-    for (int unsigned s = 0; s < SLICES; s++) begin
-      write_full |= (writes_q[s] == MaxCount);
-    end
-  end
-
+  assign is_fence         = (core_req_i.op == OP_FENCE);
+  assign is_read          = (core_req_i.op == OP_LOAD) || (core_req_i.op == OP_ATOMIC);
+  assign is_write         = (core_req_i.op == OP_STORE) || (core_req_i.op == OP_ATOMIC);
+  assign req_slice        = slice_of(core_req_i.addr);
+  assign read_full        = (reads_q == MaxCount);
   assign counter_full     = read_full || write_full;
+  // Ready must not see the request, so a counter at its limit holds every op
   assign open_for_core    = enable_i && (state_q == ST_IDLE) && !counter_full;
 
-  assign core_req_ready_o = open_for_core && l1_req_ready_i;
   assign l1_req_valid_o   = core_req_valid_i && open_for_core && !is_fence;
   assign l1_req_o         = core_req_i;
+  assign core_req_ready_o = open_for_core && l1_req_ready_i;
   assign l1_accept        = l1_req_valid_o && l1_req_ready_i;
   assign fence_accept     = core_req_valid_i && core_req_ready_o && is_fence;
 
@@ -156,10 +147,8 @@ module kd_scope
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reads_q <= '0;
-      for (int unsigned s = 0; s < SLICES; s++) begin
-        writes_q[s] <= '0;
-      end
+      reads_q  <= '0;
+      writes_q <= '{default: '0};
     end else begin
       reads_q <= reads_q + count_t'(l1_accept && is_read) - count_t'(rsp_read);
       for (int unsigned s = 0; s < SLICES; s++) begin
@@ -172,8 +161,10 @@ module kd_scope
 
   always_comb begin
     writes_idle = 1'b1;
+    write_full  = 1'b0;
     for (int unsigned s = 0; s < SLICES; s++) begin
       writes_idle &= (writes_q[s] == '0);
+      write_full |= (writes_q[s] == MaxCount);
     end
   end
 

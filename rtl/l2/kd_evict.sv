@@ -195,22 +195,11 @@ module kd_evict
   assign fwd_req_ready_o = !combine && !(stage_valid_q && (stage_row_q == fwd_req_i.id));
   assign fwd_go          = fwd_req_valid_i && fwd_req_ready_o;
 
-  // A younger entry of the line, held behind this one or placed in this
-  // cycle, has newer bytes, so the forward is refused.
-  logic fwd_younger;
-
-  always_comb begin
-    fwd_younger = alloc_valid_i && alloc_match[fwd_req_i.id];
-    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
-      fwd_younger |= held_q[i] && (held_by_q[i] == fwd_req_i.id);
-    end
-  end
-
   // Freshness at the time of the forward. An epoch advance in the same cycle
   // counts as earlier, so a system entry is refused then.
   always_comb begin
     fwd_fresh = busy_q[fwd_req_i.id] && (addr_q[fwd_req_i.id] == fwd_req_i.addr)
-        && full_q[fwd_req_i.id] && !fwd_younger;
+        && full_q[fwd_req_i.id];
     if (sys_q[fwd_req_i.id]) begin
       fwd_fresh = fwd_fresh && current_q[fwd_req_i.id] && !epoch_adv_i;
     end else begin
@@ -398,9 +387,19 @@ module kd_evict
   // Forward response
   // ----------------------------------------------------------------------------
 
+  logic     fwd_younger;
   logic     fwd_valid_q;
   logic     fwd_ok_q;
   mshr_id_t fwd_mshr_q;
+
+  // A younger entry of the line, held behind this one or placed in this
+  // cycle, has newer bytes, so the forward is refused.
+  always_comb begin
+    fwd_younger = alloc_valid_i && alloc_match[fwd_req_i.id];
+    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
+      fwd_younger |= held_q[i] && (held_by_q[i] == fwd_req_i.id);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,7 +409,7 @@ module kd_evict
     end else begin
       fwd_valid_q <= fwd_go;
       if (fwd_go) begin
-        fwd_ok_q   <= fwd_fresh;
+        fwd_ok_q   <= fwd_fresh && !fwd_younger;
         fwd_mshr_q <= fwd_req_i.mshr;
       end
     end
@@ -537,7 +536,7 @@ module kd_evict
       ForwardFresh_A,
       fwd_go && fwd_fresh |-> full_q[fwd_req_i.id] && busy_q[fwd_req_i.id] && (sys_q[fwd_req_i.id] ? current_q[fwd_req_i.id] : !fwd_req_i.sys))
   `KD_ASSERT(ForwardLine_A, fwd_go && fwd_fresh |-> addr_q[fwd_req_i.id] == fwd_req_i.addr)
-  `KD_ASSERT(ForwardNewest_A, fwd_go && fwd_fresh |-> !newer_of_line)
+  `KD_ASSERT(ForwardNewest_A, fwd_go && fwd_fresh && !fwd_younger |-> !newer_of_line)
   `KD_ASSERT(ForwardHeld_A, fwd_req_valid_i && !fwd_req_ready_o |=> fwd_req_valid_i && $stable
                             (fwd_req_i))
 
