@@ -142,20 +142,23 @@ performed at memory.
 =============
 
 The core port carries a 34-bit line address, which is bits 39:6 of the byte
-address. With ``SB`` = log2(``SLICES``), the home slice of a line is the XOR of
-the line address folded ``SB`` bits at a time. The set index is the next
-log2(``L2_SETS``) bits of the line address above the low ``SB`` bits, and the
-tag is the rest. The low ``SB`` bits are not stored, because they follow from
-the slice number and the bits above them, so no two lines alias in any build.
-The following table gives the result in byte-address bits.
+address. With ``SB`` = log2(``SLICES``) and ``SW`` = log2(``L2_SETS``), the
+home slice of a line is the XOR of the line address folded ``SB`` bits at a
+time. The tag is the line address above its low ``SB + SW`` bits. The set
+index is the ``SW`` bits above the low ``SB`` bits, XORed with the tag folded
+``SW`` bits at a time, so that buffers aligned on large powers of two spread
+over the sets. The low ``SB`` bits are not stored, because they follow from the
+slice number and the bits above them, and the set bits are recovered from the
+set index and the tag, so no two lines alias in any build. The following table
+gives the result in byte-address bits.
 
-================  ==============================  ============  ===========
-Build             Home slice                      L2 set        L1 set
-================  ==============================  ============  ===========
-Full              7:6 ^ 9:8 ^ ... ^ 39:38         16:8          11:6
-KD_CFG_FORMAL     XOR of bits 39:6                8:7           7:6
-KD_CFG_REDUCED    always 0                        11:6          11:6
-================  ==============================  ============  ===========
+================  ==============================  =====================================  ===========
+Build             Home slice                      L2 set                                 L1 set
+================  ==============================  =====================================  ===========
+Full              7:6 ^ 9:8 ^ ... ^ 39:38         16:8 ^ 25:17 ^ 34:26 ^ 39:35           11:6
+KD_CFG_FORMAL     XOR of bits 39:6                8:7 ^ 10:9 ^ ... ^ 38:37 ^ 39          7:6
+KD_CFG_REDUCED    always 0                        11:6 ^ 17:12 ^ ... ^ 35:30 ^ 39:36     11:6
+================  ==============================  =====================================  ===========
 
 All reads, writes and far atomics of a line leave on the ports of its home
 slice, and its hits, misses and write-backs are counted there.
@@ -169,7 +172,9 @@ slice, and its hits, misses and write-backs are counted there.
 A request is accepted at a rising edge of ``clk_i`` at which
 ``core_req_valid_i`` and ``core_req_ready_o`` are both high. Once valid is
 raised, the core must hold it and keep ``core_req_i`` stable until the request
-is accepted. A response is given by raising ``core_rsp_valid_o`` for one cycle.
+is accepted. ``core_req_ready_o`` is driven from registers of the core group
+only and never depends on ``core_req_valid_i`` or ``core_req_i`` in the same
+cycle, so the core may compute valid from ready. A response is given by raising ``core_rsp_valid_o`` for one cycle.
 The core port has no response ready, because the core always takes the
 response, and each core receives at most one response per cycle.
 

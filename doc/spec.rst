@@ -85,11 +85,19 @@ first read.
 The package functions ``slice_of``, ``set_of`` and ``tag_of`` split a line
 address into home slice, set and tag, and ``line_of`` rebuilds it from the
 three. The slice is the XOR of the line address folded ``SLICE_BITS`` at a
-time. The set is taken from the bits above the low ``SLICE_BITS``, which are
-not stored because ``line_of`` recovers them from the slice number. The
-resulting bit positions are listed in the Kaduna-L2 Interface Specification,
-section 4. The L1 indexes its sets with the low ``L1_SET_W`` bits of the line
-address (``l1_set_of``).
+time. The tag is every bit above the low ``SLICE_BITS + L2_SET_W``. The set is
+the ``L2_SET_W`` bits above the low ``SLICE_BITS``, XORed with the tag folded
+``L2_SET_W`` bits at a time (``set_fold``). The low ``SLICE_BITS`` are not
+stored because ``line_of`` recovers them from the slice number, and it
+recovers the set bits by folding the tag again. The resulting bit positions
+are listed in the Kaduna-L2 Interface Specification, section 4. The L1 indexes
+its sets with the low ``L1_SET_W`` bits of the line address (``l1_set_of``).
+
+Without the fold, streams whose bases are a multiple of the slice and set
+span apart (GPU buffers are often aligned so) meet in one set of every slice
+at once, and the set-conflict check of ``kd_l2tag`` then holds the ingress
+head. The fold costs one XOR of three inputs per set bit in the full build,
+ahead of the tag RAM address and the set compares.
 
 ``xreq_slice`` gives the destination of a crossbar request. It is the home
 slice for reads, writes and atomics, and the low address bits for
@@ -247,8 +255,13 @@ response, saturating at 2^32 - 1.
 Every valid and ready pair inside the group keeps valid and its payload stable
 until ready is seen, and no ready depends on its own valid.
 ``l1_req_valid_o`` is a combinational function of ``core_req_valid_i``,
-``core_req_i`` and the state of ``kd_scope``, and ``core_req_ready_o`` is
-combinational from ``l1_req_ready_i``.
+``core_req_i`` and the state of ``kd_scope``. ``core_req_ready_o`` depends on
+registered state only: it is high when ``enable_i`` is high, ``kd_scope`` is
+idle, no outstanding counter (the read count or any slice's write count) is at
+``SCOPE_CNT_MAX`` and ``l1_req_ready_i`` is high. ``l1_req_ready_i`` is itself
+a function of the registers of ``kd_l1d``. A counter at its limit therefore
+holds every op, fences included, and not only the ops it counts, until a
+response lowers it.
 
 ``kd_l1d`` lowers ``req_ready_o`` in the following cases:
 
