@@ -333,9 +333,37 @@ module kd_evict_fv
     end
   end
 
+  // Writes of the tracked line between their AW and their B response
+  logic [WB_ENTRIES-1:0] line_open_q;
+  logic [WB_ENTRIES-1:0] line_open_after_b;
+  logic                  aw_tracked;
+
+  assign aw_tracked = aw_fire && (aw.addr[PADDR_W-1:OFFSET_W] == track_line_q);
+
+  always_comb begin
+    line_open_after_b = line_open_q;
+    if (b_fire) begin
+      line_open_after_b[b_id] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_open_q <= '0;
+    end else begin
+      line_open_q <= line_open_after_b;
+      if (aw_tracked) begin
+        line_open_q[wb_id_t'(aw.id)] <= 1'b1;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
+
+  // One write of a line on AXI at a time, since two may land in either order
+  `KD_PROVE(OneWritePerLine_A, !aw_tracked || (line_open_after_b == '0))
 
   logic drained;
 
