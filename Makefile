@@ -50,7 +50,7 @@ test:
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr
 MUTANT_TABLE ?= dv/mutants.tsv
-MUTANT_JOBS  ?= 4
+MUTANT_JOBS  ?= $(shell nproc)
 
 mutants:
 	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)

@@ -18,6 +18,7 @@ from mutants_draw import ROOT, TABLE, format_row, read_table
 
 COPIED = ("rtl", "dv", "scripts", "lint")
 WORK = os.path.join(ROOT, "build", "mutants")
+CACHE = os.path.join(ROOT, "build", "ccache")
 RETIRED = ("gone", "nobuild")
 LOG_LIMIT = 1 << 20
 
@@ -91,8 +92,11 @@ def run(name, row, test, timeout, test_list):
         return "gone", "old text is not at that line", 0.0
     command = [sys.executable, "scripts/run_tests.py", "--jobs", "1", "--known", os.devnull,
                "--list", test_list, "--timeout", str(timeout), test]
+    # Every copy shares the compiler cache of this tree, so a mutant rebuilds
+    # only the generated files that its change touches
+    env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR") or CACHE)
     output = subprocess.run(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True).stdout
+                            text=True, env=env).stdout
     result, detail = classify(output, folder, test, timeout)
 
     # Builds and long logs are dropped, because a full-size build takes about 200 MB
@@ -108,7 +112,7 @@ def main():
     parser = argparse.ArgumentParser(description="Run the mutants of the table")
     parser.add_argument("units", nargs="*", help="units to run, all when none is given")
     parser.add_argument("--table", default=TABLE)
-    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
     parser.add_argument("--list", default="dv/tests.list", help="test list, relative to the copy")
     parser.add_argument("--update", action="store_true", help="write the results into the table")

@@ -9,6 +9,7 @@ import concurrent.futures
 import fnmatch
 import os
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -23,8 +24,11 @@ BUILD_ROOT = os.environ.get("KD_BUILD_DIR") or os.path.join(ROOT, "build", "test
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-j", "2", "+incdir+rtl", "lint/verilator.vlt",
+    "+incdir+rtl", "lint/verilator.vlt",
 ]
+# C++ optimization of the design code when a build line gives no cxx= word.
+# Most benches run for seconds, so compile time matters more than speed.
+DEFAULT_CXX_OPT = "-O1"
 PASS_LINE = "TEST PASSED"
 ERROR_MARKS = ("%Error", "$error")
 
@@ -46,8 +50,11 @@ def read_list(path, builds=None, tests=None):
             if words[0] == "include" and len(words) == 2:
                 read_list(os.path.join(ROOT, words[1]), builds, tests)
             elif words[0] == "build" and len(words) >= 4:
+                flags = [word for word in words[4:] if not word.startswith("cxx=")]
+                cxx = [word[4:] for word in words[4:] if word.startswith("cxx=")]
                 builds[words[1]] = {"top": words[2], "files": words[3].split(","),
-                                    "flags": words[4:], "where": where}
+                                    "flags": flags, "cxx": cxx[-1] if cxx else DEFAULT_CXX_OPT,
+                                    "where": where}
             elif words[0] == "test" and len(words) >= 3:
                 tests.append({"name": words[1], "build": words[2], "args": words[3:],
                               "where": where})
@@ -76,19 +83,40 @@ def read_known(path):
 # Build and run
 # ----------------------------------------------------------------------------
 
-def compile_build(name, build):
+# Compiler cache shared by every build and mutant copy. The Verilator
+# runtime library and unchanged generated files are then compiled once.
+# Contents are still hashed, so the relaxed checks only skip the date tests
+# that freshly generated headers would fail.
+def cache_settings():
+    if os.environ.get("KD_CCACHE", "1") == "0" or not shutil.which("ccache"):
+        return [], {}
+    env = {
+        "CCACHE_DIR": os.environ.get("CCACHE_DIR") or os.path.join(ROOT, "build", "ccache"),
+        "CCACHE_BASEDIR": ROOT,
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+    }
+    return ["OBJCACHE=ccache"], env
+
+
+def compile_build(name, build, build_jobs):
     folder = os.path.join(BUILD_ROOT, name)
     os.makedirs(folder, exist_ok=True)
-    command = ["verilator"] + VERILATOR_FLAGS
+    make_vars, cache_env = cache_settings()
+    make_vars += [f"OPT_FAST={build['cxx']}", f"OPT_SLOW={build['cxx']}"]
+    command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(build_jobs)]
     for item in build["files"]:
         command += ["-f", item] if item.endswith(".f") else [item]
-    command += build["flags"] + ["--top-module", build["top"], "--Mdir", folder, "-o", "sim"]
+    command += build["flags"] + ["-MAKEFLAGS", " ".join(make_vars)]
+    command += ["--top-module", build["top"], "--Mdir", folder, "-o", "sim"]
     started = time.time()
     with open(os.path.join(folder, "build.log"), "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    return result.returncode == 0, time.time() - started
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   env=dict(os.environ, **cache_env))
+        _, status, usage = os.wait4(process.pid, 0)
+    cpu = usage.ru_utime + usage.ru_stime
+    return os.waitstatus_to_exitcode(status) == 0, time.time() - started, cpu
 
 
 def run_test(test, timeout):
@@ -135,7 +163,7 @@ def main():
     parser.add_argument("patterns", nargs="*", help="test names or glob patterns")
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     options = parser.parse_args()
 
@@ -146,16 +174,19 @@ def main():
                  if any(fnmatch.fnmatch(test["name"], pattern) for pattern in options.patterns)]
     os.makedirs(os.path.join(BUILD_ROOT, "logs"), exist_ok=True)
 
-    # Each build compiles with two threads, so half as many builds run at once
+    # Each build compiles with two jobs, so half as many builds run at once.
+    # A single build takes every job.
     needed = sorted({test["build"] for test in tests})
+    build_jobs = options.jobs if len(needed) == 1 else min(2, options.jobs)
     built = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2)) as pool:
-        futures = {pool.submit(compile_build, name, builds[name]): name for name in needed}
+    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // build_jobs)) as pool:
+        futures = {pool.submit(compile_build, name, builds[name], build_jobs): name
+                   for name in needed}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
-            built[name], seconds = future.result()
+            built[name], seconds, cpu = future.result()
             state = "built" if built[name] else "BUILD FAILED"
-            print(f"{state:14} {name:32} {seconds:7.1f} s", flush=True)
+            print(f"{state:14} {name:32} {seconds:7.1f} s  {cpu:7.1f} s cpu", flush=True)
 
     passed = failed = known_count = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
