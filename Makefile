@@ -71,9 +71,12 @@ format:
 # Formal
 # ----------------------------------------------------------------------------
 
-# One line per proof, from the work folders in build/formal
+# One line per proof and per mutant proved equivalent
 formal:
-	formal/run_formal.sh
+	@status=0; \
+	formal/run_formal.sh || status=1; \
+	formal/run_equiv.sh || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Synthesis

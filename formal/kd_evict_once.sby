@@ -6,7 +6,7 @@
 [options]
 mode bmc
 depth 15
-timeout 290
+timeout 1500
 
 [engines]
 smtbmc yices
