@@ -79,9 +79,15 @@ smaller one. The test command is `make ci`.
 | `make elab`   | Yosys reads the whole design and checks latches, loops and drivers |
 | `make test`   | Self-checking unit and top-level tests on fixed seeds             |
 | `make mutants`| Planted one-line faults from `dv/mutants.tsv`, each in a copy      |
-| `make formal` | SymbiYosys proofs on the formal build (outside CI)                |
+| `make formal` | SymbiYosys proofs and mutant equivalence on the formal build (outside CI) |
 | `make model`  | rumur models of the release and acquire protocol (outside CI)     |
 | `make synth`  | ASAP7 synthesis and slow-corner timing before placement (outside CI) |
+
+Builds compile their C++ at `-O1` unless their line in a test list gives
+another level (`cxx=-O0`). When `ccache` is on the path, every build and
+every mutant copy share one compiler cache in `build/ccache`, so the
+Verilator runtime and the generated files that a mutant leaves unchanged are
+compiled once.
 
 Tests that are expected to fail are listed in `dv/known_failures.txt`. They
 run in every `make test` and are counted apart from the passing and failing
@@ -95,6 +101,7 @@ The following figures were measured on the full build.
 |-------------|--------|--------|-------------|
 | Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.83 | `make test` (`top_uc1`) |
 | Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 100.0 % on every port | `make test` (`top_uc2`) |
+| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 90.3 % on the slowest port | `make test` (`top_uc2_aligned`) |
 | Crossbar requests accepted per slice port, uniform saturated traffic | at least 0.92 | 0.966 to 0.982 | `make test` (`xbar_throughput`) |
 | Crossbar responses accepted per slice port, uniform saturated traffic | at least 0.92 | 0.994 to 0.996 | `make test` (`xbar_throughput`) |
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
@@ -140,33 +147,32 @@ Features not built yet:
 
 Targets missed and tests that fail:
 
-- `top_uc2_aligned`: eight streams that hit the same set of every slice at
-  once reach about 59 % read-data busy against 90 %. The ingress head is held
-  by the set-conflict check in 38 % of cycles. Hashing tag bits into the set
-  index, or letting younger requests to free sets pass a held head, would
-  help; neither is built.
 - `make synth` of the whole `kd_top` did not finish: its technology mapping
   was still running after 110 minutes and was stopped. The three units above
   were synthesized and timed separately.
 
 Weaknesses found and not yet covered:
 
-- The `kd_evict_once` proof is bounded at 15 cycles, and a planted fault
-  that lets a second write of a line pass the first is found only at 16
-  cycles. The unbounded `kd_xbar_order` induction takes up to six minutes, so
-  `make formal` runs it as a 10-cycle bounded proof.
+- The `kd_evict_once` proof is bounded at 15 cycles. The fault that lets a
+  second write of a line pass the first is caught within that bound by a
+  direct property of the one-write-per-line rule, but deeper runs of the
+  newest-value property did not finish. The unbounded `kd_xbar_order`
+  induction takes up to six minutes, so `make formal` runs it as a 10-cycle
+  bounded proof.
+- `top_uc2_aligned` passes with little margin (90.3 % against 90 %). What
+  still holds the ingress head in that test has not been analysed.
 - No top-level test injects write-response errors, because the reference
   model cannot yet represent bytes missing from memory. The slice and
   write-back benches do (`l2s_bresp_errors`, `evict_errors`).
-- `kd_evict` forwards an entry's line even when a younger entry held behind
-  it has newer bytes of the same line. The slice never asks for such a
-  forward, but the unit does not refuse it.
 - The spec lets `kd_l2tag` read the slice epoch in P3 and the MSHR current
   bit at the P4 tag write, where the pipeline model samples both in P1. This
   is safe while the epoch is read no later than the current bit, but no model
   or test has checked it, and the epoch does not advance yet.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
   three cycles per slice. No measured target depends on it.
-- `core_req_ready_o` depends combinationally on `core_req_i` through the
-  per-slice counter check in `kd_scope`. It meets timing with 30 % port
-  budgets on each side.
+- A system acquire fence waits only for the core's loads before its
+  messages go out, although the Kaduna-L2 Specification, section 3.6, says
+  every earlier access has completed by then. One `l1d_reduced_random` run
+  whose stimulus differed from the committed one stopped on
+  `MsgOnlyWhenIdle_A` in `kd_l1d`, which this would explain. The trace was
+  not analysed.
