@@ -16,10 +16,9 @@ mkdir -p "$work"
 # Mutants
 # ----------------------------------------------------------------------------
 
-# Each mutant with a script in formal/equiv is planted in a copy, from its row
-# of dv/mutants.tsv. A .ys script compares the two designs signal by signal,
-# and a .sby proof runs a miter in which the mutant module is renamed.
-for script in "$root"/formal/equiv/m*.ys "$root"/formal/equiv/m*.sby; do
+# Each mutant with a proof in formal/equiv is planted in a copy, from its row
+# of dv/mutants.tsv, and its module is renamed so the miter can hold both.
+for script in "$root"/formal/equiv/m*.sby; do
   [ -e "$script" ] || continue
   id=$(basename "${script%.*}")
   if [ -n "${1:-}" ] && [ "$id" != "$1" ]; then
@@ -32,18 +31,16 @@ for script in "$root"/formal/equiv/m*.ys "$root"/formal/equiv/m*.sby; do
   mkdir -p "$copy/mutant"
   cp -r "$root/rtl" "$copy/"
 
-  if ! python3 - "$root/$file" "$copy/mutant/$(basename "$file")" "$row" "${script##*.}" <<'PY'; then
+  if ! python3 - "$root/$file" "$copy/mutant/$(basename "$file")" "$row" <<'PY'; then
 import re, sys
-source, target, row, kind = sys.argv[1:5]
+source, target, row = sys.argv[1:4]
 fields = row.split("\t")
 number, old, new = int(fields[3]), fields[4], fields[5]
 lines = open(source).read().split("\n")
 if lines[number - 1].strip() != old:
     sys.exit(1)
 lines[number - 1] = lines[number - 1].replace(old, new)
-text = "\n".join(lines)
-if kind == "sby":
-    text = re.sub(r"^module (\w+)", r"module \1_mutant", text, count=1, flags=re.M)
+text = re.sub(r"^module (\w+)", r"module \1_mutant", "\n".join(lines), count=1, flags=re.M)
 open(target, "w").write(text)
 PY
     printf 'equiv   %-6s not planted, old text not at line in %s\n' "$id" "$file"
@@ -51,17 +48,10 @@ PY
     continue
   fi
 
-  if [ "${script##*.}" = ys ]; then
-    cp "$root/formal/equiv/$id.blacklist" "$copy/" 2> /dev/null
-    (cd "$copy" && yosys -ql "$copy/run.log" "$script" > /dev/null 2>&1)
-    result=$?
-    [ $result -eq 0 ] && verdict=PASS || verdict=FAIL
-  else
-    cp "$script" "$root/formal/equiv/kd_scope_miter.sv" "$copy/"
-    (cd "$copy" && sby -f -d run "$(basename "$script")" > run.log 2>&1)
-    verdict=$(awk '{ print $1 }' "$copy/run/status" 2>/dev/null)
-    verdict=${verdict:-ERROR}
-  fi
+  cp "$script" "$root"/formal/equiv/*_miter.sv "$copy/"
+  (cd "$copy" && sby -f -d run "$(basename "$script")" > run.log 2>&1)
+  verdict=$(awk '{ print $1 }' "$copy/run/status" 2>/dev/null)
+  verdict=${verdict:-ERROR}
   [ "$verdict" = PASS ] || status=1
   printf 'equiv   %-6s %-28s %s\n' "$id" "$file" "$verdict"
 done

@@ -159,6 +159,10 @@ Weaknesses found and not yet covered:
   newest-value property did not finish. The unbounded `kd_xbar_order`
   induction takes up to six minutes, so `make formal` runs it as a 10-cycle
   bounded proof.
+- Mutant `m002` of `kd_l1d` is still waived by argument. Mutant `m008` of
+  `kd_scope` is proved equivalent by `formal/run_equiv.sh` (see
+  `formal/README.md`), but an equivalence run for `m002` was too slow to
+  finish.
 - `top_uc2_aligned` passes with little margin (90.3 % against 90 %). What
   still holds the ingress head in that test has not been analysed.
 - No top-level test injects write-response errors, because the reference
