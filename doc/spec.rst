@@ -96,8 +96,8 @@ its sets with the low ``L1_SET_W`` bits of the line address (``l1_set_of``).
 Without the fold, streams whose bases are a multiple of the slice and set
 span apart (GPU buffers are often aligned so) meet in one set of every slice
 at once, and the set-conflict check of ``kd_l2tag`` then holds the ingress
-head. The fold costs one XOR of three inputs per set bit in the full build,
-ahead of the tag RAM address and the set compares.
+head. The fold costs an XOR of at most four inputs per set bit in the full
+build, ahead of the tag RAM address and the set compares.
 
 ``xreq_slice`` gives the destination of a crossbar request. It is the home
 slice for reads, writes and atomics, and the low address bits for
