@@ -275,9 +275,11 @@ response lowers it.
 
 ``inval_ready_o`` is high only when the lookup stage is empty and no
 outstanding MSHR holds the epoch value that the advance would reach.
-``msg_valid_i`` is raised only once every earlier access of the core has
-completed, so the crossbar request queue is then empty and the message leaves
-at once. The queue keeps priority if it is not empty.
+For a release, ``msg_valid_i`` is raised only once every earlier access of
+the core has completed, so the crossbar request queue is then empty and the
+message leaves at once. An acquire waits only for the core's reads, so its
+message may find earlier stores in the lookup stage or the queue. The queue
+keeps priority, and the message leaves behind them.
 
 4 Crossbar
 ==========

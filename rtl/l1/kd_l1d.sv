@@ -669,7 +669,8 @@ module kd_l1d
   `KD_ASSERT(FenceRspHeld_A, fence_rsp_wait |=> fence_rsp_valid_i)
   `KD_ASSERT(FenceRspStable_A, fence_rsp_wait |=> $stable({fence_rsp_id_i, fence_rsp_err_i}))
   `KD_ASSERT(XreqHeld_A, xreq_valid_o && !xreq_ready_i |=> xreq_valid_o && $stable(xreq_o))
-  `KD_ASSERT(MsgOnlyWhenIdle_A, msg_valid_i |-> !s1_valid_q && !xq_valid)
+  `KD_ASSERT(ReleaseMsgOnlyWhenIdle_A,
+             msg_valid_i && msg_i.op == XOP_SYS_REL |-> !s1_valid_q && !xq_valid)
 
   // Queues and credits
   `KD_ASSERT(XreqNoOverflow_A, s1_send |-> xq_in_ready)

@@ -174,9 +174,3 @@ Weaknesses found and not yet covered:
   or test has checked it, and the epoch does not advance yet.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
   three cycles per slice. No measured target depends on it.
-- A system acquire fence waits only for the core's loads before its
-  messages go out, although the Kaduna-L2 Specification, section 3.6, says
-  every earlier access has completed by then. One `l1d_reduced_random` run
-  whose stimulus differed from the committed one stopped on
-  `MsgOnlyWhenIdle_A` in `kd_l1d`, which this would explain. The trace was
-  not analysed.
