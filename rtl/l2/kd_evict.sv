@@ -387,9 +387,19 @@ module kd_evict
   // Forward response
   // ----------------------------------------------------------------------------
 
+  logic     fwd_younger;
   logic     fwd_valid_q;
   logic     fwd_ok_q;
   mshr_id_t fwd_mshr_q;
+
+  // A younger entry of the line, held behind this one or placed in this
+  // cycle, has newer bytes, so the forward is refused.
+  always_comb begin
+    fwd_younger = alloc_valid_i && alloc_match[fwd_req_i.id];
+    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
+      fwd_younger |= held_q[i] && (held_by_q[i] == fwd_req_i.id);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,7 +409,7 @@ module kd_evict
     end else begin
       fwd_valid_q <= fwd_go;
       if (fwd_go) begin
-        fwd_ok_q   <= fwd_fresh;
+        fwd_ok_q   <= fwd_fresh && !fwd_younger;
         fwd_mshr_q <= fwd_req_i.mshr;
       end
     end
@@ -486,14 +496,17 @@ module kd_evict
 `ifndef FORMAL
   logic          two_on_axi;
   logic          held_orphan;
+  logic          newer_of_line;
   credit_count_t busy_count;
 
   always_comb begin
-    two_on_axi  = 1'b0;
-    held_orphan = 1'b0;
-    busy_count  = '0;
+    two_on_axi    = 1'b0;
+    held_orphan   = 1'b0;
+    newer_of_line = alloc_valid_i && (alloc_i.addr == fwd_req_i.addr);
+    busy_count    = '0;
     for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
       busy_count = busy_count + credit_count_t'(busy_q[i]);
+      newer_of_line |= busy_q[i] && older_q[i][fwd_req_i.id] && (addr_q[i] == fwd_req_i.addr);
       for (int unsigned j = i + 1; j < WB_ENTRIES; j++) begin
         two_on_axi |= busy_q[i] && busy_q[j] && issued_q[i] && issued_q[j]
             && (addr_q[i] == addr_q[j]);
@@ -523,6 +536,7 @@ module kd_evict
       ForwardFresh_A,
       fwd_go && fwd_fresh |-> full_q[fwd_req_i.id] && busy_q[fwd_req_i.id] && (sys_q[fwd_req_i.id] ? current_q[fwd_req_i.id] : !fwd_req_i.sys))
   `KD_ASSERT(ForwardLine_A, fwd_go && fwd_fresh |-> addr_q[fwd_req_i.id] == fwd_req_i.addr)
+  `KD_ASSERT(ForwardNewest_A, fwd_go && fwd_fresh && !fwd_younger |-> !newer_of_line)
   `KD_ASSERT(ForwardHeld_A, fwd_req_valid_i && !fwd_req_ready_o |=> fwd_req_valid_i && $stable
                             (fwd_req_i))
 
