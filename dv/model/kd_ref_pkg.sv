@@ -89,6 +89,9 @@ package kd_ref_pkg;
     line_data_t data;
     byte_mask_t live;
     byte_mask_t dirty;
+    bit         sys;
+    bit         lost_copy;
+    bit         awaiting;
 
     function new(int source, int accepted, int performed, byte_mask_t mask, line_data_t data,
                  bit writes_back);
@@ -99,6 +102,9 @@ package kd_ref_pkg;
       this.data      = data;
       this.live      = mask;
       this.dirty     = writes_back ? mask : '0;
+      this.sys       = 1'b0;
+      this.lost_copy = 1'b0;
+      this.awaiting  = 1'b0;
     endfunction
 
     // Certainly ordered before later at the point of coherence
@@ -109,6 +115,9 @@ package kd_ref_pkg;
     function string describe(int unsigned index);
       string value;
       value = $sformatf("0x%02h", byte_at(data, index));
+      if (lost_copy) begin
+        return $sformatf("%s (memory, write failed at %0d)", value, accepted);
+      end
       if (source == HOST) begin
         return (accepted == BEFORE_START) ? {value, " (memory)"} :
             $sformatf("%s (host, %0d)", value, accepted);
@@ -229,12 +238,16 @@ package kd_ref_pkg;
     kd_ref_store retired     [         $];
     kd_ref_view  views       [     CORES];
     kd_ref_store last_written[LINE_BYTES];
+    int          lost_at     [LINE_BYTES];
     int unsigned checks;
 
     function new(line_addr_t addr, line_data_t contents);
       kd_ref_store initial_store;
       this.addr     = addr;
       this.checks   = 0;
+      foreach (lost_at[index]) begin
+        lost_at[index] = BEFORE_START;
+      end
       initial_store = new(HOST, BEFORE_START, BEFORE_START, '1, contents, 1'b0);
       stores.push_back(initial_store);
     endfunction
@@ -272,6 +285,12 @@ package kd_ref_pkg;
     kd_ref_line lines[line_addr_t];
     kd_ref_core cores[CORES];
 
+    // System stores whose bytes no release has confirmed in memory yet
+    kd_ref_store awaiting[$];
+    line_addr_t awaiting_line[$];
+    longint release_bytes;
+    longint lost_bytes;
+
     function new(kd_ref_memory memory);
       this.memory = memory;
       foreach (cores[core]) begin
@@ -282,6 +301,8 @@ package kd_ref_pkg;
     // Cache contents are lost in reset, so every line restarts from memory
     function void restart();
       lines.delete();
+      awaiting.delete();
+      awaiting_line.delete();
       foreach (cores[core]) begin
         cores[core] = new();
       end
@@ -308,7 +329,7 @@ package kd_ref_pkg;
     // ------------------------------------------------------------------------
 
     function kd_ref_store store_accept(int core, line_addr_t addr, byte_mask_t be, line_data_t data,
-                                       int cycle);
+                                       int cycle, kd_scope_e scope = SCOPE_WG);
       kd_ref_line   state;
       kd_ref_store  store;
       kd_ref_update update;
@@ -318,6 +339,12 @@ package kd_ref_pkg;
       state = line_state(addr);
       store = new(core, cycle, NEVER, be, data, 1'b1);
       state.stores.push_back(store);
+      if (scope == SCOPE_SYS) begin
+        store.sys      = 1'b1;
+        store.awaiting = 1'b1;
+        awaiting.push_back(store);
+        awaiting_line.push_back(addr);
+      end
       update = new(cycle, 1'b0);
       for (int unsigned index = 0; index < LINE_BYTES; index++) begin
         if (be[index]) begin
@@ -444,7 +471,7 @@ package kd_ref_pkg;
         foreach (state.stores[position]) begin
           kd_ref_store store;
           store = state.stores[position];
-          if (store.mask[index] && store.performed < window) begin
+          if (store.mask[index] && store.performed < window && !store.lost_copy) begin
             time_floor                = max(time_floor, store.accepted);
             order_floor[store.source] = max(order_floor[store.source], store.accepted);
           end
@@ -580,6 +607,121 @@ package kd_ref_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Failed writes and releases
+    // ------------------------------------------------------------------------
+
+    // Memory keeps its old bytes when a write fails, while the L2 has already
+    // cleaned them. Those old bytes become legal again from this cycle, until
+    // a later store is known to be performed.
+    function void write_lost(line_addr_t addr, byte_mask_t strb, int cycle);
+      kd_ref_line  state;
+      kd_ref_store copy;
+      state          = line_state(addr);
+      copy           = new(HOST, cycle, cycle, strb, memory.read(addr), 1'b0);
+      copy.lost_copy = 1'b1;
+      state.stores.push_back(copy);
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        if (strb[index]) begin
+          state.lost_at[index] = cycle;
+          lost_bytes++;
+        end
+      end
+    endfunction
+
+    // Memory must hold the store's value or that of a write not known to
+    // precede it. Bytes that a failed write covered after the store was
+    // accepted are excused.
+    function string memory_holds(kd_ref_line state, kd_ref_store store);
+      line_data_t contents;
+      bit         later;
+      contents = memory.read(state.addr);
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        if (!store.mask[index]) continue;
+        if (byte_at(contents, index) == byte_at(store.data, index)) continue;
+        if (state.lost_at[index] >= store.accepted) continue;
+        later = 1'b0;
+        for (
+            int position = 0; position < state.stores.size() + state.retired.size(); position++
+        ) begin
+          kd_ref_store other;
+          other = (position < state.stores.size()) ? state.stores[position]
+                : state.retired[position-state.stores.size()];
+          if (other == store || other.lost_copy || !other.mask[index]) continue;
+          if (other.precedes(store)) continue;
+          if (byte_at(other.data, index) == byte_at(contents, index)) begin
+            later = 1'b1;
+            break;
+          end
+        end
+        if (!later) begin
+          return $sformatf(
+              "line 0x%09h byte %0d is 0x%02h in memory, expected %s or a later write",
+              state.addr,
+              index,
+              byte_at(
+                  contents, index
+              ),
+              store.describe(
+                  index
+              )
+          );
+        end
+      end
+      return "";
+    endfunction
+
+    // At the response of a system release of core, accepted at accepted
+    function string release_check(int core, int accepted);
+      kd_ref_store kept     [$];
+      line_addr_t  kept_line[$];
+      string       verdict;
+      verdict = "";
+      foreach (awaiting[position]) begin
+        kd_ref_store store;
+        store = awaiting[position];
+        if (verdict == "" && ((store.source == core && store.accepted < accepted)
+            || store.performed < accepted)) begin
+          verdict = memory_holds(line_state(awaiting_line[position]), store);
+          if (verdict == "") begin
+            store.awaiting = 1'b0;
+            release_bytes += $countones(store.mask);
+            continue;
+          end
+        end
+        kept.push_back(store);
+        kept_line.push_back(awaiting_line[position]);
+      end
+      awaiting      = kept;
+      awaiting_line = kept_line;
+      return verdict;
+    endfunction
+
+    // After a flush-all or invalidate-all started at cycle, for every store
+    // answered before it. Stores that no core can read and that are clean
+    // have been overwritten already.
+    function string flush_check(int cycle);
+      string verdict;
+      foreach (lines[addr]) begin
+        kd_ref_line state;
+        state = lines[addr];
+        for (
+            int position = 0; position < state.stores.size() + state.retired.size(); position++
+        ) begin
+          kd_ref_store store;
+          store = (position < state.stores.size()) ? state.stores[position]
+                : state.retired[position-state.stores.size()];
+          if (store.source == HOST || store.performed >= cycle) continue;
+          if (store.live == '0 && store.dirty == '0 && !store.awaiting) continue;
+          verdict = memory_holds(state, store);
+          if (verdict != "") begin
+            return verdict;
+          end
+        end
+      end
+      return "";
+    endfunction
+
+    // ------------------------------------------------------------------------
     // History pruning
     // ------------------------------------------------------------------------
 
@@ -604,6 +746,7 @@ package kd_ref_pkg;
         foreach (state.stores[position]) begin
           kd_ref_store store;
           store = state.stores[position];
+          if (store.lost_copy) continue;
           for (int unsigned index = 0; index < LINE_BYTES; index++) begin
             if (store.mask[index] && store.performed < window) begin
               floors[core].raise(index, store.accepted, store.source);
@@ -643,7 +786,7 @@ package kd_ref_pkg;
           kd_ref_store later;
           later = (position < state.stores.size()) ? state.stores[position]
                 : state.retired[position-state.stores.size()];
-          if (later.mask[index] && later.performed != NEVER
+          if (later.mask[index] && later.performed != NEVER && !later.lost_copy
               && later.performed + DIRTY_WINDOW < now) begin
             settled = max(settled, later.accepted);
           end
@@ -663,12 +806,12 @@ package kd_ref_pkg;
       foreach (state.stores[position]) begin
         if (state.stores[position].live != '0) begin
           kept.push_back(state.stores[position]);
-        end else if (state.stores[position].dirty != '0) begin
+        end else if (state.stores[position].dirty != '0 || state.stores[position].awaiting) begin
           retired.push_back(state.stores[position]);
         end
       end
       foreach (state.retired[position]) begin
-        if (state.retired[position].dirty != '0) begin
+        if (state.retired[position].dirty != '0 || state.retired[position].awaiting) begin
           retired.push_back(state.retired[position]);
         end
       end

@@ -53,6 +53,7 @@ module kd_tb_axi_memory
     int unsigned beats;
     line_data_t  data;
     byte_mask_t  strb;
+    logic [1:0]  resp;
     int          due;
   endclass
 
@@ -216,6 +217,13 @@ module kd_tb_axi_memory
     write.data  = '0;
     write.strb  = '0;
     write.due   = NEVER;
+    write.resp  = AXI_RESP_OKAY;
+    // No random draw unless errors are on, so other tests keep their order
+    if (env.write_error_lines.exists(line)) begin
+      write.resp = AXI_RESP_SLVERR;
+    end else if (env.write_error_percent != 0) begin
+      write.resp = error_resp(env.write_error_percent);
+    end
     writes.push_back(write);
   endfunction
 
@@ -279,6 +287,7 @@ module kd_tb_axi_memory
         end
       end
       write.strb |= strb;
+      env.log_bytes(write.line, data, strb);
       write.beats++;
       env.write_beats++;
       env.bytes_written += $countones(strb);
@@ -301,7 +310,7 @@ module kd_tb_axi_memory
     kd_tb_read ready_reads[$];
     kd_tb_read chosen;
     foreach (reads[position]) begin
-      if (reads[position].due <= env.cycle + 1) begin
+      if (reads[position].due <= env.cycle + 1 && !env.hold_reads.exists(reads[position].line)) begin
         ready_reads.push_back(reads[position]);
       end
     end
@@ -341,19 +350,30 @@ module kd_tb_axi_memory
     b_valid_o <= 1'b0;
     write_sent = null;
     foreach (writes[position]) begin
-      if (writes[position].due <= env.cycle + 1) begin
+      if (writes[position].due <= env.cycle + 1 && !env.hold_writes.exists(writes[position].line))
+      begin
         write_sent = writes[position];
         b_valid_o <= 1'b1;
         b_o.id    <= write_sent.aw.id;
-        b_o.resp  <= AXI_RESP_OKAY;
+        b_o.resp  <= write_sent.resp;
         break;
       end
     end
   endfunction
 
-  // A write reaches memory with its response
+  // A write reaches memory with an OKAY response and is dropped otherwise
   function automatic void finish_b();
-    env.memory.write(write_sent.line, write_sent.data, write_sent.strb);
+    kd_tb_write_error_t failure;
+    if (write_sent.resp == AXI_RESP_OKAY) begin
+      env.memory.write(write_sent.line, write_sent.data, write_sent.strb);
+    end else begin
+      env.model.write_lost(write_sent.line, write_sent.strb, env.cycle);
+      failure.cycle = env.cycle;
+      failure.slice = PORT;
+      failure.line  = write_sent.line;
+      failure.strb  = write_sent.strb;
+      env.write_errors.push_back(failure);
+    end
     foreach (writes[position]) begin
       if (writes[position] == write_sent) begin
         writes.delete(position);

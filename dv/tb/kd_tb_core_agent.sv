@@ -97,7 +97,7 @@ module kd_tb_core_agent
                expected.name()
                ));
     end
-    if (rsp_i.err && !(env.errors_expected && entry.op.op == OP_LOAD)) begin
+    if (rsp_i.err && !env.error_allowed(entry.op)) begin
       env.fail($sformatf("%s: error response, none expected", case_of(entry, rsp_i.id)));
     end
     if (rsp_i.kind != RSP_LOAD && rsp_i.data != '0) begin
@@ -184,7 +184,8 @@ module kd_tb_core_agent
       OP_LOAD: env.model.load_accept(CORE, env.cycle);
       OP_STORE: begin
         entry.store =
-            env.model.store_accept(CORE, presented.addr, presented.be, presented.data, env.cycle);
+            env.model.store_accept(CORE, presented.addr, presented.be, presented.data, env.cycle,
+                                   presented.scope);
       end
       OP_FENCE: begin
         fence_open = 1'b1;

@@ -487,6 +487,53 @@ package kd_tb_pkg;
   endclass
 
   // --------------------------------------------------------------------------
+  // Memory write log
+  // --------------------------------------------------------------------------
+
+  // Bytes written on AXI per line, counted at the W beat
+  class kd_tb_byte_log;
+
+    int unsigned count[LINE_BYTES];
+    line_data_t  data;
+    int          last_cycle;
+
+    function new();
+      foreach (count[index]) begin
+        count[index] = 0;
+      end
+      data       = '0;
+      last_cycle = 0;
+    endfunction
+
+    function void add(line_data_t beat_data, byte_mask_t strb, int cycle);
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        if (strb[index]) begin
+          count[index]++;
+          data[index*8+:8] = beat_data[index*8+:8];
+        end
+      end
+      last_cycle = cycle;
+    endfunction
+
+  endclass
+
+  // One failed B response
+  typedef struct {
+    int          cycle;
+    int unsigned slice;
+    line_addr_t  line;
+    byte_mask_t  strb;
+  } kd_tb_write_error_t;
+
+  // One system release seen at a core port
+  typedef struct {
+    int unsigned core;
+    int          accepted;
+    int          answered;
+    bit          err;
+  } kd_tb_release_t;
+
+  // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
 
@@ -509,6 +556,11 @@ package kd_tb_pkg;
     int unsigned  ready_percent;
     int unsigned  read_error_percent;
     bit           errors_expected;
+    int unsigned  write_error_percent;
+    bit           write_error_lines  [line_addr_t];
+    bit           hold_writes        [line_addr_t];
+    bit           hold_reads         [line_addr_t];
+    bit           release_errors_expected;
 
     // Core state
     int unsigned  outstanding        [      CORES];
@@ -526,6 +578,9 @@ package kd_tb_pkg;
     longint       bytes_written;
     longint       read_bursts;
     int unsigned  lines_written      [line_addr_t];
+    kd_tb_byte_log byte_log          [line_addr_t];
+    kd_tb_write_error_t write_errors [$];
+    kd_tb_release_t releases         [$];
 
     // Measurement window
     bit           measuring;
@@ -550,6 +605,8 @@ package kd_tb_pkg;
       ready_percent      = 100;
       read_error_percent = 0;
       errors_expected    = 1'b0;
+      write_error_percent = 0;
+      release_errors_expected = 1'b0;
       hold_in_reset      = 1'b0;
       measuring          = 1'b0;
     endfunction
@@ -561,6 +618,27 @@ package kd_tb_pkg;
 
     function void progress();
       last_progress = cycle;
+    endfunction
+
+    // Loads may fail under read errors, and system releases under write
+    // errors
+    function bit error_allowed(kd_tb_op_t op);
+      if (op.op == OP_LOAD) begin
+        return errors_expected;
+      end
+      return release_errors_expected && op.op == OP_FENCE && op.scope == SCOPE_SYS
+          && op.fence inside {FENCE_REL, FENCE_ACQREL};
+    endfunction
+
+    function void log_bytes(line_addr_t line, line_data_t data, byte_mask_t strb);
+      if (!byte_log.exists(line)) begin
+        byte_log[line] = new();
+      end
+      byte_log[line].add(data, strb, cycle);
+    endfunction
+
+    function int unsigned bytes_logged(line_addr_t line, int unsigned index);
+      return byte_log.exists(line) ? byte_log[line].count[index] : 0;
     endfunction
 
     function bit idle();

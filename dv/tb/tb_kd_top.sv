@@ -364,6 +364,26 @@ module tb_kd_top
     apb_req = '0;
   endtask
 
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                           output logic slverr);
+    @(negedge clk_i);
+    apb_req        = '0;
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr  = addr;
+    apb_req.pwdata = data;
+    apb_req.pstrb  = '1;
+    @(negedge clk_i);
+    apb_req.penable = 1'b1;
+    @(posedge clk_i);
+    if (!apb_rsp.pready) begin
+      env.fail($sformatf("APB write of 0x%03h: PREADY low in the access phase", addr));
+    end
+    slverr = apb_rsp.pslverr;
+    @(negedge clk_i);
+    apb_req = '0;
+  endtask
+
   // --------------------------------------------------------------------------
   // Line sets
   // --------------------------------------------------------------------------
