@@ -243,8 +243,8 @@ package kd_ref_pkg;
 
     function new(line_addr_t addr, line_data_t contents);
       kd_ref_store initial_store;
-      this.addr     = addr;
-      this.checks   = 0;
+      this.addr   = addr;
+      this.checks = 0;
       foreach (lost_at[index]) begin
         lost_at[index] = BEFORE_START;
       end

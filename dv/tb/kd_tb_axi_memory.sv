@@ -48,13 +48,13 @@ module kd_tb_axi_memory
   endclass
 
   class kd_tb_write;
-    kd_axi_aw_t  aw;
-    line_addr_t  line;
-    int unsigned beats;
-    line_data_t  data;
-    byte_mask_t  strb;
-    logic [1:0]  resp;
-    int          due;
+    kd_axi_aw_t        aw;
+    line_addr_t        line;
+    int unsigned       beats;
+    line_data_t        data;
+    byte_mask_t        strb;
+    logic        [1:0] resp;
+    int                due;
   endclass
 
   class kd_tb_beat;
@@ -310,7 +310,9 @@ module kd_tb_axi_memory
     kd_tb_read ready_reads[$];
     kd_tb_read chosen;
     foreach (reads[position]) begin
-      if (reads[position].due <= env.cycle + 1 && !env.hold_reads.exists(reads[position].line)) begin
+      if (reads[position].due <= env.cycle + 1 && !env.hold_reads.exists(
+              reads[position].line
+          )) begin
         ready_reads.push_back(reads[position]);
       end
     end
@@ -350,8 +352,9 @@ module kd_tb_axi_memory
     b_valid_o <= 1'b0;
     write_sent = null;
     foreach (writes[position]) begin
-      if (writes[position].due <= env.cycle + 1 && !env.hold_writes.exists(writes[position].line))
-      begin
+      if (writes[position].due <= env.cycle + 1 && !env.hold_writes.exists(
+              writes[position].line
+          )) begin
         write_sent = writes[position];
         b_valid_o <= 1'b1;
         b_o.id    <= write_sent.aw.id;

@@ -183,9 +183,8 @@ module kd_tb_core_agent
     case (presented.op)
       OP_LOAD: env.model.load_accept(CORE, env.cycle);
       OP_STORE: begin
-        entry.store =
-            env.model.store_accept(CORE, presented.addr, presented.be, presented.data, env.cycle,
-                                   presented.scope);
+        entry.store = env.model.store_accept(CORE, presented.addr, presented.be, presented.data,
+                                             env.cycle, presented.scope);
       end
       OP_FENCE: begin
         fence_open = 1'b1;

@@ -493,7 +493,7 @@ package kd_tb_pkg;
   // Bytes written on AXI per line, counted at the W beat
   class kd_tb_byte_log;
 
-    int unsigned count[LINE_BYTES];
+    int unsigned count      [LINE_BYTES];
     line_data_t  data;
     int          last_cycle;
 
@@ -539,56 +539,56 @@ package kd_tb_pkg;
 
   class kd_tb_env;
 
-    kd_ref_memory memory;
-    kd_ref_model  model;
-    kd_tb_stream  streams            [      CORES];
-    string        test_name;
-    string        seed_name;
-    int unsigned  seed;
-    int           cycle;
-    int           reset_age;
-    int           run_age;
-    int           last_progress;
-    int unsigned  max_cycles;
+    kd_ref_memory       memory;
+    kd_ref_model        model;
+    kd_tb_stream        streams                 [      CORES];
+    string              test_name;
+    string              seed_name;
+    int unsigned        seed;
+    int                 cycle;
+    int                 reset_age;
+    int                 run_age;
+    int                 last_progress;
+    int unsigned        max_cycles;
 
     // Memory behaviour
-    int unsigned  latency;
-    int unsigned  ready_percent;
-    int unsigned  read_error_percent;
-    bit           errors_expected;
-    int unsigned  write_error_percent;
-    bit           write_error_lines  [line_addr_t];
-    bit           hold_writes        [line_addr_t];
-    bit           hold_reads         [line_addr_t];
-    bit           release_errors_expected;
+    int unsigned        latency;
+    int unsigned        ready_percent;
+    int unsigned        read_error_percent;
+    bit                 errors_expected;
+    int unsigned        write_error_percent;
+    bit                 write_error_lines       [line_addr_t];
+    bit                 hold_writes             [line_addr_t];
+    bit                 hold_reads              [line_addr_t];
+    bit                 release_errors_expected;
 
     // Core state
-    int unsigned  outstanding        [      CORES];
-    int unsigned  presenting         [      CORES];
-    bit           hold_in_reset;
+    int unsigned        outstanding             [      CORES];
+    int unsigned        presenting              [      CORES];
+    bit                 hold_in_reset;
 
     // Statistics
-    longint       loads_checked;
-    longint       stores_answered;
-    longint       fences_answered;
-    longint       load_errors;
-    longint       fences_overtaken;
-    longint       write_beats;
-    longint       single_beat_writes;
-    longint       bytes_written;
-    longint       read_bursts;
-    int unsigned  lines_written      [line_addr_t];
-    kd_tb_byte_log byte_log          [line_addr_t];
-    kd_tb_write_error_t write_errors [$];
-    kd_tb_release_t releases         [$];
+    longint             loads_checked;
+    longint             stores_answered;
+    longint             fences_answered;
+    longint             load_errors;
+    longint             fences_overtaken;
+    longint             write_beats;
+    longint             single_beat_writes;
+    longint             bytes_written;
+    longint             read_bursts;
+    int unsigned        lines_written           [line_addr_t];
+    kd_tb_byte_log      byte_log                [line_addr_t];
+    kd_tb_write_error_t write_errors            [          $];
+    kd_tb_release_t     releases                [          $];
 
     // Measurement window
-    bit           measuring;
-    longint       window_cycles;
-    longint       window_loads;
-    longint       window_read_beats  [     SLICES];
-    longint       window_reads_open  [     SLICES];
-    longint       window_loads_open;
+    bit                 measuring;
+    longint             window_cycles;
+    longint             window_loads;
+    longint             window_read_beats       [     SLICES];
+    longint             window_reads_open       [     SLICES];
+    longint             window_loads_open;
 
     function new();
       memory = new();
@@ -596,19 +596,19 @@ package kd_tb_pkg;
       foreach (streams[core]) begin
         streams[core] = new();
       end
-      cycle              = 0;
-      reset_age          = 0;
-      run_age            = 0;
-      last_progress      = 0;
-      max_cycles         = 200000;
-      latency            = 80;
-      ready_percent      = 100;
-      read_error_percent = 0;
-      errors_expected    = 1'b0;
-      write_error_percent = 0;
+      cycle                   = 0;
+      reset_age               = 0;
+      run_age                 = 0;
+      last_progress           = 0;
+      max_cycles              = 200000;
+      latency                 = 80;
+      ready_percent           = 100;
+      read_error_percent      = 0;
+      errors_expected         = 1'b0;
+      write_error_percent     = 0;
       release_errors_expected = 1'b0;
-      hold_in_reset      = 1'b0;
-      measuring          = 1'b0;
+      hold_in_reset           = 1'b0;
+      measuring               = 1'b0;
     endfunction
 
     function void fail(string message);
