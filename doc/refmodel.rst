@@ -10,8 +10,8 @@ values that the block may legally return. It sees only what crosses the top
 level ports: each request's acceptance and response at the core ports, with
 their cycle numbers, the byte writes on the AXI ports and the writes of the
 host agent. It does not model caches, queues or timing inside the block. The
-rules are those of the Kaduna-L2 Interface Specification, sections 6.1 to 6.3,
-for loads and byte-enabled stores at workgroup and device scope with device
+rules are those of the Kaduna-L2 Interface Specification, sections 6.1 to 6.4,
+for loads and byte-enabled stores at every scope with device and system
 fences.
 
 The same store history serves a second check, the write log, which decides
@@ -27,8 +27,9 @@ Event                      Effect on the model
 =========================  ===================================================
 Store accepted             A store record is added to its line
 Store answered             The store is known to be performed from this cycle
-Device release answered    Every earlier store of the core still unanswered
-                           is known to be performed from this cycle
+Release answered           Every earlier store of the core still unanswered
+                           is known to be performed from this cycle (device
+                           or system scope)
 Device acquire answered    Later loads of the core open their window at the
                            acquire's acceptance
 Load accepted              The load is pending, with the core's current
@@ -37,6 +38,8 @@ Load answered              Every byte is checked, and a device-scope load
                            records what it observed
 AXI write beat accepted    Every strobed byte is checked against the dirty
                            stores of its line
+Failed write response      A record of memory's old bytes is added
+System release answered    Confirmed system stores are checked in memory
 Host write                 Memory is updated and a host record is added
 Reset                      Every line restarts from the memory contents
 =========================  ===================================================
@@ -111,7 +114,67 @@ A store that a later one has overwritten may still leave the block in a
 write-back buffered before the overwrite. Such a byte stays dirty until 20,000
 cycles after the later store is known to be performed.
 
-6 Host Writes
+6 Releases and Failed Writes
+============================
+
+6.1 Release Check
+-----------------
+
+A system-scope store is kept in a list until a system release confirms it.
+At the response of a system release of core ``c`` accepted at cycle ``a``,
+every listed store that was either accepted by ``c`` before ``a`` or known to
+be performed before ``a`` is checked against memory. Each of its bytes must
+hold the store's value or the value of a write that is not known to precede
+it. A store that passes leaves the list, and the other stores wait for a
+later release. This is the rule of the Kaduna-L2 Interface Specification,
+section 6.4. Memory is the image that the AXI memory updates at each
+``OKAY`` write response.
+
+A release answered with ``err`` is accepted only if some write of any slice
+failed at or after the release's acceptance.
+
+6.2 Failed Writes
+-----------------
+
+A write whose B response is not ``OKAY`` leaves memory unchanged. The L2 has
+already cleaned the bytes, so a later load that reads memory may return the
+older value. The model therefore adds a record that holds memory's bytes
+under the write's strobes at the cycle of the failed response. The record is
+a legal source for loads like any other write, with both of its cycles set
+to that cycle, so it is excluded once a store accepted after the failure is
+known to be performed before a load's window. It never enters a floor,
+because the L2 may still return the value that failed to reach memory. The
+record is never dirty, and it is never a later write in the release check.
+
+Each byte covered by a failed write after a store was accepted is excused
+from that store's release check.
+
+6.3 Flush Check
+---------------
+
+When ``STATUS`` clears after a flush-all or invalidate-all, every store
+answered before the ``CTRL`` write is checked as in section 6.1, except for
+stores that no core can read any more and that are clean, because later
+writes have replaced them.
+
+6.4 Testbench Checks
+--------------------
+
+The release tests also keep their own expected value per line, and the AXI
+memory counts every byte written at its W beat. A line written by one core
+has one expected value, the bytes of its stores in acceptance order. After a
+release with no other traffic, the tests check the following for every line:
+
+* each byte stored since the last check in a system-shareable line was
+  written exactly once, with its last stored value;
+* no other byte was written;
+* memory holds the last stored value, except for bytes of failed writes.
+
+After a flush-all, the same holds for every line. Tests that run random
+traffic check that no byte was written more often than it was stored and
+that each stored byte was written at least once after the final flush.
+
+7 Host Writes
 =============
 
 The host writes memory directly and only between kernels, when no request is
@@ -120,7 +183,7 @@ workgroup-scope loads, so the earlier memory contents stay legal for them. The
 tests write only lines that no cache holds, and the cores only read those
 lines afterwards.
 
-7 Reset
+8 Reset
 =======
 
 A reset abandons every outstanding request and drops the dirty bytes held in
@@ -128,20 +191,20 @@ the block. The model then clears every line and every pending load. Each line
 restarts from the contents of memory at its next access, which hold only the
 writes whose B response was given before the reset.
 
-8 History Pruning
+9 History Pruning
 =================
 
 A store byte is removed from the load check once it precedes a store of the
 weakest floor of every core. That floor is the one a pending load of the core
 with the oldest window would see. A record is deleted when no byte of it is
-legal for any core and no byte is dirty.
+legal for any core, no byte is dirty and no release check waits for it.
 
-9 Limits
-========
+10 Limits
+=========
 
 The following constraints are not checked by the model:
 
 * orderings between loads of different cores beyond the floors above, which
   the litmus tests cover;
-* atomics, system-scope requests and system fences, which are not yet built;
+* atomics, and the visibility of host writes to system-scope loads;
 * outstanding requests that share an id, because the agents never issue them.
