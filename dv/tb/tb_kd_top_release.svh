@@ -13,9 +13,10 @@ class kd_tb_shadow_line;
 
   line_data_t  expected;
   byte_mask_t  pending;
-  int unsigned stores   [LINE_BYTES];
+  int unsigned stores    [LINE_BYTES];
   int          owner;
   bit          sys;
+  bit          maybe_sys;
   bit          stored;
 
   function new(line_data_t contents);
@@ -24,9 +25,10 @@ class kd_tb_shadow_line;
     foreach (stores[index]) begin
       stores[index] = 0;
     end
-    owner  = NO_SOURCE;
-    sys    = 1'b0;
-    stored = 1'b0;
+    owner     = NO_SOURCE;
+    sys       = 1'b0;
+    maybe_sys = 1'b0;
+    stored    = 1'b0;
   endfunction
 
   function void store(int core, byte_mask_t mask, line_data_t data);
@@ -171,13 +173,17 @@ function automatic void request_taken(int core, kd_core_req_t request);
       if (request.be != '0) begin
         shadow = shadow_of(request.addr);
         shadow.store(core, request.be, request.data);
-        shadow.sys |= request.scope == SCOPE_SYS;
+        if (request.scope == SCOPE_SYS) begin
+          shadow.sys       = 1'b1;
+          shadow.maybe_sys = 1'b0;
+        end
       end
     end
     OP_LOAD: begin
       if (request.scope == SCOPE_SYS) begin
-        shadow     = shadow_of(request.addr);
-        shadow.sys = 1'b1;
+        shadow           = shadow_of(request.addr);
+        shadow.sys       = 1'b1;
+        shadow.maybe_sys = 1'b0;
       end
     end
     OP_FENCE: begin
@@ -351,8 +357,8 @@ endfunction
 
 // After a quiet release: every byte stored since the last check in a
 // system-shareable line was written once with its last value, and nothing
-// else was written. With walked set, lines that are not system-shareable
-// must be written as well (flush-all).
+// else was written. With walked set, every line counts as
+// system-shareable (flush-all).
 function automatic void check_writes(string what, bit walked = 1'b0);
   int unsigned written;
   int unsigned lines_checked;
@@ -368,14 +374,30 @@ function automatic void check_writes(string what, bit walked = 1'b0);
     byte_mask_t       due;
     byte_mask_t       lost;
     line_data_t       contents;
-    shadow   = release_shadow[line];
-    due      = (shadow.sys || walked) ? shadow.pending : '0;
-    lost     = lost_since(line, release_check_start);
-    contents = env.memory.read(line);
-    lines_checked += (due != '0);
+    line_data_t       logged;
+    bit               any_written;
+
+    shadow      = release_shadow[line];
+    lost        = lost_since(line, release_check_start);
+    contents    = env.memory.read(line);
+    logged      = env.byte_log.exists(line) ? env.byte_log[line].data : '0;
+    any_written = 1'b0;
     for (int unsigned index = 0; index < LINE_BYTES; index++) begin
-      int unsigned count;
-      count = env.bytes_logged(line, index);
+      any_written |= env.bytes_logged(line, index) != 0;
+    end
+
+    // A line that may have lost S is either written whole or not at all
+    due = '0;
+    if (shadow.sys || walked || (shadow.maybe_sys && any_written)) begin
+      due = shadow.pending;
+    end
+    lines_checked += (due != '0);
+
+    for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+      int unsigned       count;
+      logic        [7:0] stored;
+      count  = env.bytes_logged(line, index);
+      stored = byte_at(shadow.expected, index);
       written += count;
       if (count != int'(due[index])) begin
         env.fail($sformatf(
@@ -388,30 +410,20 @@ function automatic void check_writes(string what, bit walked = 1'b0);
                  shadow.pending[index] ? "dirty" : "clean"
                  ));
       end
-      if (!due[index]) continue;
-      if (shadow.single_owner() && byte_at(
-              env.byte_log[line].data, index
-          ) != byte_at(
-              shadow.expected, index
-          )) begin
+      if (!due[index] || !shadow.single_owner()) continue;
+      if (byte_at(logged, index) != stored) begin
         env.fail($sformatf(
                  "%s: line 0x%09h byte %0d written as 0x%02h, last stored 0x%02h",
                  what,
                  line,
                  index,
                  byte_at(
-                     env.byte_log[line].data, index
+                     logged, index
                  ),
-                 byte_at(
-                     shadow.expected, index
-                 )
+                 stored
                  ));
       end
-      if (shadow.single_owner() && !lost[index] && byte_at(
-              contents, index
-          ) != byte_at(
-              shadow.expected, index
-          )) begin
+      if (!lost[index] && byte_at(contents, index) != stored) begin
         env.fail($sformatf(
                  "%s: line 0x%09h byte %0d is 0x%02h in memory, expected 0x%02h",
                  what,
@@ -420,13 +432,18 @@ function automatic void check_writes(string what, bit walked = 1'b0);
                  byte_at(
                      contents, index
                  ),
-                 byte_at(
-                     shadow.expected, index
-                 )
+                 stored
                  ));
       end
     end
+
+    // A partial line is invalidated after its write-back, so S is no longer
+    // known once the line was written
     shadow.pending &= ~due;
+    if (due != '0) begin
+      shadow.maybe_sys = shadow.maybe_sys | shadow.sys;
+      shadow.sys       = 1'b0;
+    end
   end
   $display("[%0d] %s: %0d bytes written in %0d lines, each dirty byte once", env.cycle, what,
            written, lines_checked);
@@ -441,11 +458,10 @@ function automatic void check_no_writes(string what);
 endfunction
 
 // Over a whole run with traffic: a byte is never written more often than
-// it was stored, and never when it was not stored. With settled set, every
-// stored byte of a system-shareable line (or of any line after a flush)
-// was written at least once and memory holds the last value of each line
-// with one writer.
-function automatic void check_run_writes(string what, bit settled, bit flushed);
+// it was stored, and never when it was not stored. After a flush, every
+// stored byte was written at least once and memory holds the last value of
+// each line with one writer.
+function automatic void check_run_writes(string what, bit flushed);
   int unsigned bytes_checked;
   bytes_checked = 0;
   foreach (env.byte_log[line]) begin
@@ -461,8 +477,10 @@ function automatic void check_run_writes(string what, bit settled, bit flushed);
     contents = env.memory.read(line);
     lost     = lost_since(line, 0);
     for (int unsigned index = 0; index < LINE_BYTES; index++) begin
-      int unsigned count;
-      count = env.bytes_logged(line, index);
+      int unsigned       count;
+      logic        [7:0] stored;
+      count  = env.bytes_logged(line, index);
+      stored = byte_at(shadow.expected, index);
       if (count > shadow.stores[index]) begin
         env.fail($sformatf(
                  "%s: line 0x%09h byte %0d written %0d times for %0d stores",
@@ -473,7 +491,7 @@ function automatic void check_run_writes(string what, bit settled, bit flushed);
                  shadow.stores[index]
                  ));
       end
-      if (!settled || shadow.stores[index] == 0 || !(flushed || shadow.sys)) continue;
+      if (!flushed || shadow.stores[index] == 0) continue;
       bytes_checked++;
       if (count == 0) begin
         env.fail($sformatf(
@@ -484,11 +502,7 @@ function automatic void check_run_writes(string what, bit settled, bit flushed);
                  shadow.stores[index]
                  ));
       end
-      if (flushed && shadow.single_owner() && !lost[index] && byte_at(
-              contents, index
-          ) != byte_at(
-              shadow.expected, index
-          )) begin
+      if (shadow.single_owner() && !lost[index] && byte_at(contents, index) != stored) begin
         env.fail($sformatf(
                  "%s: line 0x%09h byte %0d is 0x%02h in memory, last stored 0x%02h",
                  what,
@@ -497,9 +511,7 @@ function automatic void check_run_writes(string what, bit settled, bit flushed);
                  byte_at(
                      contents, index
                  ),
-                 byte_at(
-                     shadow.expected, index
-                 )
+                 stored
                  ));
       end
     end
@@ -838,16 +850,16 @@ task automatic test_watermark_drain(int unsigned requests);
   end
   wait_idle("traffic without releases");
   require("lines written by drains", env.byte_log.num(), 2 * SLICES);
-  check_run_writes("drains", 1'b0, 1'b0);
+  check_run_writes("drains", 1'b0);
 
   start_release_traffic(shared, 24, requests, 920, streams);
   wait_idle("traffic with releases");
   for (int unsigned core = 0; core < CORES; core++) begin
     release_from(core);
   end
-  check_run_writes("after a release from every core", 1'b1, 1'b0);
+  check_run_writes("after a release from every core", 1'b0);
   run_command("flush-all", 32'h1, started);
-  check_run_writes("after the flush-all", 1'b1, 1'b1);
+  check_run_writes("after the flush-all", 1'b1);
   require("releases answered", env.releases.size(), CORES);
 endtask
 
@@ -914,7 +926,7 @@ task automatic test_command_traffic(int unsigned requests, bit invalidate);
   end
 
   run_command("final flush-all", 32'h1, started);
-  check_run_writes({"after the ", what}, 1'b1, 1'b1);
+  check_run_writes({"after the ", what}, 1'b1);
 endtask
 
 // A reset in the middle of a release drain or a walk, with a request
@@ -1083,7 +1095,7 @@ task automatic test_release_bresp_mix(int unsigned requests);
     streams[core].store_percent = 0;
   end
   wait_idle("loads after the invalidate-all");
-  check_run_writes("traffic with failed writes", 1'b1, 1'b1);
+  check_run_writes("traffic with failed writes", 1'b1);
   require("failed writes", env.write_errors.size(), 1);
   require("lost bytes", env.model.lost_bytes, 1);
 endtask
