@@ -602,7 +602,8 @@ task automatic test_uc6_overflow();
   kd_tb_op_t   ops        [CORES] [$];
   int unsigned limit;
   int unsigned per_slice;
-  kd_tb_op_t   op;
+  kd_scope_e   scope;
+  line_data_t  data;
 
   random = random_for(31);
   limit  = plusarg_or("limit", JOURNAL_DEPTH);
@@ -650,15 +651,9 @@ task automatic test_uc6_overflow();
     second.push_back(first[(position*3)%first.size()]);
   end
   foreach (second[position]) begin
-    op = store_op(
-        second[position],
-        (position % 4 == 0) ? SCOPE_DEV : SCOPE_SYS,
-        sparse_mask(
-            random
-        ),
-        random.line_data()
-    );
-    ops[(position*3)%CORES].push_back(op);
+    scope = (position % 4 == 0) ? SCOPE_DEV : SCOPE_SYS;
+    data  = random.line_data();
+    ops[(position*3)%CORES].push_back(store_op(second[position], scope, sparse_mask(random), data));
   end
   for (int unsigned core = 0; core < CORES; core++) begin
     set_queue(core, ops[core]);
