@@ -89,7 +89,6 @@ package kd_ref_pkg;
     line_data_t data;
     byte_mask_t live;
     byte_mask_t dirty;
-    bit         sys;
     bit         lost_copy;
     bit         awaiting;
 
@@ -102,7 +101,6 @@ package kd_ref_pkg;
       this.data      = data;
       this.live      = mask;
       this.dirty     = writes_back ? mask : '0;
-      this.sys       = 1'b0;
       this.lost_copy = 1'b0;
       this.awaiting  = 1'b0;
     endfunction
@@ -340,7 +338,6 @@ package kd_ref_pkg;
       store = new(core, cycle, NEVER, be, data, 1'b1);
       state.stores.push_back(store);
       if (scope == SCOPE_SYS) begin
-        store.sys      = 1'b1;
         store.awaiting = 1'b1;
         awaiting.push_back(store);
         awaiting_line.push_back(addr);

@@ -493,26 +493,23 @@ package kd_tb_pkg;
   // Bytes written on AXI per line, counted at the W beat
   class kd_tb_byte_log;
 
-    int unsigned count      [LINE_BYTES];
+    int unsigned count[LINE_BYTES];
     line_data_t  data;
-    int          last_cycle;
 
     function new();
       foreach (count[index]) begin
         count[index] = 0;
       end
-      data       = '0;
-      last_cycle = 0;
+      data = '0;
     endfunction
 
-    function void add(line_data_t beat_data, byte_mask_t strb, int cycle);
+    function void add(line_data_t beat_data, byte_mask_t strb);
       for (int unsigned index = 0; index < LINE_BYTES; index++) begin
         if (strb[index]) begin
           count[index]++;
           data[index*8+:8] = beat_data[index*8+:8];
         end
       end
-      last_cycle = cycle;
     endfunction
 
   endclass
@@ -634,7 +631,7 @@ package kd_tb_pkg;
       if (!byte_log.exists(line)) begin
         byte_log[line] = new();
       end
-      byte_log[line].add(data, strb, cycle);
+      byte_log[line].add(data, strb);
     endfunction
 
     function int unsigned bytes_logged(line_addr_t line, int unsigned index);

@@ -126,6 +126,7 @@ endclass
 // --------------------------------------------------------------------------
 
 localparam int NoRelease = -1;
+localparam int ErrorMargin = 16;
 localparam int unsigned StatusBusyLimit = 200000;
 localparam int unsigned Uc3Target = 400;
 localparam int unsigned CounterDelay = 8;
@@ -133,6 +134,7 @@ localparam logic [APB_DATA_W-1:0] ErrBrespBit = 32'h2;
 
 kd_tb_shadow_line release_shadow      [line_addr_t];
 int               release_open        [      CORES] [IDS];
+int               release_last_answer [      CORES];
 int               release_check_start;
 
 always @(posedge clk_i or negedge rst_ni) begin
@@ -141,6 +143,7 @@ always @(posedge clk_i or negedge rst_ni) begin
     env.byte_log.delete();
     release_check_start = env.cycle;
     for (int core = 0; core < CORES; core++) begin
+      release_last_answer[core] = env.cycle;
       for (int id = 0; id < int'(IDS); id++) begin
         release_open[core][id] = NoRelease;
       end
@@ -195,12 +198,17 @@ function automatic void request_taken(int core, kd_core_req_t request);
   endcase
 endfunction
 
-// Memory is checked at the response, and an error needs a failed write
-// since the release was accepted
+// Memory is checked at the response. A slice marks every core when one of
+// its writes fails, and the next release acknowledgement to a marked core
+// carries err. A failure between the core's previous release response and
+// this release's acceptance must therefore give err, and err needs a
+// failure since about the previous response.
 function automatic void release_answered(int core, int accepted, bit err);
   kd_tb_release_t answer;
   string          verdict;
-  bit             failed_write;
+  bit             may_fail;
+  bit             must_fail;
+  int             previous;
 
   answer.core     = core;
   answer.accepted = accepted;
@@ -215,19 +223,28 @@ function automatic void release_answered(int core, int accepted, bit err);
         "core %0d system release accepted %0d answered %0d: %s", core, accepted, env.cycle, verdict
         ));
   end
-  if (err) begin
-    failed_write = 1'b0;
-    foreach (env.write_errors[position]) begin
-      failed_write |= env.write_errors[position].cycle >= accepted;
-    end
-    if (!failed_write) begin
-      env.fail($sformatf(
-               "core %0d system release accepted %0d answered with err and no failed write",
-               core,
-               accepted
-               ));
-    end
+
+  previous  = release_last_answer[core];
+  may_fail  = 1'b0;
+  must_fail = 1'b0;
+  foreach (env.write_errors[position]) begin
+    may_fail |= env.write_errors[position].cycle > previous - ErrorMargin;
+    must_fail |= env.write_errors[position].cycle > previous
+        && env.write_errors[position].cycle < accepted;
   end
+  if (err && !may_fail) begin
+    env.fail(
+        $sformatf(
+        "core %0d system release accepted %0d answered with err, no write failed", core, accepted));
+  end
+  if (!err && must_fail) begin
+    env.fail($sformatf(
+             "core %0d system release accepted %0d answered without err after a failed write",
+             core,
+             accepted
+             ));
+  end
+  release_last_answer[core] = env.cycle;
 endfunction
 
 // --------------------------------------------------------------------------
@@ -992,6 +1009,7 @@ endtask
 // Write errors on some lines of a release. The release answers with err,
 // the error log holds the first failed line, and loads see the stored
 // bytes while the L2 holds them and memory's bytes after an invalidate-all.
+// The next release of every other core answers with err as well.
 task automatic test_release_bresp();
   kd_tb_random                         random;
   line_addr_t                          lines     [$];
@@ -1047,12 +1065,18 @@ task automatic test_release_bresp();
   check_writes("invalidate-all");
   load_everywhere(lines, "loads from memory");
 
-  // A clean second release
+  // Every core is told of the failure once, then a clean release
+  env.release_errors_expected = 1'b1;
+  for (int unsigned core = 1; core < CORES; core++) begin
+    release_from(core);
+    if (!env.releases[$].err) begin
+      env.fail($sformatf("core %0d: first release after the failed writes without err", core));
+    end
+  end
+  release_from(0);
+  env.release_errors_expected = 1'b0;
   store_lines(random, failing, SCOPE_SYS, "stores to the failed lines");
   release_from(CORES - 1);
-  if (env.releases[$].err) begin
-    env.fail("release without failed writes answered with err");
-  end
   check_writes("second release");
   csr_expect("ERR_STATUS after the second release", CSR_ERR_STATUS, '0);
   require("bytes lost", env.model.lost_bytes, failing.size());
