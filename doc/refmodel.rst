@@ -130,8 +130,12 @@ later release. This is the rule of the Kaduna-L2 Interface Specification,
 section 6.4. Memory is the image that the AXI memory updates at each
 ``OKAY`` write response.
 
-A release answered with ``err`` is accepted only if some write of any slice
-failed at or after the release's acceptance.
+A failed write makes the next system release of every core complete with
+``err``. The testbench therefore requires ``err`` when a write failed between
+the core's previous release response and this release's acceptance, and it
+accepts ``err`` only when a write failed after a point 16 cycles before the
+previous response, which covers the cycles that the acknowledgement takes to
+reach the core.
 
 6.2 Failed Writes
 -----------------
