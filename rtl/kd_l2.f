@@ -10,4 +10,5 @@ rtl/l2/kd_l2tag.sv
 rtl/l2/kd_l2data.sv
 rtl/l2/kd_evict.sv
 rtl/l2/kd_axi.sv
+rtl/l2/kd_journal.sv
 rtl/l2/kd_l2slice.sv

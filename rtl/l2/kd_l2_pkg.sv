@@ -35,6 +35,7 @@ package kd_l2_pkg;
   typedef logic [TARGET_W-1:0] target_idx_t;
   typedef logic [COUNT_W-1:0] target_count_t;
   typedef logic [L2_MSHRS-1:0] mshr_vec_t;
+  typedef logic [1:0] ops_ahead_t;
 
   typedef kd_l2_tag_entry_t [L2_WAYS-1:0] tag_row_t;
 
@@ -54,13 +55,17 @@ package kd_l2_pkg;
     SOURCE_SCRUB  = 3'd5
   } kd_l2_source_e;
 
-  // Maintenance op kinds. A drain op names one set and way from the journal.
-  // A scan op names one set of a walk, and a walk write-back names one way
-  // that the scan found dirty.
-  typedef enum logic [1:0] {
-    MAINT_DRAIN = 2'd0,
-    MAINT_SCAN  = 2'd1,
-    MAINT_WB    = 2'd2
+  // Maintenance op kinds. A way op names one set and way, from the journal or
+  // from a scan, and a scan op names one set of a walk. The suffix gives the
+  // lines written back: S and dirty, any dirty, or any dirty and then
+  // invalidated.
+  typedef enum logic [2:0] {
+    MAINT_DRAIN      = 3'd0,
+    MAINT_FLUSH      = 3'd1,
+    MAINT_INVAL      = 3'd2,
+    MAINT_SCAN_SYS   = 3'd3,
+    MAINT_SCAN_FLUSH = 3'd4,
+    MAINT_SCAN_INVAL = 3'd5
   } kd_l2_maint_e;
 
   // Fill ops carry the MSHR index and memory data. Re-issued targets carry the
@@ -156,8 +161,12 @@ package kd_l2_pkg;
   } kd_l2_dest_t;
 
   // A fill answers its leading loads one per cycle from rsp_dest. Every other
-  // op answers at most one request, from rsp_dest[0].
+  // op answers at most one request, from rsp_dest[0]. A system release is not
+  // answered here but handed to kd_journal from D2, and every maintenance op
+  // leaves D2 as a marker so kd_journal knows when its write-backs are queued.
   typedef struct packed {
+    logic                         maint;
+    logic                         sys_release;
     logic                         read;
     logic                         write;
     kd_l2_write_e                 mode;
@@ -218,6 +227,9 @@ package kd_l2_pkg;
     logic             take_wb;
     logic             count_hit;
     logic             count_miss;
+    logic             scan;
+    way_vec_t         scan_ways;
+    way_vec_t         invalidate;
   } kd_l2_action_t;
 
   // --------------------------------------------------------------------------

@@ -16,6 +16,7 @@ module kd_l2action
   input  kd_l2_op_t     op_i,
   input  kd_l2_lookup_t lookup_i,
   // verilator lint_on UNUSEDSIGNAL
+  input  tag_row_t      row_i,
   input  kd_mshr_info_t info_i,
   input  logic          alloc_found_i,
   input  mshr_id_t      alloc_id_i,
@@ -40,6 +41,12 @@ module kd_l2action
   logic             fwd_allowed;
   l2_tag_t          line_tag;
   logic             fill_dirty;
+  logic             fill_keeps_dirt;
+  kd_l2_tag_entry_t maint_entry;
+  logic             maint_locked;
+  logic             maint_write;
+  logic             maint_any;
+  logic             maint_inval;
 
   logic             need_replay;
   logic             tag_write;
@@ -55,6 +62,9 @@ module kd_l2action
   logic             count_hit;
   logic             count_miss;
   logic             journal_append;
+  logic             scan;
+  way_vec_t         scan_ways;
+  way_vec_t         invalidate;
 
   assign op                = op_i;
   assign set               = set_of(op_i.addr);
@@ -63,6 +73,7 @@ module kd_l2action
   assign be_none           = (op.be == '0);
   assign line_tag          = tag_of(op.addr);
   assign fill_dirty        = (info_i.merge_mask != '0);
+  assign fill_keeps_dirt   = fill_dirty && lookup_i.hit_entry.dirty;
 
   assign op_target.op      = op.op;
   assign op_target.scope   = op.scope;
@@ -77,6 +88,15 @@ module kd_l2action
   assign fwd_allowed       = lookup_i.wb_hit && wb.full && !lookup_i.wb_pending;
   assign fwd_fresh_plain   = fwd_allowed && (!wb.sys || wb.current);
   assign fwd_fresh_sys     = fwd_allowed && wb.sys && wb.current;
+
+  // Named way of a drain or walk op
+  always_comb begin
+    maint_entry  = row_i[op.way];
+    maint_locked = lookup_i.locked[op.way];
+    maint_any    = !(op.maint inside {MAINT_DRAIN, MAINT_SCAN_SYS});
+    maint_inval  = (op.maint inside {MAINT_INVAL, MAINT_SCAN_INVAL});
+    maint_write  = maint_entry.valid && maint_entry.dirty && (maint_entry.sys || maint_any);
+  end
 
   // Store into a present line. A store that finds the line not fresh for its
   // scope drops F and restarts E, so only its dirty bytes count as valid.
@@ -130,6 +150,9 @@ module kd_l2action
     take_wb       = 1'b0;
     count_hit     = 1'b0;
     count_miss    = 1'b0;
+    scan          = 1'b0;
+    scan_ways     = '0;
+    invalidate    = '0;
 
     cmd.id        = lookup_i.mshr_id;
     cmd.addr      = op.addr;
@@ -258,7 +281,7 @@ module kd_l2action
       SOURCE_FILL: begin
         tag_write             = 1'b1;
         write_way             = info_i.way;
-        write_entry           = new_entry(line_tag, 1'b0, info_i.sys, fill_dirty, epoch_i);
+        write_entry           = new_entry(line_tag, 1'b0, info_i.sys, fill_keeps_dirt, epoch_i);
         write_entry.journaled = lookup_i.hit_entry.journaled;
         fill_full             = !op.err && (!info_i.sys || info_i.fresh_sys);
         plru_touch_en         = 1'b1;
@@ -329,6 +352,44 @@ module kd_l2action
         end
       end
 
+      // Drain and walk ops, never replayed
+      SOURCE_MAINT: begin
+        dop_valid     = 1'b1;
+        dop.maint     = 1'b1;
+        dop.row       = row_of(set, op.way);
+        dop.rsp_count = '0;
+        if (op.maint inside {MAINT_SCAN_SYS, MAINT_SCAN_FLUSH, MAINT_SCAN_INVAL}) begin
+          scan = 1'b1;
+          for (int unsigned way = 0; way < L2_WAYS; way++) begin
+            scan_ways[way] = row_i[way].valid && row_i[way].dirty && (row_i[way].sys || maint_any);
+            invalidate[way] = maint_inval && row_i[way].valid && !row_i[way].dirty
+                && !lookup_i.locked[way];
+          end
+        end else if (maint_write) begin
+          // A line left without valid bytes is dropped unless an MSHR holds it
+          tag_write             = 1'b1;
+          write_way             = op.way;
+          write_entry           = maint_entry;
+          write_entry.dirty     = 1'b0;
+          write_entry.journaled = 1'b0;
+          if (!maint_locked && (maint_inval || !maint_entry.full)) begin
+            write_entry.valid = 1'b0;
+          end
+          take_wb   = 1'b1;
+          dop.read  = 1'b1;
+          dop.evict = 1'b1;
+        end else if (maint_entry.valid && (maint_entry.journaled || (maint_inval && !maint_locked)))
+        begin
+          tag_write             = 1'b1;
+          write_way             = op.way;
+          write_entry           = maint_entry;
+          write_entry.journaled = 1'b0;
+          if (maint_inval && !maint_locked) begin
+            write_entry.valid = 1'b0;
+          end
+        end
+      end
+
       default: ;
     endcase
 
@@ -337,6 +398,21 @@ module kd_l2action
     dop.evict_sys = lookup_i.victim_entry.sys;
     dop.evict_full = lookup_i.victim_entry.full
         && (!lookup_i.victim_entry.sys || lookup_i.victim_entry.epoch == epoch_i);
+
+    // A maintenance write-back takes the named way and not a victim
+    if (op.source == SOURCE_MAINT) begin
+      dop.evict_addr = line_of(slice_id_i, set, maint_entry.tag);
+      dop.evict_sys  = maint_entry.sys;
+      dop.evict_full = maint_entry.full && (!maint_entry.sys || maint_entry.epoch == epoch_i);
+    end
+
+    // A system release is handed to kd_journal from D2, after every older
+    // write-back has reached kd_evict
+    if (op.source == SOURCE_CORE && op.op == XOP_SYS_REL) begin
+      dop.rsp_count   = '0;
+      dop.rsp_err     = 1'b0;
+      dop.sys_release = 1'b1;
+    end
 
     // Journal an S and dirty line once
     journal_append = tag_write && write_entry.sys && write_entry.dirty && !write_entry.journaled;
@@ -361,5 +437,8 @@ module kd_l2action
   assign action_o.take_wb    = take_wb;
   assign action_o.count_hit  = count_hit && (op.source == SOURCE_CORE);
   assign action_o.count_miss = count_miss && (op.source == SOURCE_CORE);
+  assign action_o.scan       = scan;
+  assign action_o.scan_ways  = scan_ways;
+  assign action_o.invalidate = invalidate;
 
 endmodule

@@ -28,7 +28,12 @@ module kd_l2data
 
   output logic       mask_valid_o,
   output mshr_id_t   mask_id_o,
-  output byte_mask_t mask_o
+  output byte_mask_t mask_o,
+
+  output logic     maint_done_o,
+  output logic     rel_valid_o,
+  output core_id_t rel_src_o,
+  output src_tag_t rel_tag_o
 );
 
   function automatic line_data_t merge_bytes(line_data_t base, line_data_t over, byte_mask_t sel);
@@ -243,6 +248,12 @@ module kd_l2data
   assign mask_id_o    = d2_q.mshr;
   assign mask_o       = d2_old_mask_q;
 
+  // Maintenance markers and release hand-off
+  assign maint_done_o = d2_valid_q && d2_q.maint && d2_advance;
+  assign rel_valid_o  = d2_valid_q && d2_q.sys_release && d2_advance;
+  assign rel_src_o    = d2_q.rsp_dest[0].src;
+  assign rel_tag_o    = d2_q.rsp_dest[0].tag;
+
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
@@ -250,6 +261,8 @@ module kd_l2data
   `KD_ASSERT(ResponseHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `KD_ASSERT(SentInRange_A, d2_valid_q |-> d2_sent_q < d2_q.rsp_count || d2_q.rsp_count == '0)
   `KD_ASSERT(EvictHasDirt_A, wb_valid_o |-> wb_o.mask != '0)
+  `KD_ASSERT(ReleaseSilent_A,
+             d2_valid_q && d2_q.sys_release |-> d2_q.rsp_count == '0 && !d2_q.write)
   `KD_ASSERT(ReadBeforeMergeUse_A,
              d1_valid_q && d1_q.write && d1_q.mode == WRITE_MERGE && d1_q.be != '1 |-> d1_q.read)
 

@@ -206,8 +206,16 @@ module kd_l2slice
   logic          fill_err_valid;
   line_addr_t    fill_err_addr;
   logic          far_ready;
-  logic          maint_ready;
   logic          scrub_ready;
+  logic          maint_valid;
+  logic          maint_ready;
+  kd_l2_op_t     maint_op;
+  logic          scan_valid;
+  way_vec_t      scan_ways;
+  l2_set_t       scan_set;
+  logic          walk_clear;
+  mshr_vec_t     tag_current;
+  ops_ahead_t    ops_ahead;
 
   kd_l2tag u_tag (
     .clk_i             (clk_i),
@@ -224,9 +232,9 @@ module kd_l2slice
     .far_valid_i       (1'b0),
     .far_ready_o       (far_ready),
     .far_op_i          ('0),
-    .maint_valid_i     (1'b0),
+    .maint_valid_i     (maint_valid),
     .maint_ready_o     (maint_ready),
-    .maint_op_i        ('0),
+    .maint_op_i        (maint_op),
     .core_valid_i      (core_valid),
     .core_ready_o      (core_ready),
     .core_op_i         (core_op),
@@ -244,7 +252,7 @@ module kd_l2slice
     .mshr_info_id_o    (mshr_info_id),
     .mshr_info_i       (mshr_info),
     .mshr_free_i       (mshr_free),
-    .mshr_current_i    (mshr_current),
+    .mshr_current_i    (tag_current),
     .mshr_cmd_valid_o  (mshr_cmd_valid),
     .mshr_cmd_o        (mshr_cmd),
     .wb_lookup_addr_o  (wb_lookup_addr),
@@ -262,8 +270,16 @@ module kd_l2slice
     .stat_hit_o        (stat_hit_o),
     .stat_miss_o       (stat_miss_o),
     .fill_err_valid_o  (fill_err_valid),
-    .fill_err_addr_o   (fill_err_addr)
+    .fill_err_addr_o   (fill_err_addr),
+    .scan_valid_o      (scan_valid),
+    .scan_ways_o       (scan_ways),
+    .scan_set_o        (scan_set),
+    .ops_ahead_o       (ops_ahead)
   );
+
+  // A fill at P4 in the cycle of an invalidate must already see its current
+  // bit cleared, or it would install data read before the command as full
+  assign tag_current = walk_clear ? '0 : mshr_current;
 
   // --------------------------------------------------------------------------
   // Data stage and response queue
@@ -278,6 +294,14 @@ module kd_l2slice
   logic                                  mask_valid;
   mshr_id_t                              mask_id;
   byte_mask_t                            mask;
+  logic                                  maint_done;
+  logic                                  release_valid;
+  core_id_t                              release_src;
+  src_tag_t                              release_tag;
+  logic                                  ack_valid;
+  logic                                  ack_ready;
+  kd_xrsp_t                              ack;
+  logic                                  queue_ready;
 
   kd_l2data u_data (
     .clk_i       (clk_i),
@@ -295,8 +319,16 @@ module kd_l2slice
     .wb_o        (wb_alloc),
     .mask_valid_o(mask_valid),
     .mask_id_o   (mask_id),
-    .mask_o      (mask)
+    .mask_o      (mask),
+    .maint_done_o(maint_done),
+    .rel_valid_o (release_valid),
+    .rel_src_o   (release_src),
+    .rel_tag_o   (release_tag)
   );
+
+  // Release acknowledgements go ahead of the data stage, which simply stalls
+  assign ack_ready      = queue_ready;
+  assign data_rsp_ready = queue_ready && !ack_valid;
 
   kd_fifo #(
     .T    (kd_xrsp_t),
@@ -304,9 +336,9 @@ module kd_l2slice
   ) u_rsp_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (data_rsp_valid),
-    .in_ready_o (data_rsp_ready),
-    .in_data_i  (data_rsp),
+    .in_valid_i (ack_valid || data_rsp_valid),
+    .in_ready_o (queue_ready),
+    .in_data_i  (ack_valid ? ack : data_rsp),
     .out_valid_o(rsp_valid_o),
     .out_ready_i(rsp_ready_i),
     .out_data_o (rsp_o),
@@ -368,7 +400,7 @@ module kd_l2slice
     .fwd_rsp_valid_i (fwd_rsp_valid),
     .fwd_rsp_i       (fwd_rsp),
     .fwd_rsp_ok_i    (fwd_rsp_ok),
-    .epoch_adv_i     (epoch_adv)
+    .epoch_adv_i     (epoch_adv || walk_clear)
   );
 
   // --------------------------------------------------------------------------
@@ -380,10 +412,7 @@ module kd_l2slice
   kd_wr_req_t                            wr_req;
   logic                                  wr_rsp_valid;
   kd_wr_rsp_t                            wr_rsp;
-  // The drain snapshot has no reader until releases are executed
-  // verilator lint_off UNUSEDSIGNAL
   logic                                  wb_busy         [WB_ENTRIES];
-  // verilator lint_on UNUSEDSIGNAL
   logic                                  done_valid;
   kd_wr_rsp_t                            done;
   line_addr_t                            done_addr;
@@ -463,12 +492,50 @@ module kd_l2slice
   assign stat_wb_o = done_valid;
 
   // --------------------------------------------------------------------------
+  // Journal, release drains and walks
+  // --------------------------------------------------------------------------
+
+  kd_journal u_journal (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .slice_id_i         (slice_id_i),
+    .journal_limit_i    (journal_limit_i),
+    .journal_watermark_i(journal_watermark_i),
+    .flush_req_i        (flush_req_i),
+    .inval_req_i        (inval_req_i),
+    .walk_busy_o        (walk_busy_o),
+    .mshr_clear_o       (walk_clear),
+    .append_valid_i     (journal_valid),
+    .append_set_i       (journal_set),
+    .append_way_i       (journal_way),
+    .release_valid_i    (release_valid),
+    .release_src_i      (release_src),
+    .release_tag_i      (release_tag),
+    .maint_valid_o      (maint_valid),
+    .maint_ready_i      (maint_ready),
+    .maint_op_o         (maint_op),
+    .core_waiting_i     (core_valid),
+    .ops_ahead_i        (ops_ahead),
+    .wb_credits_i       (wb_credit_count),
+    .scan_valid_i       (scan_valid),
+    .scan_set_i         (scan_set),
+    .scan_ways_i        (scan_ways),
+    .maint_done_i       (maint_done),
+    .wb_busy_i          (wb_busy),
+    .wb_done_valid_i    (done_valid),
+    .wb_done_i          (done),
+    .ack_valid_o        (ack_valid),
+    .ack_ready_i        (ack_ready),
+    .ack_o              (ack)
+  );
+
+  // --------------------------------------------------------------------------
   // Error events
   // --------------------------------------------------------------------------
 
   // One event per kind waits here, so errors of different kinds in the same
   // cycle all reach the log. A repeat of a waiting kind adds nothing to it.
-  // Atomics and system fences are answered with err and logged as requests
+  // Atomics and system acquires are answered with err and logged as requests
   // the slice cannot perform.
   localparam int unsigned EventKinds = 3;
 
@@ -492,7 +559,7 @@ module kd_l2slice
   assign event_new[1]  = done_valid && done.err;
   assign event_addr[1] = done_addr;
   assign event_kind[1] = ERR_BRESP;
-  assign event_new[2]  = core_pass && (pass_op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ});
+  assign event_new[2]  = core_pass && (pass_op inside {XOP_ATOMIC, XOP_SYS_ACQ});
   assign event_addr[2] = pass_addr;
   assign event_kind[2] = ERR_REQUEST;
 
@@ -548,16 +615,13 @@ module kd_l2slice
   assign far_req_valid_o = 1'b0;
   assign far_req_o       = '0;
   assign far_rsp_ready_o = running_q;
-  assign walk_busy_o     = 1'b0;
 
-  // Journal, walk and far-atomic inputs have no consumer in this slice yet,
-  // and the occupancy counts are not needed.
+  // Far-atomic inputs have no consumer in this slice yet, and the occupancy
+  // count is not needed.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{journal_limit_i, journal_watermark_i, flush_req_i, inval_req_i,
-                           far_req_ready_i, far_rsp_valid_i, far_rsp_i, journal_valid,
-                           journal_set, journal_way, done.id, core_pass_slot, rsp_count,
-                           wb_credit_count, far_ready, maint_ready, scrub_ready};
+  assign unused_inputs = ^{far_req_ready_i, far_rsp_valid_i, far_rsp_i, core_pass_slot,
+                           rsp_count, far_ready, scrub_ready};
   // verilator lint_on UNUSEDSIGNAL
 
   // --------------------------------------------------------------------------

@@ -67,7 +67,12 @@ module kd_l2tag
   output logic       stat_hit_o,
   output logic       stat_miss_o,
   output logic       fill_err_valid_o,
-  output line_addr_t fill_err_addr_o
+  output line_addr_t fill_err_addr_o,
+
+  output logic       scan_valid_o,
+  output way_vec_t   scan_ways_o,
+  output l2_set_t    scan_set_o,
+  output ops_ahead_t ops_ahead_o
 );
 
   localparam l2_set_t LastSet = l2_set_t'(L2_SETS - 1);
@@ -411,6 +416,7 @@ module kd_l2tag
     .alloc_found_i    (alloc_found),
     .alloc_id_i       (alloc_id),
     .wb_credit_avail_i(wb_credit_avail_i),
+    .row_i            (p3_row_q),
     .action_o         (action)
   );
 
@@ -418,6 +424,14 @@ module kd_l2tag
     next_row = p3_row_q;
     if (action.tag_write) begin
       next_row[action.way] = action.entry;
+    end
+    for (int unsigned way = 0; way < L2_WAYS; way++) begin
+      if (action.scan) begin
+        next_row[way].journaled = 1'b0;
+      end
+      if (action.invalidate[way]) begin
+        next_row[way].valid = 1'b0;
+      end
     end
   end
 
@@ -450,6 +464,11 @@ module kd_l2tag
     end
   end
 
+  // A scan rewrites the whole row
+  logic p4_row_write;
+
+  assign p4_row_write = p4_action_q.tag_write || p4_action_q.scan;
+
   // A fill installs full only if no epoch advance has cleared its current bit
   // by the time of the write, so the bit is read here and not at P2.
   assign fill_current = mshr_current_i[p4_action_q.cmd.id];
@@ -462,7 +481,7 @@ module kd_l2tag
     plru_wdata = p4_plru_q;
     // The row read in P1 is still the set's state, so a PLRU touch rewrites
     // the tags unchanged
-    tag_we     = p4_valid_q && (p4_action_q.tag_write || p4_action_q.plru_touch) && advance;
+    tag_we     = p4_valid_q && (p4_row_write || p4_action_q.plru_touch) && advance;
     tag_waddr  = p4_set_q;
     if (init_busy_q) begin
       tag_wdata  = '0;
@@ -485,17 +504,35 @@ module kd_l2tag
   assign fill_err_addr_o  = p4_addr_q;
 
   // --------------------------------------------------------------------------
+  // Maintenance results
+  // --------------------------------------------------------------------------
+
+  // A maintenance op offered now reaches P3 behind at most these ops
+  always_comb begin
+    ops_ahead_o = ops_ahead_t'(p1_valid_q) + ops_ahead_t'(p2_valid_q);
+    ops_ahead_o = ops_ahead_o + ops_ahead_t'(p3_valid_q);
+  end
+
+  always_comb begin
+    scan_valid_o = p4_valid_q && p4_action_q.scan && advance;
+    scan_ways_o  = p4_action_q.scan_ways;
+    scan_set_o   = p4_set_q;
+  end
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
   logic sets_apart;
   logic victim_taken;
+  logic p3_maint;
   logic p3_internal;
   logic own_way;
 
   assign victim_taken = p3_valid_q && p3_op_q.source == SOURCE_CORE && action.tag_write
       && !p3_lookup_q.hit;
   assign p3_internal = p3_valid_q && p3_op_q.source inside {SOURCE_FILL, SOURCE_TARGET};
+  assign p3_maint = p3_valid_q && p3_op_q.source == SOURCE_MAINT;
   assign own_way = (p3_lookup_q.hit_way == p3_info_q.way);
 
   assign sets_apart = !(p1_valid_q && p2_valid_q && p1_set == p2_set)
@@ -515,5 +552,11 @@ module kd_l2tag
   `KD_ASSERT(MshrLineResident_A, p3_valid_q && p3_lookup_q.mshr_hit |-> p3_lookup_q.hit && own_way)
   `KD_ASSERT(CreditForEvict_A, wb_credit_take_o |-> wb_credit_avail_i)
   `KD_ASSERT(NoTagWriteInInit_A, init_busy_q |-> !(p4_valid_q && p4_action_q.tag_write))
+  `KD_ASSERT(MaintNoReplay_A, p3_maint |-> !action.replay && action.dop_valid && action.dop.maint)
+  `KD_ASSERT(MaintHasCredit_A, p3_maint && action.take_wb |-> wb_credit_avail_i)
+  `KD_ASSERT(
+      MaintKeepsMshrWay_A,
+      p3_maint && action.tag_write && !action.entry.valid |-> !p3_lookup_q.locked[action.way])
+  `KD_ASSERT(MaintNoAppend_A, p3_maint |-> !action.journal)
 
 endmodule
