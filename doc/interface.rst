@@ -674,9 +674,10 @@ Far-atomic error                     The atomic's response has ``err``          
 APB access to an unmapped address    ``PSLVERR``                                  none
 ===================================  ===========================================  ===========
 
-A system release may also complete with ``err`` when another write of a slice
-fails while the release is waiting there. An error response does not stop the
-block. Later requests are served normally, and a later load of a line whose
+A slice does not know whose bytes a failed write carried. After a write
+error, the next system release of every core completes with ``err`` at that
+slice, even if the failed write held none of its bytes. An error response does
+not stop the block. Later requests are served normally, and a later load of a line whose
 read failed reads memory again.
 
 11 Concurrent Requests

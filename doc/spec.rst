@@ -530,8 +530,8 @@ as if it were full and fresh, whatever its F and E. A re-issued target must
 never miss and rejoin the list behind later targets (Kaduna-L2 Protocol
 Models, section 7.4). The entry keeps its way locked until its list is empty
 and keeps taking joins until then. An invalidate walk leaves a locked way
-alone, and the scrubber only clears its F (section 5.9). Drains and flush
-walks may still write back its dirty bytes.
+alone, and the scrubber only clears its F (section 5.9). Drains and walks
+still write back its dirty bytes (section 5.7).
 
 The lifetime of an entry outside the memory latency (allocation to AR
 handshake, last R beat to free, free to reallocation) is budgeted at 12
@@ -598,35 +598,94 @@ listed in the Kaduna-L2 Interface Specification, section 7.
 5.7 Journal and Release
 -----------------------
 
-The journal holds up to ``JOURNAL_DEPTH`` (1,024) set and way pairs per slice.
-Whenever any op (load, store, atomic, join, fill or re-issued target) leaves a
-line valid, S and dirty with J clear, the slice appends the line to the
-journal and sets J. A device-scope store followed by a system-scope load of
-the same line is therefore journaled too, and the journal and the tag walk
-agree on what a release writes (Kaduna-L2 Protocol Models, section 7.2).
+The journal (``kd_journal``) holds up to ``JOURNAL_DEPTH`` (1,024) set and way
+pairs per slice in a ``kd_ram_1r1w``. Whenever any op (load, store, atomic,
+join, fill or re-issued target) leaves a line valid, S and dirty with J clear,
+P4 sets J and appends the line. A device-scope store followed by a
+system-scope load of the same line is therefore journaled too, and the journal
+and the tag walk agree on what a release writes (Kaduna-L2 Protocol Models,
+section 7.2).
 
-When the journal holds ``JOURNAL_LIMIT`` entries, the overflow flag is set
-instead of appending, and later appends are dropped until the next walk. When
-it holds ``JOURNAL_WATERMARK`` entries (0 disables this), the slice starts a
-drain with no release waiting, so that lines reach memory early and fewer
-releases fall back to the walk.
+When the journal holds ``JOURNAL_LIMIT`` entries, an append sets the overflow
+flag instead, and later appends are dropped until the next walk. A
+``JOURNAL_LIMIT`` above ``JOURNAL_DEPTH`` counts as ``JOURNAL_DEPTH``. A line
+whose append is dropped still gets J, and the walk clears it. When the
+journal holds ``JOURNAL_WATERMARK`` entries (0 disables this), the slice
+starts a drain with no release waiting, so that lines reach memory early and
+fewer releases fall back to the walk.
 
-The slice serves releases one drain at a time. A drain starts with a snapshot
-of the journal tail, or with a full tag walk when the overflow flag is set. The
-walk clears the journal and the flag when it starts, so lines dirtied behind it
-are journaled again. It also clears J on every way it visits, whether or not
-it writes the way back, because no journal entry is left for any of them. For
-each entry the drain sends a write-back op down the pipeline. If the way is
-valid, S and D, its data and mask go to ``kd_evict`` and D, J and the mask are
-cleared in the same op, so a store to the line cannot fall between the read
-and the clear. A way whose line has changed since it was journaled is still
-correct to write back, and a clean way is skipped. A partial line with no MSHR
-is invalidated after its write-back, because it has no valid bytes left. After
-the last entry, the drain takes a snapshot of the occupied ``kd_evict``
-entries (``busy_o``) and is complete when all of them have retired. Every
-release that arrived before the drain started is then acknowledged, with
-``err`` set if one of those entries retired with an error. Releases that
-arrive later wait for the next drain.
+A system release (``XOP_SYS_REL``) passes the ingress and P0 to P3 like any
+core request, with no state change, and goes down the data stage as an op
+with no bank access and no response. At D2 it is handed to ``kd_journal`` with
+its core and tag. Because the data stage is in order, the write-back of every
+older op has reached ``kd_evict`` by then. A core has at most one release open
+at a slice (section 3.5), so ``kd_journal`` keeps one waiting bit and one tag
+per core.
+
+The slice runs one pass at a time. A pass starts when none is running and a
+release waits, the watermark is reached or a command is pending (section
+5.8). It is a drain of the journal, or a full tag walk when the overflow flag
+is set or a command is pending. Every release waiting when a pass starts is
+served by that pass, and releases that arrive later wait for the next one.
+
+A drain takes a snapshot of the journal tail and reads the entries up to it,
+one per cycle, into a three-entry offer queue. A read starts only when its
+entry is sure of a place in the queue, so the RAM data is never held. Each
+entry becomes one way op (``MAINT_DRAIN``) with the set in its address and the
+way in ``way``. The following table gives what a way op does at P3 to the
+named way, with the tag row read in P1.
+
+========================  ==========================================================
+Way                       Action
+========================  ==========================================================
+Valid, dirty and S, or    Data and mask are read in D0 and sent to ``kd_evict`` from
+dirty at all for          D2 (one write-back credit). D and J are cleared in the tag
+``MAINT_FLUSH`` and       write of the same op, so a store to the line cannot fall
+``MAINT_INVAL``           between the read and the clear. V is cleared too when no
+                          MSHR holds the way and the line is not full or the op is
+                          ``MAINT_INVAL``
+Valid and clean           J is cleared. ``MAINT_INVAL`` also clears V when no MSHR
+                          holds the way
+Invalid                   Nothing
+========================  ==========================================================
+
+A way whose line has changed since it was journaled is still correct to write
+back. The mask row is not cleared, because no unit reads the mask of a line
+whose D is clear. A partial line has no valid bytes left after its
+write-back, so it is invalidated, unless an MSHR holds it. An entry that holds
+the way takes the drained bytes from the data array at its fill under its
+merge mask, as before, but the fill installs them dirty only when D is still
+set. Otherwise memory would receive them a second time with the next
+write-back of the line.
+
+A walk sends one scan op per set (``MAINT_SCAN_SYS``, ``MAINT_SCAN_FLUSH`` or
+``MAINT_SCAN_INVAL``), so each tag row is read once. The scan clears J on
+every way of the row, clears V on every clean way that no MSHR holds when the
+walk is an invalidate, and returns from P4 the ways that need a write-back:
+valid, dirty and S for a release walk, valid and dirty otherwise.
+``kd_journal`` keeps up to four scan results and sends one way op
+(``MAINT_DRAIN``, ``MAINT_FLUSH`` or ``MAINT_INVAL``) for each returned way.
+A scan is started only while its result is sure of a place among the four.
+The walk clears the journal and the overflow flag when it starts, and drops
+an append in that cycle, so lines dirtied behind it are journaled again and
+every line journaled before it is visited. A store between the scan of a set
+and its way op only causes a second journal entry, which finds the line clean.
+
+Every maintenance op leaves D2 as an empty data op, and ``kd_journal`` counts
+the ops between P0 and D2. When the last op of a pass has left D2, every
+write-back of the pass and of every older op is in ``kd_evict``. The pass then
+takes a snapshot of the occupied entries (``busy_o``) and is complete when all
+of them have retired (``done_valid_o``). The releases that the pass serves are
+then acknowledged with ``XRSP_FENCE``, one per cycle. The acknowledgements
+enter the response queue ahead of the data stage, which stalls for the cycle.
+
+A maintenance op has priority 3 (section 5.2) and passes the set-conflict
+check like any op. It is never replayed, so a way op is offered only when the
+write-back credit count is larger than the number of ops in P1 to P3
+(``ops_ahead_o``), each of which may take one credit before it. Scan ops need
+no credit. In the cycle after ``kd_l2tag`` takes a maintenance op,
+``kd_journal`` offers nothing if a core request waits at the ingress, so core
+requests keep at least every other pipeline slot during a pass.
 
 The budget for 64 lines per slice is about 10 cycles to reach the slices, one
 pipeline op and one or two W beats per line, 32 write ids at 80 cycles of
@@ -636,14 +695,28 @@ against the 400 required.
 5.8 Flush and Invalidate Walks
 ------------------------------
 
-A ``flush_req_i`` pulse starts a tag walk that writes back every dirty way,
-whether S or not, in the same way as a release walk. An ``inval_req_i`` pulse
-starts a walk that first clears the current bit of every MSHR, as an epoch
-advance does, without changing the epoch. It writes back every dirty way and
-invalidates every way that no MSHR holds. A way held by an MSHR is left to its
-entry, which then installs its fill not full. Walk ops have the priority of
-release ops. ``walk_busy_o`` is high from the cycle after the pulse until the
-walk has finished and every ``kd_evict`` entry occupied at its end has retired.
+A ``flush_req_i`` or ``inval_req_i`` pulse is held pending in ``kd_journal``
+until the running pass has finished. A flush walk writes back every dirty
+way, whether S or not. An invalidate walk writes back every dirty way and
+invalidates every way that no MSHR holds. A pending invalidate takes
+precedence over a pending flush and serves it too. Both walks clear the
+journal as a release walk does, and they also serve the releases waiting when
+they start.
+
+In the cycle of the ``inval_req_i`` pulse the slice clears the current bit of
+every MSHR, as an epoch advance does, without changing the epoch. The current
+bits that P4 reads are forced to zero in the same cycle, so a fill installed
+then is not full either. A way held by an MSHR is left to its entry, which
+installs its fill not full. Its dirty bytes are still written back.
+
+``walk_busy_o`` is high from the cycle after the pulse until the walk has
+finished and every ``kd_evict`` entry occupied at its end has retired.
+
+Core requests are served during a walk. They share the pipeline with the
+walk ops as section 5.7 describes, and they may also wait on the set-conflict
+check behind a scan. A line written after the walk has visited its set may
+stay dirty after a flush, and a line filled after that may stay valid after an
+invalidate.
 
 5.9 Epoch and Scrubber
 ----------------------
@@ -753,9 +826,9 @@ Read error                   ``kd_axi``              The fill carries ``err``. T
                                                      and no effect, and the entry is freed. The L1
                                                      delivers such a response but never installs it.
                                                      ``ERR_RRESP``
-Write error                  ``kd_axi``              The entry retires as done with ``err``. A drain
-                                                     that waited on it acknowledges its releases with
-                                                     ``err``. ``ERR_BRESP``
+Write error                  ``kd_axi``              The entry retires as done with ``err``. The next
+                                                     release acknowledgement of every core at that
+                                                     slice carries ``err``. ``ERR_BRESP``
 Far-atomic error             ``kd_atomic``           The atomic is answered with ``err``. ``ERR_FAR``
 ===========================  ======================  ====================================================
 
@@ -763,8 +836,15 @@ Malformed requests never reach a slice from the L1, so they are answered in
 the core group and are not logged. A slice logs ``ERR_REQUEST`` for a request
 that it has accepted and cannot perform, when the request passes P3 at the
 ingress head. This covers a malformed atomic, which the L1 never sends, and,
-while a slice is built without ``kd_atomic``, ``kd_journal`` and ``kd_epoch``,
-every atomic and every system fence.
+while a slice is built without ``kd_atomic`` and ``kd_epoch``, every atomic
+and every system acquire.
+
+A slice cannot tell which core's bytes a failed write carried, so
+``kd_journal`` marks every core when an entry of ``kd_evict`` retires with
+``err``. The next ``XRSP_FENCE`` that it sends to a marked core carries
+``err`` and clears the mark. A release whose own write-backs fail is always
+told, because its pass waits for them, and a release may also be told of a
+failure of another core's line.
 
 8 Reset
 =======
@@ -907,9 +987,9 @@ Port                                                      Dir      Description
 9.4 Slice Lookup Pipeline
 -------------------------
 
-``kd_l2tag`` takes one op per cycle into P1 from three sources, fills first,
-then re-issued targets, then core requests. An op is taken in the cycle its
-ready is asserted. The following table lists the op source ports.
+``kd_l2tag`` takes one op per cycle into P1 from the sources of section 5.2 in
+their priority order. An op is taken in the cycle its ready is asserted. The
+following table lists the op source ports.
 
 ==================  ===  ================  ==============================================
 Port                Dir  Type              Description
@@ -921,6 +1001,9 @@ Port                Dir  Type              Description
 ``target_valid_i``  in   logic             A re-issued target is offered by ``kd_mshr``
 ``target_ready_o``  out  logic             Target taken into P1
 ``target_op_i``     in   ``kd_l2_op_t``    Target fields, payload and MSHR index
+``maint_valid_i``   in   logic             A drain or walk op is offered by ``kd_journal``
+``maint_ready_o``   out  logic             Maintenance op taken into P1
+``maint_op_i``      in   ``kd_l2_op_t``    Kind (``maint``), set in ``addr``, and ``way``
 ``core_valid_i``    in   logic             The ingress holds an unissued request
 ``core_ready_o``    out  logic             Request taken into P1
 ``core_op_i``       in   ``kd_l2_op_t``    Request with its ingress slot
@@ -976,8 +1059,9 @@ Port                     Dir  Type               Description
 
 The remaining outputs of ``kd_l2tag`` feed the data stage, the journal and the
 slice events, as the following table shows. Every core load or store is
-counted once, at P4. Atomics and system fences are not counted while the slice
-answers them with ``ERR_REQUEST`` (section 7).
+counted once, at P4. System releases are not counted, and atomics and system
+acquires are not counted while the slice answers them with ``ERR_REQUEST``
+(section 7).
 
 ======================  ===  =================  ==============================================
 Port                    Dir  Type               Description
@@ -995,6 +1079,10 @@ Port                    Dir  Type               Description
                                                 MSHR, or found its line absent
 ``fill_err_valid_o``    out  logic              A fill with a read error has passed P4
 ``fill_err_addr_o``     out  ``line_addr_t``    Line of that fill
+``scan_valid_o``        out  logic              A scan op has passed P4
+``scan_set_o``          out  ``l2_set_t``       Set of that scan
+``scan_ways_o``         out  ``way_vec_t``      Ways of the set that need a way op
+``ops_ahead_o``         out  ``ops_ahead_t``    Ops in P1 to P3
 ======================  ===  =================  ==============================================
 
 9.5 Slice Data Stage
@@ -1021,6 +1109,10 @@ Port                Dir  Type                Description
 ``mask_valid_o``    out  logic               Merge mask for an entry waiting on it
 ``mask_id_o``       out  ``mshr_id_t``       That entry
 ``mask_o``          out  ``byte_mask_t``     Dirty mask of the line
+``maint_done_o``    out  logic               A maintenance op has left D2
+``rel_valid_o``     out  logic               A system release has left D2
+``rel_src_o``       out  ``core_id_t``       Core of that release
+``rel_tag_o``       out  ``src_tag_t``       Source tag of that release
 ==================  ===  ==================  ==============================================
 
 9.6 Write-Back Buffer
@@ -1065,3 +1157,31 @@ Port                                                       Dir   Description
 ``wr_rsp_valid_o``, ``wr_rsp_o``                           out   One pulse per B response (``kd_wr_rsp_t``)
 ``m_axi_*``                                                both  AXI4 master channels
 =========================================================  ====  ========================================================
+
+9.8 Journal
+-----------
+
+The following table lists the ports of ``kd_journal``.
+
+=======================================================  ====  ======================================================
+Port                                                     Dir   Description
+=======================================================  ====  ======================================================
+``slice_id_i``                                           in    ``slice_id_t``, for the addresses of maintenance ops
+``journal_limit_i``, ``journal_watermark_i``             in    ``journal_count_t`` from ``kd_csr``
+``flush_req_i``, ``inval_req_i``                         in    Pulse, start a flush or invalidate walk
+``walk_busy_o``                                          out   A command is pending or its walk is running
+``mshr_clear_o``                                         out   Clear every MSHR current bit, in the cycle of
+                                                               ``inval_req_i``
+``append_valid_i``, ``append_set_i``, ``append_way_i``   in    Journal append from P4 (``journal_valid_o``)
+``release_valid_i``, ``release_src_i``,                  in    System release from D2 (``rel_valid_o``)
+``release_tag_i``
+``maint_valid_o``, ``maint_ready_i``, ``maint_op_o``     out   Maintenance op to ``kd_l2tag``
+``core_waiting_i``                                       in    The ingress holds an unissued request
+``ops_ahead_i``                                          in    Ops in P1 to P3
+``wb_credits_i``                                         in    Write-back credits held
+``scan_valid_i``, ``scan_set_i``, ``scan_ways_i``        in    Scan result from P4
+``maint_done_i``                                         in    A maintenance op has left D2
+``wb_busy_i`` [WB_ENTRIES]                               in    Occupied ``kd_evict`` entries
+``wb_done_valid_i``, ``wb_done_i``                       in    Entry retired, with ``err``
+``ack_valid_o``, ``ack_ready_i``, ``ack_o``              out   ``XRSP_FENCE`` to the response queue
+=======================================================  ====  ======================================================
