@@ -657,8 +657,11 @@ task automatic test_uc6_overflow();
   wait_idle("kernel over the journal limit");
   check_no_writes("before the walk");
   release_from(CORES - 1);
-  $display("[%0d] walk release answered in %0d cycles", env.cycle, last_release_cycles());
   check_writes("release after the overflow");
+
+  // A walk issues at least one op per set, which a drain of these lines
+  // would not need
+  require("walk release cycles", last_release_cycles(), L2_SETS);
 
   // Fewer lines than the limit, half of them already written back once
   for (int unsigned core = 0; core < CORES; core++) begin
@@ -712,7 +715,8 @@ task automatic test_sys_load_journal_release();
 endtask
 
 // A partial system store accepted at offsets around its line's first read
-// beat, then a system release from another core
+// beat, then a system release from another core. Then the same with the read
+// data held and the release from the storing core.
 task automatic test_release_fill_store(int unsigned span);
   kd_tb_random       random;
   kd_tb_timed_stream loader;
@@ -727,6 +731,7 @@ task automatic test_release_fill_store(int unsigned span);
   int unsigned       covered;
   bit                offsets    [int];
   bit                same_core;
+  int unsigned       releases;
 
   random = random_for(33);
   number = 700;
@@ -776,6 +781,38 @@ task automatic test_release_fill_store(int unsigned span);
   $display("store acceptance covered %0d of %0d offsets around the first read beat", covered,
            2 * span - 7);
   require("offsets covered", longint'(covered), longint'(2 * span - 7));
+
+  // With the read data held, the store and a release of its own core wait
+  // for the fill
+  for (int round = 0; round < 4; round++) begin
+    line                 = fresh_line(number++);
+    mask                 = sparse_mask(random);
+    data                 = random.line_data();
+    env.hold_reads[line] = 1'b1;
+    loader               = new();
+    loader.add(load_op(line, (round % 2 == 0) ? SCOPE_SYS : SCOPE_DEV), env.cycle + 2);
+    env.streams[CORES-1] = loader;
+    do begin
+      @(negedge clk_i);
+    end while (!directed_reads.exists(
+        line
+    ));
+    storer = new();
+    storer.add(store_op(line, SCOPE_SYS, mask, data), env.cycle + 1 + round * 20);
+    storer.add(fence_op(FENCE_REL, SCOPE_SYS), env.cycle + 1 + round * 20);
+    releases       = env.releases.size();
+    env.streams[0] = storer;
+    repeat (300) @(negedge clk_i);
+    if (env.releases.size() != releases) begin
+      env.fail($sformatf("release answered while the fill of line 0x%09h was held", line));
+    end
+    env.hold_reads.delete(line);
+    settle();
+    check_writes($sformatf("release behind a held fill, round %0d", round));
+    load_line(CORES - 1, line, SCOPE_SYS, seen);
+    expect_line("system load after the held fill", line, seen, merged(
+                kd_ref_memory::pattern(line), mask, data));
+  end
 endtask
 
 // A dirty partial line is evicted while a system release runs, with the
