@@ -360,7 +360,7 @@ function automatic int last_release_cycles();
   return answer.answered - answer.accepted;
 endfunction
 
-// Bytes whose write failed since the last check are excused from memory
+// Bytes of failed writes since a cycle
 function automatic byte_mask_t lost_since(line_addr_t line, int since);
   byte_mask_t lost;
   lost = '0;
@@ -537,7 +537,7 @@ function automatic void check_run_writes(string what, bit flushed);
            release_shadow.num());
 endfunction
 
-// Stores of every line of lines from the cores in turn, at one scope
+// Stores spread over the cores
 task automatic store_lines(kd_tb_random random, line_addr_t lines[$], kd_scope_e scope,
                            string what);
   kd_tb_op_t ops[CORES][$];
@@ -551,8 +551,7 @@ task automatic store_lines(kd_tb_random random, line_addr_t lines[$], kd_scope_e
   wait_idle(what);
 endtask
 
-// Every core loads every line at device and system scope, checked by the
-// reference model
+// Loads from every core
 task automatic load_everywhere(line_addr_t lines[$], string what);
   kd_tb_op_t ops[$];
   for (int unsigned core = 0; core < CORES; core++) begin
@@ -687,8 +686,8 @@ task automatic test_uc6_overflow();
   require("bytes confirmed by releases", env.model.release_bytes, first.size());
 endtask
 
-// Review row 14: a dirty line made system-shareable by a load must be
-// written by the next release, with or without a later system store
+// A dirty line made system-shareable by a load must be written by the next
+// release, with or without a later system store
 task automatic test_sys_load_journal_release();
   kd_tb_random random;
   line_addr_t  line;
@@ -1156,7 +1155,7 @@ task automatic test_release_bresp_mix(int unsigned requests);
   require("lost bytes", env.model.lost_bytes, 1);
 endtask
 
-// REL_COUNT, REL_TOTAL and REL_MAX against the releases seen at the ports
+// Release counters against the ports
 task automatic test_release_counters(int unsigned requests);
   kd_tb_release_stream streams      [CORES];
   line_addr_t          shared       [    $];
