@@ -14,58 +14,66 @@ module tb_l2slice_bringup;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam slice_id_t SliceId = slice_id_t'(SLICES - 1);
 
-  string       test_name;
-  int unsigned seed;
-  int unsigned rsp_ready_pct;
-  int unsigned ar_ready_pct;
-  int unsigned aw_ready_pct;
-  int unsigned w_ready_pct;
-  int unsigned read_lat_min;
-  int unsigned read_lat_max;
-  int unsigned write_lat_min;
-  int unsigned write_lat_max;
-  int unsigned op_count;
-  int unsigned random_sets;
-  int unsigned random_extra;
+  string          test_name;
+  int unsigned    seed;
+  int unsigned    rsp_ready_pct;
+  int unsigned    ar_ready_pct;
+  int unsigned    aw_ready_pct;
+  int unsigned    w_ready_pct;
+  int unsigned    read_lat_min;
+  int unsigned    read_lat_max;
+  int unsigned    write_lat_min;
+  int unsigned    write_lat_max;
+  int unsigned    op_count;
+  int unsigned    random_sets;
+  int unsigned    random_extra;
+  int unsigned    bresp_err_pct;
+  int unsigned    release_pct;
+  int unsigned    command_pct;
+  int unsigned    max_release;
 
   // --------------------------------------------------------------------------
   // Design under test
   // --------------------------------------------------------------------------
 
-  logic        clk;
-  logic        rst_n;
-  logic        req_valid;
-  kd_xreq_t    req;
-  logic        req_credit;
-  logic        rsp_valid;
-  logic        rsp_ready;
-  kd_xrsp_t    rsp;
-  logic        aw_valid;
-  logic        aw_ready;
-  kd_axi_aw_t  aw;
-  logic        w_valid;
-  logic        w_ready;
-  kd_axi_w_t   w;
-  logic        b_valid;
-  logic        b_ready;
-  kd_axi_b_t   b;
-  logic        ar_valid;
-  logic        ar_ready;
-  kd_axi_ar_t  ar;
-  logic        r_valid;
-  logic        r_ready;
-  kd_axi_r_t   r;
-  logic        far_req_valid;
-  kd_far_req_t far_req;
-  logic        far_rsp_ready;
-  logic        init_done;
-  logic        walk_busy;
-  logic        stat_hit;
-  logic        stat_miss;
-  logic        stat_wb;
-  logic        err_valid;
-  kd_err_e     err_kind;
-  paddr_t      err_addr;
+  logic           clk;
+  logic           rst_n;
+  logic           req_valid;
+  kd_xreq_t       req;
+  logic           req_credit;
+  logic           rsp_valid;
+  logic           rsp_ready;
+  kd_xrsp_t       rsp;
+  logic           aw_valid;
+  logic           aw_ready;
+  kd_axi_aw_t     aw;
+  logic           w_valid;
+  logic           w_ready;
+  kd_axi_w_t      w;
+  logic           b_valid;
+  logic           b_ready;
+  kd_axi_b_t      b;
+  logic           ar_valid;
+  logic           ar_ready;
+  kd_axi_ar_t     ar;
+  logic           r_valid;
+  logic           r_ready;
+  kd_axi_r_t      r;
+  logic           far_req_valid;
+  kd_far_req_t    far_req;
+  logic           far_rsp_ready;
+  logic           init_done;
+  logic           flush_req;
+  logic           inval_req;
+  journal_count_t journal_limit;
+  journal_count_t journal_watermark;
+  logic           walk_busy;
+  logic           stat_hit;
+  logic           stat_miss;
+  logic           stat_wb;
+  logic           err_valid;
+  kd_err_e        err_kind;
+  paddr_t         err_addr;
 
   kd_l2slice dut (
     .clk_i              (clk),
@@ -99,10 +107,10 @@ module tb_l2slice_bringup;
     .far_rsp_ready_o    (far_rsp_ready),
     .far_rsp_i          ('0),
     .init_done_o        (init_done),
-    .journal_limit_i    (journal_count_t'(JOURNAL_DEPTH)),
-    .journal_watermark_i('0),
-    .flush_req_i        (1'b0),
-    .inval_req_i        (1'b0),
+    .journal_limit_i    (journal_limit),
+    .journal_watermark_i(journal_watermark),
+    .flush_req_i        (flush_req),
+    .inval_req_i        (inval_req),
     .walk_busy_o        (walk_busy),
     .stat_hit_o         (stat_hit),
     .stat_miss_o        (stat_miss),
@@ -136,7 +144,27 @@ module tb_l2slice_bringup;
     logic          err;
     logic          check_data;
     line_data_t    data;
+    logic          is_release;
+    line_addr_t    line;
   } expect_t;
+
+  // Stores per line in order, with their scope, and how often each byte was
+  // stored and written to memory
+  typedef int unsigned lane_count_t[LINE_BYTES];
+
+  logic        store_sys        [line_addr_t] [          $];
+  lane_count_t stores_seen      [line_addr_t];
+  lane_count_t writes_seen      [line_addr_t];
+  byte_mask_t  sys_bytes        [line_addr_t];
+  int unsigned release_seen     [  src_tag_t] [line_addr_t];
+  logic        release_open     [      CORES];
+  logic        error_since      [      CORES];
+  int unsigned releases_done;
+  int unsigned releases_err;
+  int unsigned bresp_errors;
+  int unsigned walk_writes;
+  int unsigned walks;
+  logic        lost_lines       [line_addr_t];
 
   expect_t     expected         [  src_tag_t];
   logic        bad_lines        [line_addr_t];
@@ -240,6 +268,8 @@ module tb_l2slice_bringup;
     entry.err        = 1'b0;
     entry.check_data = 1'b1;
     entry.data       = '0;
+    entry.is_release = 1'b0;
+    entry.line       = line;
     unique case (op)
       XOP_READ: begin
         entry.kind = XRSP_DATA;
@@ -256,6 +286,17 @@ module tb_l2slice_bringup;
           stored_ever[line] = (stored_ever.exists(line) ? stored_ever[line] : '0) | be;
           store_data[line].push_back(data);
           store_mask[line].push_back(be);
+          store_sys[line].push_back(scope == SCOPE_SYS);
+          if (!stores_seen.exists(line)) begin
+            stores_seen[line] = '{default: 0};
+            writes_seen[line] = '{default: 0};
+          end
+          for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+            stores_seen[line][lane] += 32'(be[lane]);
+          end
+          if (scope == SCOPE_SYS) begin
+            sys_bytes[line] = (sys_bytes.exists(line) ? sys_bytes[line] : '0) | be;
+          end
         end
       end
       XOP_ATOMIC: begin
@@ -263,15 +304,23 @@ module tb_l2slice_bringup;
         entry.err        = 1'b1;
         entry.check_data = 1'b0;
       end
+      XOP_SYS_REL: begin
+        entry.kind                = XRSP_FENCE;
+        entry.is_release          = 1'b1;
+        release_open[request.src] = 1'b1;
+        foreach (sys_bytes[sys_line]) begin
+          release_seen[tag][sys_line] = store_data[sys_line].size();
+        end
+      end
       default: begin
         entry.kind = XRSP_FENCE;
         entry.err  = 1'b1;
       end
     endcase
     expected[tag] = entry;
-    if (op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ}) begin
+    if (op inside {XOP_ATOMIC, XOP_SYS_ACQ}) begin
       refused_lines[line] = 1'b1;
-    end else begin
+    end else if (op != XOP_SYS_REL) begin
       counted++;
     end
     if (verbose) $display("[%0d] send tag %0d", cycle, tag);
@@ -331,6 +380,128 @@ module tb_l2slice_bringup;
   endtask
 
   // --------------------------------------------------------------------------
+  // Releases and commands
+  // --------------------------------------------------------------------------
+
+  // A release covers every byte stored at system scope before it was sent.
+  // Memory must hold that store's value or the value of a later store.
+  function automatic void check_release(src_tag_t tag, core_id_t core, logic err);
+    releases_done++;
+    release_open[core] = 1'b0;
+    error_since[core]  = 1'b0;
+    if (err) begin
+      releases_err++;
+      if (bresp_errors == 0) begin
+        fail($sformatf("release tag %0d answered with err and no write error", tag));
+      end
+    end else begin
+      // A line whose write failed once may stay old in memory, and that
+      // failure was reported to an earlier acknowledgement
+      foreach (release_seen[tag][line]) begin
+        line_data_t held;
+        if (lost_lines.exists(line)) continue;
+        held = memory_line(line);
+        for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+          int   last_sys;
+          logic found;
+          last_sys = -1;
+          for (int index = 0; index < int'(release_seen[tag][line]); index++) begin
+            if (store_sys[line][index] && store_mask[line][index][lane]) last_sys = index;
+          end
+          found = (last_sys < 0);
+          for (int index = last_sys; !found && index < store_data[line].size(); index++) begin
+            found = store_mask[line][index][lane]
+                && store_data[line][index][lane*8+:8] == held[lane*8+:8];
+          end
+          if (!found) begin
+            fail($sformatf(
+                 "release tag %0d: line %h byte %0d is %h in memory, older than its system store",
+                 tag,
+                 line,
+                 lane,
+                 held[lane*8+:8]
+                 ));
+          end
+        end
+      end
+    end
+    release_seen.delete(tag);
+  endfunction
+
+  function automatic logic stores_open();
+    if (pending.size() != 0) return 1'b1;
+    foreach (expected[tag]) begin
+      if (expected[tag].kind == XRSP_ACK) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Sent once every store is acknowledged, from a core with no release open
+  task automatic system_release();
+    logic free;
+    while (stores_open()) @(posedge clk);
+    do begin
+      free = 1'b0;
+      for (int unsigned step = 0; step < CORES && !free; step++) begin
+        if (release_open[core_id_t'((next_tag+1)%CORES)]) begin
+          next_tag++;
+        end else begin
+          free = 1'b1;
+        end
+      end
+      if (!free) @(posedge clk);
+    end while (!free);
+    send(XOP_SYS_REL, SCOPE_SYS, line_addr_t'(SliceId), '0, '0);
+  endtask
+
+  task automatic wait_release_done();
+    while (expected.size() != 0) @(posedge clk);
+  endtask
+
+  // Pulse a command and wait for walk_busy_o to fall. It must rise in the
+  // cycle after the pulse.
+  task automatic command(logic inval, logic wait_done = 1'b1);
+    int unsigned waited;
+    while (walk_busy) @(posedge clk);
+    flush_req <= !inval;
+    inval_req <= inval;
+    @(posedge clk);
+    flush_req <= 1'b0;
+    inval_req <= 1'b0;
+    @(posedge clk);
+    if (!walk_busy) fail("walk_busy_o low in the cycle after a command");
+    if (!wait_done) return;
+    waited = 0;
+    while (walk_busy && waited < 100_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (walk_busy) fail("walk did not finish");
+    if (verbose) $display("[%0d] walk done after %0d cycles", cycle, waited);
+  endtask
+
+  // Every byte ever stored is in memory with its newest value
+  function automatic void check_flushed();
+    foreach (stored_ever[line]) begin
+      line_data_t held;
+      line_data_t want;
+      held = memory_line(line);
+      want = golden_line(line);
+      for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+        if (stored_ever[line][lane] && held[lane*8+:8] != want[lane*8+:8]) begin
+          fail($sformatf(
+               "line %h byte %0d is %h in memory after a walk, expected %h",
+               line,
+               lane,
+               held[lane*8+:8],
+               want[lane*8+:8]
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Response checker
   // --------------------------------------------------------------------------
 
@@ -348,7 +519,9 @@ module tb_l2slice_bringup;
       if (!expected.exists(rsp.tag)) begin
         fail($sformatf("response with unknown tag %0d", rsp.tag));
       end else begin
-        if (rsp.kind != expected[rsp.tag].kind || rsp.err != expected[rsp.tag].err) begin
+        if (expected[rsp.tag].is_release) begin
+          check_release(rsp.tag, rsp.dst, rsp.err);
+        end else if (rsp.kind != expected[rsp.tag].kind || rsp.err != expected[rsp.tag].err) begin
           fail($sformatf(
                "tag %0d kind %0d err %0d, expected kind %0d err %0d",
                rsp.tag,
@@ -358,7 +531,9 @@ module tb_l2slice_bringup;
                expected[rsp.tag].err
                ));
         end
-        if (expected[rsp.tag].check_data && rsp.data != expected[rsp.tag].data) begin
+        if (expected[rsp.tag].check_data && !lost_lines.exists(
+                expected[rsp.tag].line
+            ) && rsp.data != expected[rsp.tag].data) begin
           fail($sformatf(
                "tag %0d data\n  got      %h\n  expected %h",
                rsp.tag,
@@ -382,6 +557,7 @@ module tb_l2slice_bringup;
       reissues += 32'(dut.target_valid && dut.target_ready);
       conflicts += 32'(dut.u_data.conflict && dut.u_data.d2_advance);
       refetches += 32'(dut.mshr_cmd_valid && dut.mshr_cmd.cmd == kd_l2_pkg::MSHR_REFETCH);
+      walks += 32'(dut.u_journal.start_walk);
       if (err_valid) begin
         err_line = line_addr_t'(err_addr >> OFFSET_W);
         if (err_addr[OFFSET_W-1:0] != '0) begin
@@ -390,15 +566,17 @@ module tb_l2slice_bringup;
           read_errors++;
         end else if (err_kind == ERR_REQUEST && refused_lines.exists(err_line)) begin
           request_errors++;
+        end else
+        if (err_kind == ERR_BRESP && bresp_err_pct != 0) begin
         end else begin
           fail($sformatf("error event kind %0d address %h", err_kind, err_addr));
         end
       end
-      if (far_req_valid || (running && !far_rsp_ready) || walk_busy) begin
-        fail("far-atomic or walk port not idle");
+      if (far_req_valid || (running && !far_rsp_ready)) begin
+        fail("far-atomic port not idle");
       end
     end
-    if (!rst_n && (far_rsp_ready || rsp_valid || req_credit || init_done)) begin
+    if (!rst_n && (far_rsp_ready || rsp_valid || req_credit || init_done || walk_busy)) begin
       fail("valid or ready output high in reset");
     end
     running <= rst_n;
@@ -558,6 +736,17 @@ module tb_l2slice_bringup;
         if (!found) begin
           fail($sformatf(
                "line %h byte %0d written with %h, never stored", line, lane, data[lane*8+:8]));
+        end else begin
+          writes_seen[line][lane]++;
+          if (writes_seen[line][lane] > stores_seen[line][lane]) begin
+            fail($sformatf(
+                 "line %h byte %0d written %0d times for %0d stores",
+                 line,
+                 lane,
+                 writes_seen[line][lane],
+                 stores_seen[line][lane]
+                 ));
+          end
         end
       end
     end
@@ -626,12 +815,21 @@ module tb_l2slice_bringup;
       end
       if ((!b_valid || b_ready) && writes.size() != 0 && writes[0].due <= cycle) begin
         write_t done;
-        done              = writes.pop_front();
-        memory[done.line] = merge_bytes(memory_line(done.line), done.data, done.strb);
+        logic   bad;
+        done = writes.pop_front();
+        bad  = ($urandom_range(99) < bresp_err_pct);
+        if (bad) begin
+          bresp_errors++;
+          lost_lines[done.line] = 1'b1;
+          foreach (error_since[core]) error_since[core] = 1'b1;
+        end else begin
+          memory[done.line] = merge_bytes(memory_line(done.line), done.data, done.strb);
+        end
         lines_on_axi[done.line]--;
+        if (walk_busy) walk_writes++;
         b_valid <= 1'b1;
         b.id    <= done.id;
-        b.resp  <= AXI_RESP_OKAY;
+        b.resp  <= bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end
     end
   end
@@ -754,7 +952,7 @@ module tb_l2slice_bringup;
           19
       ))
         0:                      send(XOP_ATOMIC, SCOPE_DEV, line, byte_mask_t'(64'hf), '0);
-        1:                      send(XOP_SYS_REL, SCOPE_SYS, line, '0, '0);
+        1:                      load(line, SCOPE_SYS);
         2, 3, 4, 5, 6, 7, 8, 9: store(line, random_be(), scope);
         default:                load(line, scope);
       endcase
@@ -851,6 +1049,143 @@ module tb_l2slice_bringup;
     end
   endtask
 
+  // Partial system stores to lines spread over the sets, a few device stores
+  // beside them, then a release. Two rounds, so the second drain meets lines
+  // that the first one cleaned.
+  task automatic test_release_drain();
+    longint      started;
+    int unsigned lines;
+    lines = (L2_SETS * L2_WAYS < 64) ? L2_SETS * L2_WAYS / 2 : 64;
+    for (int unsigned round = 0; round < 2; round++) begin
+      for (int unsigned index = 0; index < lines; index++) begin
+        store(line_in_set(index % L2_SETS, 1 + index / L2_SETS),
+              byte_mask_t'(64'h0000_00ff) << (8 * ((index + round) % 8)), SCOPE_SYS);
+        if (index % 8 == 0) begin
+          store(line_in_set((index + 3) % L2_SETS, 500 + index), random_be(), SCOPE_DEV);
+        end
+      end
+      wait_idle();
+      started = cycle;
+      system_release();
+      wait_release_done();
+      $display("release_drain: round %0d, %0d lines, release answered after %0d cycles", round,
+               lines, cycle - started);
+      if (max_release != 0 && cycle - started > max_release) begin
+        fail($sformatf("release took %0d cycles, more than %0d", cycle - started, max_release));
+      end
+    end
+  endtask
+
+  // More system-dirty lines than the journal limit, so the release walks
+  // the tags. The second round is journaled again behind the walk.
+  task automatic test_release_overflow();
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned index = 0; index < 3 * 32'(journal_limit) + 2; index++) begin
+        store(line_in_set((index * 3) % L2_SETS, 1 + (index % 2)), random_be(), SCOPE_SYS);
+      end
+      if (round == 1) begin
+        store(line_in_set(1, 40), random_be(), SCOPE_SYS);
+      end
+      wait_idle();
+      system_release();
+      wait_release_done();
+    end
+    if (walks == 0) fail("no tag walk seen");
+  endtask
+
+  // Enough system stores to pass the watermark, and no release. The drain
+  // writes them back on its own.
+  task automatic test_release_watermark();
+    int unsigned early;
+    for (int unsigned index = 0; index < 3 * 32'(journal_watermark); index++) begin
+      store(line_in_set(index % L2_SETS, 7), byte_mask_t'(64'hf0f0), SCOPE_SYS);
+    end
+    wait_idle();
+    repeat (200) @(posedge clk);
+    if (write_backs < 2 * 32'(journal_watermark)) begin
+      fail($sformatf("%0d write-backs without a release", write_backs));
+    end
+    early = write_backs;
+    system_release();
+    wait_release_done();
+    if (verbose) $display("%0d write-backs before the release", early);
+  endtask
+
+  // A partial system line is drained while a load holds it in an MSHR, so
+  // the fill that lands later must not make the drained bytes dirty again
+  task automatic test_release_locked();
+    for (int unsigned round = 0; round < 6; round++) begin
+      line_addr_t line;
+      line = line_in_set(2 + round, 30);
+      store(line, byte_mask_t'(64'h00ff_0000_0000_ff00), SCOPE_SYS);
+      wait_idle();
+      load(line, SCOPE_DEV);
+      repeat (12) @(posedge clk);
+      system_release();
+      wait_idle();
+      for (int unsigned tag = 0; tag < L2_WAYS + 1; tag++) begin
+        load(line_in_set(2 + round, 60 + tag));
+      end
+      wait_idle();
+    end
+  endtask
+
+  // Stores of every scope, then a flush or an invalidate. After an
+  // invalidate the host rewrites every line, and every load must see it.
+  task automatic test_walk(logic inval);
+    line_addr_t lines[line_addr_t];
+    for (int unsigned count = 0; count < op_count; count++) begin
+      line_addr_t line;
+      line        = line_in_set($urandom_range(random_sets - 1) % L2_SETS, $urandom_range(L2_WAYS));
+      lines[line] = line;
+      if ($urandom_range(2) == 0) begin
+        load(line, kd_scope_e'($urandom_range(2)));
+      end else begin
+        store(line, random_be(), kd_scope_e'($urandom_range(2)));
+      end
+    end
+    wait_idle();
+    command(inval);
+    check_flushed();
+    if (inval) begin
+      foreach (lines[line]) begin
+        line_data_t host;
+        for (int unsigned word = 0; word < LINE_W / 32; word++) begin
+          host[word*32+:32] = $urandom();
+        end
+        memory[line] = host;
+        golden[line] = host;
+      end
+    end
+  endtask
+
+  // Random traffic with releases, flushes and invalidates among it, and a
+  // flush at the end that must leave memory equal to the stores
+  task automatic test_release_random();
+    for (int unsigned count = 0; count < op_count; count++) begin
+      line_addr_t  line;
+      kd_scope_e   scope;
+      int unsigned roll;
+      line = line_in_set($urandom_range(random_sets - 1) % L2_SETS,
+                         $urandom_range(L2_WAYS + random_extra));
+      scope = kd_scope_e'($urandom_range(2));
+      roll = $urandom_range(999);
+      if (roll < 10 * release_pct) begin
+        system_release();
+      end else if (roll < 10 * (release_pct + command_pct)) begin
+        if (!walk_busy) command($urandom_range(1), 1'b0);
+      end else if (roll < 550) begin
+        store(line, random_be(), scope);
+      end else begin
+        load(line, scope);
+      end
+    end
+    wait_idle();
+    command(1'b0);
+    if (bresp_errors == 0) check_flushed();
+    if (releases_done == 0) fail("no release answered");
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -872,6 +1207,13 @@ module tb_l2slice_bringup;
     if (!$value$plusargs("ops=%d", op_count)) op_count = 2000;
     if (!$value$plusargs("sets=%d", random_sets)) random_sets = 8;
     if (!$value$plusargs("extra_lines=%d", random_extra)) random_extra = 8;
+    if (!$value$plusargs("bresp_err_pct=%d", bresp_err_pct)) bresp_err_pct = 0;
+    if (!$value$plusargs("release_pct=%d", release_pct)) release_pct = 0;
+    if (!$value$plusargs("command_pct=%d", command_pct)) command_pct = 0;
+    if (!$value$plusargs("max_release=%d", max_release)) max_release = 0;
+    if (!$value$plusargs("limit=%d", journal_limit))
+      journal_limit = journal_count_t'(JOURNAL_DEPTH);
+    if (!$value$plusargs("watermark=%d", journal_watermark)) journal_watermark = '0;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
 
@@ -896,6 +1238,15 @@ module tb_l2slice_bringup;
     request_errors   = 0;
     counted          = 0;
     req              = '0;
+    flush_req        = 1'b0;
+    inval_req        = 1'b0;
+    releases_done    = 0;
+    releases_err     = 0;
+    bresp_errors     = 0;
+    walk_writes      = 0;
+    walks            = 0;
+    foreach (release_open[core]) release_open[core] = 1'b0;
+    foreach (error_since[core]) error_since[core] = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -910,6 +1261,13 @@ module tb_l2slice_bringup;
       "stream":               test_stream();
       "read_error":           test_read_error();
       "forward_behind_evict": test_forward_behind_evict();
+      "release_drain":        test_release_drain();
+      "release_overflow":     test_release_overflow();
+      "release_watermark":    test_release_watermark();
+      "release_locked":       test_release_locked();
+      "flush":                test_walk(1'b0);
+      "inval":                test_walk(1'b1);
+      "release_random":       test_release_random();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
     sweep();
@@ -919,6 +1277,8 @@ module tb_l2slice_bringup;
     $display("%0d replays, %0d reads, %0d forwards, %0d joins", replays, reads_issued, forwards,
              joins);
     $display("%0d re-issued, %0d refetches, %0d bank stalls", reissues, refetches, conflicts);
+    $display("%0d releases (%0d with err), %0d walks, %0d walk writes, %0d write errors",
+             releases_done, releases_err, walks, walk_writes, bresp_errors);
     if (hits + misses != counted) begin
       fail($sformatf("%0d hits and %0d misses for %0d loads and stores", hits, misses, counted));
     end
