@@ -294,7 +294,8 @@ module tb_l2slice;
     return make_request(XOP_WRITE, src, line, make_mask(shape), random_scope());
   endfunction
 
-  // Atomics and system fences are answered with err until they are built
+  // Atomics and system acquires are answered with err until they are built.
+  // System releases are built and checked by the bring-up bench.
   function automatic bench_request unbuilt_of(line_addr_t line);
     bench_request request;
     int unsigned  kind;
@@ -310,8 +311,7 @@ module tb_l2slice;
       request.req.amo = kd_amo_e'($urandom_range(int'(AMO_CAS)));
       request.req.size = size;
     end else begin
-      request = make_request(kind == 1 ? XOP_SYS_REL : XOP_SYS_ACQ, random_src(),
-                             line_addr_t'(slice_id), '0, SCOPE_SYS);
+      request = make_request(XOP_SYS_ACQ, random_src(), line_addr_t'(slice_id), '0, SCOPE_SYS);
     end
     return request;
   endfunction
