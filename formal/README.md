@@ -27,6 +27,7 @@ trace of the stated number of cycles, reset included.
 | `kd_evict_once`  | `kd_evict`, `kd_axi`  | A dirty byte reaches memory once, newest value, one write per line on AXI | smtbmc yices, BMC | 15 cycles | 1,228 |
 | `kd_scope_bound` | `kd_scope`            | A fence completes within 2 cycles once ready      | abc pdr                 | unbounded         | 1     |
 | `kd_fence_bound` | `kd_core_group`       | A fence is answered within 3 cycles once ready    | smtbmc yices, BMC       | 16 cycles         | 79    |
+| `kd_journal_bound` | `kd_journal`        | A release pass ends within 64 cycles of its start | abc bmc3, BMC           | 70 cycles         | 101   |
 
 Times are wall-clock seconds on a shared 8-core machine. Every proof has a
 timeout of 290 seconds, after which it counts as failed, except
@@ -64,6 +65,17 @@ The properties are stated as follows.
    tracked line is never sent while an earlier write of the line still waits
    for its B response (`OneWritePerLine_A`), because two such writes may land
    in either order.
+5. `kd_journal_bound`: a ghost counter measures each pass of `kd_journal`
+   (drain or tag walk) from its start until the unit is idle again, and
+   `PassBound_A` states that it never exceeds 64 cycles. In the same run,
+   `OpenHeld_A` states that every open release is waiting, in the running pass
+   or being acknowledged, `IdleStarts_A` that an idle unit starts a pass for a
+   waiting release at once, and `AckEachCycle_A` that an owed acknowledgement
+   leaves every cycle. Together they bound a release by the pass running at
+   its arrival, one more pass and one cycle per core: 2 x 64 + 1 + 2 = 131
+   cycles under the environment of section 3. With a claimed bound of 40
+   cycles `PassBound_A` fails at step 45, so the check can fail, and the
+   longest pass lies between 41 and 64 cycles.
 4. `kd_scope_bound` and `kd_fence_bound`: a fence is ready once every earlier
    request of the core has its response and, at system scope, every slice has
    acknowledged each message phase. The fence response of `kd_scope` comes no
@@ -86,16 +98,20 @@ The following table lists what each wrapper assumes of the inputs it drives.
 | `kd_xbar_order`  | Requests carry their own core as source, with the payload beyond op, address and tag tied off because the crossbar does not read it. Ingress credits are honoured and the response network is idle |
 | `kd_evict_once`  | Write-backs use lines 0 to 3, respect the credits and are never clean, and a full line carries the newest value in its clean bytes |
 | `kd_evict_once`  | Memory takes W beats behind their AW and lands a write at its B response, and reads are idle |
+| `kd_journal_bound` | The pipeline takes an offered maintenance op after at most one refused cycle, every taken op leaves D2 7 cycles later and a scan reports 4 cycles later with free dirty ways |
+| `kd_journal_bound` | Write-back credits never run short, every `kd_evict` entry retires within 4 cycles of its allocation, acknowledgements are always taken, and each core has at most one release open |
 
 ## 4 Not Proved
 
-The journal, the slice epoch, system fences in the slice and atomics are not
-built yet, so no property is proved on `kd_l2slice`. The following gaps
-remain.
+The slice epoch and atomics are not built yet, and no property is proved on
+`kd_l2slice` as a whole. The following gaps remain.
 
 * No dirty byte lost or written twice is proved on the write-back path from
   `kd_evict` to memory only, and only to 15 cycles. Stores merged in the slice
-  data array, fills and forwards are not covered. An unbounded proof with abc
+  data array, fills, forwards, release drains and tag walks are not covered.
+  A slice proof of this property was not attempted in the time available,
+  and the slice bring-up bench checks it in simulation instead, counting every
+  byte written to memory against the stores to it. An unbounded proof with abc
   pdr timed out after 20 minutes, and bounded runs to 18 and 20 cycles with
   smtbmc yices and abc bmc3 had not passed step 16 when they were stopped
   after 4 to 14 minutes.
@@ -106,8 +122,13 @@ remain.
   response network.
 * Release completion is proved only as the bounded progress of a fence once
   its responses are in, unbounded at `kd_scope` and to 16 cycles at the core
-  group. No proof shows that a response ever arrives, which is a liveness
-  property, and the system release drain in the slice is not built.
+  group, and as the bounded length of a pass of `kd_journal` against a
+  stand-in for the pipeline and the write-back buffer. That proof is bounded
+  at 70 cycles, so it covers only passes that start in the first few cycles
+  after reset, although the longest pass can be reached there (overflow at a
+  limit of 0, every way dirty). An unbounded run with abc pdr did not finish
+  within 580 seconds. No proof covers the real pipeline, which can hold a
+  maintenance op for more than one cycle.
 * The `KD_PROVE` properties compile as concurrent assertions in Verilator, but
   no simulation drives the wrappers.
 
