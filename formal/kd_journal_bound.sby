@@ -6,7 +6,7 @@
 [options]
 mode bmc
 depth 70
-timeout 580
+timeout 290
 
 [engines]
 abc bmc3
