@@ -705,7 +705,9 @@ requests keep at least every other pipeline slot during a pass.
 The budget for 64 lines per slice is about 10 cycles to reach the slices, one
 pipeline op and one or two W beats per line, 32 write ids at 80 cycles of
 response latency, and the last response, which comes to about 280 cycles
-against the 400 required.
+against the 400 required. In the slice bring-up bench, 64 partially written
+lines with 80 cycles of write latency and ready always high are released in
+252 cycles from the release entering the slice to its acknowledgement.
 
 5.8 Flush and Invalidate Walks
 ------------------------------
