@@ -502,53 +502,105 @@ package kd_tb_pkg;
   endclass
 
   // --------------------------------------------------------------------------
+  // Memory write log
+  // --------------------------------------------------------------------------
+
+  // Bytes written on AXI per line, counted at the W beat
+  class kd_tb_byte_log;
+
+    int unsigned count[LINE_BYTES];
+    line_data_t  data;
+
+    function new();
+      foreach (count[index]) begin
+        count[index] = 0;
+      end
+      data = '0;
+    endfunction
+
+    function void add(line_data_t beat_data, byte_mask_t strb);
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        if (strb[index]) begin
+          count[index]++;
+          data[index*8+:8] = beat_data[index*8+:8];
+        end
+      end
+    endfunction
+
+  endclass
+
+  // One failed B response
+  typedef struct {
+    int          cycle;
+    int unsigned slice;
+    line_addr_t  line;
+    byte_mask_t  strb;
+  } kd_tb_write_error_t;
+
+  // One system release seen at a core port
+  typedef struct {
+    int unsigned core;
+    int          accepted;
+    int          answered;
+    bit          err;
+  } kd_tb_release_t;
+
+  // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
 
   class kd_tb_env;
 
-    kd_ref_memory memory;
-    kd_ref_model  model;
-    kd_tb_stream  streams            [      CORES];
-    string        test_name;
-    string        seed_name;
-    int unsigned  seed;
-    int           cycle;
-    int           reset_age;
-    int           run_age;
-    int           last_progress;
-    int unsigned  max_cycles;
+    kd_ref_memory       memory;
+    kd_ref_model        model;
+    kd_tb_stream        streams                 [      CORES];
+    string              test_name;
+    string              seed_name;
+    int unsigned        seed;
+    int                 cycle;
+    int                 reset_age;
+    int                 run_age;
+    int                 last_progress;
+    int unsigned        max_cycles;
 
     // Memory behaviour
-    int unsigned  latency;
-    int unsigned  ready_percent;
-    int unsigned  read_error_percent;
-    bit           errors_expected;
+    int unsigned        latency;
+    int unsigned        ready_percent;
+    int unsigned        read_error_percent;
+    bit                 errors_expected;
+    int unsigned        write_error_percent;
+    bit                 write_error_lines       [line_addr_t];
+    bit                 hold_writes             [line_addr_t];
+    bit                 hold_reads              [line_addr_t];
+    bit                 release_errors_expected;
 
     // Core state
-    int unsigned  outstanding        [      CORES];
-    int unsigned  presenting         [      CORES];
-    bit           hold_in_reset;
+    int unsigned        outstanding             [      CORES];
+    int unsigned        presenting              [      CORES];
+    bit                 hold_in_reset;
 
     // Statistics
-    longint       loads_checked;
-    longint       stores_answered;
-    longint       fences_answered;
-    longint       load_errors;
-    longint       fences_overtaken;
-    longint       write_beats;
-    longint       single_beat_writes;
-    longint       bytes_written;
-    longint       read_bursts;
-    int unsigned  lines_written      [line_addr_t];
+    longint             loads_checked;
+    longint             stores_answered;
+    longint             fences_answered;
+    longint             load_errors;
+    longint             fences_overtaken;
+    longint             write_beats;
+    longint             single_beat_writes;
+    longint             bytes_written;
+    longint             read_bursts;
+    int unsigned        lines_written           [line_addr_t];
+    kd_tb_byte_log      byte_log                [line_addr_t];
+    kd_tb_write_error_t write_errors            [          $];
+    kd_tb_release_t     releases                [          $];
 
     // Measurement window
-    bit           measuring;
-    longint       window_cycles;
-    longint       window_loads;
-    longint       window_read_beats  [     SLICES];
-    longint       window_reads_open  [     SLICES];
-    longint       window_loads_open;
+    bit                 measuring;
+    longint             window_cycles;
+    longint             window_loads;
+    longint             window_read_beats       [     SLICES];
+    longint             window_reads_open       [     SLICES];
+    longint             window_loads_open;
 
     function new();
       memory = new();
@@ -556,17 +608,19 @@ package kd_tb_pkg;
       foreach (streams[core]) begin
         streams[core] = new();
       end
-      cycle              = 0;
-      reset_age          = 0;
-      run_age            = 0;
-      last_progress      = 0;
-      max_cycles         = 200000;
-      latency            = 80;
-      ready_percent      = 100;
-      read_error_percent = 0;
-      errors_expected    = 1'b0;
-      hold_in_reset      = 1'b0;
-      measuring          = 1'b0;
+      cycle                   = 0;
+      reset_age               = 0;
+      run_age                 = 0;
+      last_progress           = 0;
+      max_cycles              = 200000;
+      latency                 = 80;
+      ready_percent           = 100;
+      read_error_percent      = 0;
+      errors_expected         = 1'b0;
+      write_error_percent     = 0;
+      release_errors_expected = 1'b0;
+      hold_in_reset           = 1'b0;
+      measuring               = 1'b0;
     endfunction
 
     function void fail(string message);
@@ -576,6 +630,27 @@ package kd_tb_pkg;
 
     function void progress();
       last_progress = cycle;
+    endfunction
+
+    // Loads may fail under read errors, and system releases under write
+    // errors
+    function bit error_allowed(kd_tb_op_t op);
+      if (op.op == OP_LOAD) begin
+        return errors_expected;
+      end
+      return release_errors_expected && op.op == OP_FENCE && op.scope == SCOPE_SYS
+          && op.fence inside {FENCE_REL, FENCE_ACQREL};
+    endfunction
+
+    function void log_bytes(line_addr_t line, line_data_t data, byte_mask_t strb);
+      if (!byte_log.exists(line)) begin
+        byte_log[line] = new();
+      end
+      byte_log[line].add(data, strb);
+    endfunction
+
+    function int unsigned bytes_logged(line_addr_t line, int unsigned index);
+      return byte_log.exists(line) ? byte_log[line].count[index] : 0;
     endfunction
 
     function bit idle();
