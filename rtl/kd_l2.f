@@ -7,6 +7,7 @@ rtl/l2/kd_l2_pkg.sv
 rtl/l2/kd_mshr.sv
 rtl/l2/kd_l2action.sv
 rtl/l2/kd_l2tag.sv
+rtl/l2/kd_atomic.sv
 rtl/l2/kd_l2data.sv
 rtl/l2/kd_evict.sv
 rtl/l2/kd_axi.sv

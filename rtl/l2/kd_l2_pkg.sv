@@ -107,23 +107,32 @@ package kd_l2_pkg;
     kd_mshr_target_t [L2_TARGETS-1:0] targets;
   } kd_mshr_info_t;
 
-  typedef enum logic [2:0] {
-    MSHR_NONE    = 3'd0,
-    MSHR_ALLOC   = 3'd1,
-    MSHR_JOIN    = 3'd2,
-    MSHR_FILL    = 3'd3,
-    MSHR_POP     = 3'd4,
-    MSHR_REFETCH = 3'd5
+  // MSHR_FAR starts the far sequence of a system atomic at the head of a
+  // list, MSHR_FAR_DONE ends it, and MSHR_RETRY hands a re-issued target back
+  // to its entry unchanged.
+  typedef enum logic [3:0] {
+    MSHR_NONE     = 4'd0,
+    MSHR_ALLOC    = 4'd1,
+    MSHR_JOIN     = 4'd2,
+    MSHR_FILL     = 4'd3,
+    MSHR_POP      = 4'd4,
+    MSHR_REFETCH  = 4'd5,
+    MSHR_FAR      = 4'd6,
+    MSHR_FAR_DONE = 4'd7,
+    MSHR_RETRY    = 4'd8
   } kd_mshr_cmd_e;
 
   // fwd_plain and fwd_sys say whether the write-back entry seen at allocation
-  // may be forwarded to a request below system scope and at system scope.
+  // may be forwarded to a request below system scope and at system scope. An
+  // allocation with far_atomic set starts the far sequence instead of a read, and
+  // mask_known then says that no write-back of the line is in the data stage.
   typedef struct packed {
     kd_mshr_cmd_e     cmd;
     mshr_id_t         id;
     line_addr_t       addr;
     l2_way_t          way;
     logic             sys;
+    logic             far_atomic;
     logic             mask_known;
     logic             fwd_plain;
     logic             fwd_sys;
@@ -144,10 +153,12 @@ package kd_l2_pkg;
     WRITE_FILL  = 2'd2
   } kd_l2_write_e;
 
+  // DATA_ATOMIC returns the old word at the atomic's byte lanes, zero elsewhere
   typedef enum logic [1:0] {
     DATA_ZERO   = 2'd0,
     DATA_READ   = 2'd1,
-    DATA_MERGED = 2'd2
+    DATA_MERGED = 2'd2,
+    DATA_ATOMIC = 2'd3
   } kd_l2_rsp_data_e;
 
   typedef struct packed {
@@ -156,7 +167,9 @@ package kd_l2_pkg;
   } kd_l2_dest_t;
 
   // A fill answers its leading loads one per cycle from rsp_dest. Every other
-  // op answers at most one request, from rsp_dest[0].
+  // op answers at most one request, from rsp_dest[0]. An atomic takes its old
+  // word from the bank when read is set, and from data otherwise (a far
+  // result), and writes its result only when write is set.
   typedef struct packed {
     logic                         read;
     logic                         write;
@@ -166,6 +179,10 @@ package kd_l2_pkg;
     row_t                         row;
     line_data_t                   data;
     byte_mask_t                   be;
+    logic                         atomic;
+    kd_amo_e                      amo;
+    kd_amo_size_e                 size;
+    amo_data_t                    compare;
     logic                         evict;
     line_addr_t                   evict_addr;
     logic                         evict_full;
@@ -230,6 +247,59 @@ package kd_l2_pkg;
 
   function automatic mshr_vec_t mshr_onehot(mshr_id_t id);
     return mshr_vec_t'(1) << id;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Atomic words
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned AMO_LANES = LINE_BYTES / 4;
+  localparam int unsigned AMO_LANE_W = $clog2(AMO_LANES);
+
+  typedef logic [AMO_LANE_W-1:0] amo_lane_t;
+
+  // The byte enable of a well-formed atomic is one-hot per 64-bit word, so
+  // the word is picked by an AND-OR select rather than an encoded mux.
+  function automatic amo_data_t amo_word(line_data_t line, byte_mask_t be, kd_amo_size_e size);
+    amo_data_t word;
+    logic      upper;
+    word  = '0;
+    upper = 1'b0;
+    for (int unsigned slot = 0; slot < LINE_BYTES / 8; slot++) begin
+      if (be[8*slot+:8] != '0) begin
+        word |= line[64*slot+:64];
+      end
+      upper |= (be[8*slot+4+:4] != '0);
+    end
+    if (size == AMO_SIZE_32) begin
+      word = {32'h0, upper ? word[63:32] : word[31:0]};
+    end
+    return word;
+  endfunction
+
+  // The word copied to every lane of its size, so a byte mask can place it
+  function automatic line_data_t amo_spread(amo_data_t word, kd_amo_size_e size);
+    return (size == AMO_SIZE_64) ? {(LINE_BYTES / 8) {word}} : {AMO_LANES{word[31:0]}};
+  endfunction
+
+  // First 32-bit lane of an atomic's byte enable. Lane 0 adds nothing to the
+  // OR, so the search starts at lane 1.
+  function automatic amo_lane_t amo_lane_of(byte_mask_t be);
+    amo_lane_t lane;
+    lane = '0;
+    for (int unsigned index = 1; index < AMO_LANES; index++) begin
+      if (be[4*index] && !be[4*index-1]) begin
+        lane |= amo_lane_t'(index);
+      end
+    end
+    return lane;
+  endfunction
+
+  function automatic byte_mask_t amo_be_of(amo_lane_t lane, kd_amo_size_e size);
+    if (size == AMO_SIZE_64) begin
+      return byte_mask_t'(8'hff) << (8 * (32'(lane) >> 1));
+    end
+    return byte_mask_t'(4'hf) << (4 * 32'(lane));
   endfunction
 
   // --------------------------------------------------------------------------

@@ -40,6 +40,15 @@ module kd_l2action
   logic             fwd_allowed;
   l2_tag_t          line_tag;
   logic             fill_dirty;
+  logic             amo_ok;
+  logic             amo_bad;
+  logic             amo_far;
+  logic             more_targets;
+  logic             evict_own;
+  // Only the tag and the freshness fields of the written-back line are used
+  // verilator lint_off UNUSEDSIGNAL
+  kd_l2_tag_entry_t evict_entry;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic             need_replay;
   logic             tag_write;
@@ -78,6 +87,11 @@ module kd_l2action
   assign fwd_fresh_plain   = fwd_allowed && (!wb.sys || wb.current);
   assign fwd_fresh_sys     = fwd_allowed && wb.sys && wb.current;
 
+  assign amo_ok            = amo_op_ok(op.amo) && amo_be_ok(op.be, op.size);
+  assign amo_bad           = (op.op == XOP_ATOMIC) && !amo_ok;
+  assign amo_far           = (op.op == XOP_ATOMIC) && sys_req;
+  assign more_targets      = (32'(info_i.head) + 1 < 32'(info_i.tail));
+
   // Store into a present line. A store that finds the line not fresh for its
   // scope drops F and restarts E, so only its dirty bytes count as valid.
   function automatic kd_l2_tag_entry_t store_entry(kd_l2_tag_entry_t old, logic sys, logic fresh,
@@ -92,6 +106,18 @@ module kd_l2action
     if (sys) begin
       updated.sys = 1'b1;
     end
+    return updated;
+  endfunction
+
+  // A line handed to the far end keeps its way for the entry but has no
+  // valid bytes left
+  function automatic kd_l2_tag_entry_t far_entry(kd_l2_tag_entry_t old, epoch_t line_epoch);
+    kd_l2_tag_entry_t updated;
+    updated       = old;
+    updated.full  = 1'b0;
+    updated.dirty = 1'b0;
+    updated.sys   = 1'b1;
+    updated.epoch = line_epoch;
     return updated;
   endfunction
 
@@ -130,6 +156,7 @@ module kd_l2action
     take_wb       = 1'b0;
     count_hit     = 1'b0;
     count_miss    = 1'b0;
+    evict_own     = 1'b0;
 
     cmd.id        = lookup_i.mshr_id;
     cmd.addr      = op.addr;
@@ -140,6 +167,9 @@ module kd_l2action
     dop.row       = row_of(set, lookup_i.hit_way);
     dop.data      = op.data;
     dop.be        = op.be;
+    dop.amo       = op.amo;
+    dop.size      = op.size;
+    dop.compare   = op.compare;
     dop.mshr      = op.mshr;
     dop.rsp_count = target_count_t'(1);
     dop.rsp_kind  = XRSP_DATA;
@@ -149,7 +179,7 @@ module kd_l2action
 
       // Core requests
       SOURCE_CORE: begin
-        if (op.op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ}) begin
+        if (amo_bad || op.op inside {XOP_SYS_REL, XOP_SYS_ACQ}) begin
           dop_valid    = 1'b1;
           dop.rsp_kind = (op.op == XOP_ATOMIC) ? XRSP_DATA : XRSP_FENCE;
           dop.rsp_err  = 1'b1;
@@ -161,13 +191,72 @@ module kd_l2action
             cmd.cmd    = MSHR_JOIN;
             count_miss = 1'b1;
           end
-        end else if (op.op == XOP_READ) begin
+        end else if (amo_far) begin
+          // System atomic with no entry: write back and hand over the line
+          if (!alloc_found_i) begin
+            need_replay = 1'b1;
+          end else if (lookup_i.hit) begin
+            if (lookup_i.hit_entry.dirty && !wb_credit_avail_i) begin
+              need_replay = 1'b1;
+            end else begin
+              tag_write        = 1'b1;
+              write_entry      = far_entry(lookup_i.hit_entry, epoch_i);
+              plru_touch_en    = 1'b1;
+              cmd_valid        = 1'b1;
+              cmd.cmd          = MSHR_ALLOC;
+              cmd.id           = alloc_id_i;
+              cmd.way          = lookup_i.hit_way;
+              cmd.sys          = 1'b1;
+              cmd.far_atomic   = 1'b1;
+              cmd.mask_known   = !lookup_i.hit_entry.dirty;
+              take_wb          = lookup_i.hit_entry.dirty;
+              dop_valid        = lookup_i.hit_entry.dirty;
+              dop.read         = 1'b1;
+              dop.evict        = 1'b1;
+              dop.mask_to_mshr = 1'b1;
+              dop.mshr         = alloc_id_i;
+              dop.rsp_count    = '0;
+              evict_own        = 1'b1;
+              count_miss       = 1'b1;
+            end
+          end else if (!lookup_i.victim_found || (victim_dirty && !wb_credit_avail_i)) begin
+            need_replay = 1'b1;
+          end else begin
+            tag_write      = 1'b1;
+            write_way      = lookup_i.victim_way;
+            write_entry    = new_entry(line_tag, 1'b0, 1'b1, 1'b0, epoch_i);
+            plru_touch_en  = 1'b1;
+            cmd_valid      = 1'b1;
+            cmd.cmd        = MSHR_ALLOC;
+            cmd.id         = alloc_id_i;
+            cmd.way        = lookup_i.victim_way;
+            cmd.sys        = 1'b1;
+            cmd.far_atomic = 1'b1;
+            cmd.mask_known = 1'b1;
+            take_wb        = victim_dirty;
+            dop_valid      = victim_dirty;
+            dop.read       = 1'b1;
+            dop.evict      = 1'b1;
+            dop.row        = row_of(set, lookup_i.victim_way);
+            dop.rsp_count  = '0;
+            count_miss     = 1'b1;
+          end
+        end else if (op.op inside {XOP_READ, XOP_ATOMIC}) begin
           if (lookup_i.hit && lookup_i.hit_entry.full && lookup_i.fresh) begin
             dop_valid     = 1'b1;
             dop.read      = 1'b1;
             dop.rsp_data  = DATA_READ;
             plru_touch_en = 1'b1;
             count_hit     = 1'b1;
+            if (op.op == XOP_ATOMIC) begin
+              tag_write     = 1'b1;
+              write_entry   = store_entry(lookup_i.hit_entry, 1'b0, 1'b1, epoch_i);
+              dop.write     = 1'b1;
+              dop.mode      = WRITE_MERGE;
+              dop.keep_mask = lookup_i.hit_entry.dirty;
+              dop.atomic    = 1'b1;
+              dop.rsp_data  = DATA_ATOMIC;
+            end
           end else if (!alloc_found_i) begin
             need_replay = 1'b1;
           end else if (lookup_i.hit) begin
@@ -296,10 +385,29 @@ module kd_l2action
         cmd.cmd   = MSHR_POP;
         cmd.id    = op.mshr;
         dop.row   = row_of(set, info_i.way);
-        if (op.err || !(op.op inside {XOP_READ, XOP_WRITE})) begin
+        if (op.err || !(op.op inside {XOP_READ, XOP_WRITE, XOP_ATOMIC})) begin
           dop_valid    = 1'b1;
           dop.rsp_kind = (op.op == XOP_WRITE) ? XRSP_ACK : XRSP_DATA;
           dop.rsp_err  = 1'b1;
+        end else if (amo_far) begin
+          // Internal ops never replay, so a target short of a write-back
+          // credit goes back to its entry and is re-issued later
+          if (lookup_i.hit_entry.dirty && !wb_credit_avail_i) begin
+            cmd.cmd = MSHR_RETRY;
+          end else begin
+            cmd.cmd          = MSHR_FAR;
+            cmd.mask_known   = !lookup_i.hit_entry.dirty;
+            tag_write        = 1'b1;
+            write_way        = info_i.way;
+            write_entry      = far_entry(lookup_i.hit_entry, epoch_i);
+            take_wb          = lookup_i.hit_entry.dirty;
+            dop_valid        = lookup_i.hit_entry.dirty;
+            dop.read         = 1'b1;
+            dop.evict        = 1'b1;
+            dop.mask_to_mshr = 1'b1;
+            dop.rsp_count    = '0;
+            evict_own        = 1'b1;
+          end
         end else if (op.refetch) begin
           cmd.cmd          = MSHR_REFETCH;
           cmd.mask_known   = !lookup_i.hit_entry.dirty;
@@ -312,6 +420,18 @@ module kd_l2action
           dop.read      = 1'b1;
           dop.rsp_data  = DATA_READ;
           plru_touch_en = 1'b1;
+        end else if (op.op == XOP_ATOMIC) begin
+          tag_write     = 1'b1;
+          write_way     = info_i.way;
+          write_entry   = store_entry(lookup_i.hit_entry, 1'b0, 1'b1, epoch_i);
+          plru_touch_en = 1'b1;
+          dop_valid     = 1'b1;
+          dop.read      = 1'b1;
+          dop.write     = 1'b1;
+          dop.mode      = WRITE_MERGE;
+          dop.keep_mask = lookup_i.hit_entry.dirty;
+          dop.atomic    = 1'b1;
+          dop.rsp_data  = DATA_ATOMIC;
         end else if (be_none) begin
           dop_valid    = 1'b1;
           dop.rsp_kind = XRSP_ACK;
@@ -329,14 +449,32 @@ module kd_l2action
         end
       end
 
+      // Far result: answer the atomic and re-arm the line for a new read,
+      // or drop it when nothing waits behind the atomic
+      SOURCE_FAR: begin
+        cmd_valid         = 1'b1;
+        cmd.cmd           = MSHR_FAR_DONE;
+        cmd.id            = op.mshr;
+        tag_write         = 1'b1;
+        write_way         = info_i.way;
+        write_entry       = far_entry(lookup_i.hit_entry, epoch_i);
+        write_entry.valid = more_targets;
+        dop_valid         = 1'b1;
+        dop.atomic        = 1'b1;
+        dop.row           = row_of(set, info_i.way);
+        dop.rsp_err       = op.err;
+        dop.rsp_data      = DATA_ATOMIC;
+      end
+
       default: ;
     endcase
 
-    // Victim write-back
-    dop.evict_addr = line_of(slice_id_i, set, lookup_i.victim_entry.tag);
-    dop.evict_sys = lookup_i.victim_entry.sys;
-    dop.evict_full = lookup_i.victim_entry.full
-        && (!lookup_i.victim_entry.sys || lookup_i.victim_entry.epoch == epoch_i);
+    // Write-back of a victim, or of the line itself before a far atomic
+    evict_entry = evict_own ? lookup_i.hit_entry : lookup_i.victim_entry;
+    dop.evict_addr = line_of(slice_id_i, set, evict_entry.tag);
+    dop.evict_sys = evict_entry.sys;
+    dop.evict_full = !evict_own && evict_entry.full
+        && (!evict_entry.sys || evict_entry.epoch == epoch_i);
 
     // Journal an S and dirty line once
     journal_append = tag_write && write_entry.sys && write_entry.dirty && !write_entry.journaled;

@@ -82,6 +82,7 @@ module kd_l2data
   // --------------------------------------------------------------------------
 
   line_data_t bank_rdata     [BANKS];
+  line_data_t d2_write_data;
   byte_mask_t bank_mask_rdata[BANKS];
   line_data_t old_data;
   byte_mask_t old_mask;
@@ -104,7 +105,7 @@ module kd_l2data
       .req_i  (bank_write || bank_read),
       .we_i   (bank_write),
       .addr_i (bank_row),
-      .wdata_i(d2_new_data_q),
+      .wdata_i(d2_write_data),
       .rdata_o(bank_rdata[bank])
     );
 
@@ -182,6 +183,42 @@ module kd_l2data
   end
 
   // --------------------------------------------------------------------------
+  // Atomic ALU
+  // --------------------------------------------------------------------------
+
+  // The word is taken from the bank in D1 and the result is formed in D2, in
+  // time for the D2 bank write. A far result carries its old word in data.
+  amo_data_t  amo_old;
+  amo_data_t  amo_result;
+  line_data_t amo_old_spread;
+  line_data_t amo_old_lanes;
+
+  kd_atomic u_atomic (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .advance_i(d2_advance && d1_valid_q && d1_q.atomic),
+    .line_i   (d1_q.read ? old_data : d1_q.data),
+    .operand_i(d1_q.data),
+    .be_i     (d1_q.be),
+    .amo_i    (d1_q.amo),
+    .size_i   (d1_q.size),
+    .compare_i(d1_q.compare),
+    .old_o    (amo_old),
+    .result_o (amo_result)
+  );
+
+  always_comb begin
+    d2_write_data = d2_new_data_q;
+    if (d2_q.atomic) begin
+      d2_write_data = merge_bytes(d2_new_data_q, amo_spread(amo_result, d2_q.size), d2_q.be);
+    end
+    amo_old_spread = amo_spread(amo_old, d2_q.size);
+    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+      amo_old_lanes[lane*8+:8] = d2_q.be[lane] ? amo_old_spread[lane*8+:8] : 8'h0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // D2 write, write-back and responses
   // --------------------------------------------------------------------------
 
@@ -220,6 +257,7 @@ module kd_l2data
     unique case (d2_q.rsp_data)
       DATA_READ:   rsp_o.data = d2_old_data_q;
       DATA_MERGED: rsp_o.data = d2_new_data_q;
+      DATA_ATOMIC: rsp_o.data = amo_old_lanes;
       default:     rsp_o.data = '0;
     endcase
   end
@@ -250,6 +288,8 @@ module kd_l2data
   `KD_ASSERT(ResponseHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `KD_ASSERT(SentInRange_A, d2_valid_q |-> d2_sent_q < d2_q.rsp_count || d2_q.rsp_count == '0)
   `KD_ASSERT(EvictHasDirt_A, wb_valid_o |-> wb_o.mask != '0)
+  `KD_ASSERT(AtomicIsMerge_A, d1_valid_q && d1_q.atomic |-> d1_q.mode == WRITE_MERGE)
+  `KD_ASSERT(AtomicWriteReads_A, d1_valid_q && d1_q.atomic && d1_q.write |-> d1_q.read)
   `KD_ASSERT(ReadBeforeMergeUse_A,
              d1_valid_q && d1_q.write && d1_q.mode == WRITE_MERGE && d1_q.be != '1 |-> d1_q.read)
 

@@ -205,7 +205,9 @@ module kd_l2slice
   l2_way_t       journal_way;
   logic          fill_err_valid;
   line_addr_t    fill_err_addr;
+  logic          far_valid;
   logic          far_ready;
+  kd_l2_op_t     far_op;
   logic          maint_ready;
   logic          scrub_ready;
 
@@ -221,9 +223,9 @@ module kd_l2slice
     .target_valid_i    (target_valid),
     .target_ready_o    (target_ready),
     .target_op_i       (target_op),
-    .far_valid_i       (1'b0),
+    .far_valid_i       (far_valid),
     .far_ready_o       (far_ready),
-    .far_op_i          ('0),
+    .far_op_i          (far_op),
     .maint_valid_i     (1'b0),
     .maint_ready_o     (maint_ready),
     .maint_op_i        ('0),
@@ -331,6 +333,10 @@ module kd_l2slice
   logic        fwd_rsp_valid;
   kd_fill_t    fwd_rsp;
   logic        fwd_rsp_ok;
+  logic        far_rsp_ready;
+  logic        far_err_valid;
+  line_addr_t  far_err_addr;
+  logic        running_q;
 
   kd_mshr u_mshr (
     .clk_i           (clk_i),
@@ -368,8 +374,30 @@ module kd_l2slice
     .fwd_rsp_valid_i (fwd_rsp_valid),
     .fwd_rsp_i       (fwd_rsp),
     .fwd_rsp_ok_i    (fwd_rsp_ok),
+    .far_req_valid_o (far_req_valid_o),
+    .far_req_ready_i (far_req_ready_i),
+    .far_req_o       (far_req_o),
+    .far_rsp_valid_i (far_rsp_valid_i && running_q),
+    .far_rsp_ready_o (far_rsp_ready),
+    .far_rsp_i       (far_rsp_i),
+    .far_valid_o     (far_valid),
+    .far_ready_i     (far_ready),
+    .far_op_o        (far_op),
+    .far_err_valid_o (far_err_valid),
+    .far_err_addr_o  (far_err_addr),
     .epoch_adv_i     (epoch_adv)
   );
+
+  // The far response ready is low in reset and rises in the first cycle after
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign far_rsp_ready_o = running_q && far_rsp_ready;
 
   // --------------------------------------------------------------------------
   // Write-back buffer and AXI master
@@ -468,23 +496,35 @@ module kd_l2slice
 
   // One event per kind waits here, so errors of different kinds in the same
   // cycle all reach the log. A repeat of a waiting kind adds nothing to it.
-  // Atomics and system fences are answered with err and logged as requests
-  // the slice cannot perform.
-  localparam int unsigned EventKinds = 3;
+  // Malformed atomics and system fences are answered with err and logged as
+  // requests the slice cannot perform.
+  localparam int unsigned EventKinds = 4;
 
   typedef logic [EventKinds-1:0] event_vec_t;
 
-  kd_xop_e    pass_op;
-  line_addr_t pass_addr;
-  event_vec_t event_new;
-  event_vec_t event_wait_q;
-  event_vec_t event_send;
-  line_addr_t event_addr   [EventKinds];
-  line_addr_t event_addr_q [EventKinds];
-  kd_err_e    event_kind   [EventKinds];
+  kd_xop_e      pass_op;
+  line_addr_t   pass_addr;
+  kd_amo_e      pass_amo;
+  byte_mask_t   pass_be;
+  kd_amo_size_e pass_size;
+  logic         pass_amo_ok;
+  logic         pass_amo_bad;
+  logic         pass_refused;
+  event_vec_t   event_new;
+  event_vec_t   event_wait_q;
+  event_vec_t   event_send;
+  line_addr_t   event_addr   [EventKinds];
+  line_addr_t   event_addr_q [EventKinds];
+  kd_err_e      event_kind   [EventKinds];
 
   assign pass_op       = ingress_q[slot_t'(head_q)].op;
   assign pass_addr     = ingress_q[slot_t'(head_q)].addr;
+  assign pass_amo      = ingress_q[slot_t'(head_q)].amo;
+  assign pass_be       = ingress_q[slot_t'(head_q)].be;
+  assign pass_size     = ingress_q[slot_t'(head_q)].size;
+  assign pass_amo_ok   = amo_op_ok(pass_amo) && amo_be_ok(pass_be, pass_size);
+  assign pass_amo_bad  = (pass_op == XOP_ATOMIC) && !pass_amo_ok;
+  assign pass_refused  = pass_amo_bad || (pass_op inside {XOP_SYS_REL, XOP_SYS_ACQ});
 
   assign event_new[0]  = fill_err_valid;
   assign event_addr[0] = fill_err_addr;
@@ -492,9 +532,12 @@ module kd_l2slice
   assign event_new[1]  = done_valid && done.err;
   assign event_addr[1] = done_addr;
   assign event_kind[1] = ERR_BRESP;
-  assign event_new[2]  = core_pass && (pass_op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ});
-  assign event_addr[2] = pass_addr;
-  assign event_kind[2] = ERR_REQUEST;
+  assign event_new[2]  = far_err_valid;
+  assign event_addr[2] = far_err_addr;
+  assign event_kind[2] = ERR_FAR;
+  assign event_new[3]  = core_pass && pass_refused;
+  assign event_addr[3] = pass_addr;
+  assign event_kind[3] = ERR_REQUEST;
 
   // Lowest kind first
   assign event_send    = event_wait_q & (~event_wait_q + 1'b1);
@@ -534,30 +577,15 @@ module kd_l2slice
   // Idle channels
   // --------------------------------------------------------------------------
 
-  // The far response channel is ready from the first cycle out of reset
-  logic running_q;
+  assign walk_busy_o = 1'b0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  assign far_req_valid_o = 1'b0;
-  assign far_req_o       = '0;
-  assign far_rsp_ready_o = running_q;
-  assign walk_busy_o     = 1'b0;
-
-  // Journal, walk and far-atomic inputs have no consumer in this slice yet,
-  // and the occupancy counts are not needed.
+  // Journal and walk inputs have no consumer in this slice yet, and the
+  // occupancy counts are not needed.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{journal_limit_i, journal_watermark_i, flush_req_i, inval_req_i,
-                           far_req_ready_i, far_rsp_valid_i, far_rsp_i, journal_valid,
-                           journal_set, journal_way, done.id, core_pass_slot, rsp_count,
-                           wb_credit_count, far_ready, maint_ready, scrub_ready};
+                           journal_valid, journal_set, journal_way, done.id, core_pass_slot,
+                           rsp_count, wb_credit_count, maint_ready, scrub_ready};
   // verilator lint_on UNUSEDSIGNAL
 
   // --------------------------------------------------------------------------

@@ -495,7 +495,7 @@ module kd_l2tag
 
   assign victim_taken = p3_valid_q && p3_op_q.source == SOURCE_CORE && action.tag_write
       && !p3_lookup_q.hit;
-  assign p3_internal = p3_valid_q && p3_op_q.source inside {SOURCE_FILL, SOURCE_TARGET};
+  assign p3_internal = p3_valid_q && p3_op_q.source inside {SOURCE_FILL, SOURCE_TARGET, SOURCE_FAR};
   assign own_way = (p3_lookup_q.hit_way == p3_info_q.way);
 
   assign sets_apart = !(p1_valid_q && p2_valid_q && p1_set == p2_set)

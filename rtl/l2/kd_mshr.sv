@@ -52,6 +52,18 @@ module kd_mshr
   input  kd_fill_t    fwd_rsp_i,
   input  logic        fwd_rsp_ok_i,
 
+  output logic        far_req_valid_o,
+  input  logic        far_req_ready_i,
+  output kd_far_req_t far_req_o,
+  input  logic        far_rsp_valid_i,
+  output logic        far_rsp_ready_o,
+  input  kd_far_rsp_t far_rsp_i,
+  output logic        far_valid_o,
+  input  logic        far_ready_i,
+  output kd_l2_op_t   far_op_o,
+  output logic        far_err_valid_o,
+  output line_addr_t  far_err_addr_o,
+
   input logic epoch_adv_i
 );
 
@@ -59,14 +71,29 @@ module kd_mshr
 
   typedef logic [PAYLOAD_ADDR_W-1:0] payload_addr_t;
 
-  typedef enum logic [2:0] {
-    ENTRY_FREE    = 3'd0,
-    ENTRY_MASK    = 3'd1,
-    ENTRY_ISSUE   = 3'd2,
-    ENTRY_FORWARD = 3'd3,
-    ENTRY_READ    = 3'd4,
-    ENTRY_REPLAY  = 3'd5
+  // A system atomic at the head of a list waits in FAR_EVICT until its own
+  // write-back has left the data stage, in FAR_CHECK until kd_evict holds no
+  // entry for the line, in FAR_SEND while its request is formed and offered,
+  // and in FAR until the far response has passed the pipeline.
+  typedef enum logic [3:0] {
+    ENTRY_FREE      = 4'd0,
+    ENTRY_MASK      = 4'd1,
+    ENTRY_ISSUE     = 4'd2,
+    ENTRY_FORWARD   = 4'd3,
+    ENTRY_READ      = 4'd4,
+    ENTRY_REPLAY    = 4'd5,
+    ENTRY_FAR_EVICT = 4'd6,
+    ENTRY_FAR_CHECK = 4'd7,
+    ENTRY_FAR_SEND  = 4'd8,
+    ENTRY_FAR       = 4'd9
   } entry_state_e;
+
+  typedef enum logic [1:0] {
+    FAR_IDLE = 2'd0,
+    FAR_READ = 2'd1,
+    FAR_LOAD = 2'd2,
+    FAR_HOLD = 2'd3
+  } far_state_e;
 
   typedef enum logic [1:0] {
     TARGET_IDLE = 2'd0,
@@ -90,6 +117,7 @@ module kd_mshr
     wb_id_t                           fwd_id;
     logic                             busy;
     byte_mask_t                       merge_mask;
+    amo_lane_t                        lane;
     target_idx_t                      head;
     target_count_t                    tail;
     kd_mshr_target_t [L2_TARGETS-1:0] targets;
@@ -176,11 +204,15 @@ module kd_mshr
   logic       check_forward;
   logic       read_go;
   logic       forward_go;
+  logic       pick_far;
+  logic       check_issue;
+  logic       check_far;
+  logic       far_free;
 
   // Arbitration
   always_comb begin
     for (int unsigned e = 0; e < L2_MSHRS; e++) begin
-      issue_wait[e] = (entry_q[e].state == ENTRY_ISSUE)
+      issue_wait[e] = (entry_q[e].state inside {ENTRY_ISSUE, ENTRY_FAR_CHECK})
           && !(pick_valid_q && pick_id_q == mshr_id_t'(e))
           && !(send_valid_q && send_id_q == mshr_id_t'(e));
     end
@@ -212,8 +244,13 @@ module kd_mshr
   assign check_sys       = entry_q[pick_id_q].sys;
   assign check_fwd_ok    = check_sys ? entry_q[pick_id_q].fwd_sys : entry_q[pick_id_q].fwd_plain;
   assign forward_free    = !forward_busy_q && !(send_valid_q && send_forward_q);
-  assign check_read      = pick_valid_q && send_free && !check_hit_i;
-  assign check_forward   = pick_valid_q && send_free && check_hit_i && check_fwd_ok && forward_free;
+  assign pick_far        = (entry_q[pick_id_q].state == ENTRY_FAR_CHECK);
+  assign check_issue     = pick_valid_q && !pick_far && send_free;
+  assign check_read      = check_issue && !check_hit_i;
+  assign check_forward   = check_issue && check_hit_i && check_fwd_ok && forward_free;
+
+  // A far atomic goes once no write of its line is left in kd_evict
+  assign check_far       = pick_valid_q && pick_far && send_free && !check_hit_i && far_free;
 
   // Request channels
   assign rd_req_valid_o  = send_valid_q && !send_forward_q;
@@ -318,6 +355,11 @@ module kd_mshr
   logic             payload_we;
   payload_addr_t    payload_waddr;
   payload_addr_t    payload_raddr;
+  mshr_id_t         payload_id;
+  target_idx_t      payload_slot;
+  far_state_e       far_state_q;
+  mshr_id_t         far_id_q;
+  logic             far_read;
 
   always_comb begin
     for (int unsigned e = 0; e < L2_MSHRS; e++) begin
@@ -325,7 +367,9 @@ module kd_mshr
     end
   end
 
-  assign reissue_start = (target_state_q == TARGET_IDLE) && reissue_pick_valid;
+  // The far request reads the payload port only while no target holds it
+  assign far_read      = (far_state_q == FAR_READ) && (target_state_q == TARGET_IDLE);
+  assign reissue_start = (target_state_q == TARGET_IDLE) && reissue_pick_valid && !far_read;
 
   kd_rr_arb #(
     .N(L2_MSHRS)
@@ -366,10 +410,14 @@ module kd_mshr
     end
   end
 
-  assign payload_re    = (target_state_q == TARGET_READ);
-  assign payload_raddr = {target_id_q, entry_q[target_id_q].head};
-  assign payload_we    = cmd_valid_i && (cmd_i.cmd == MSHR_JOIN);
-  assign payload_waddr = {cmd_i.id, target_idx_t'(entry_q[cmd_i.id].tail)};
+  // An allocating atomic is re-issued or sent far from its payload, so the
+  // first target is written too
+  assign payload_re    = (target_state_q == TARGET_READ) || far_read;
+  assign payload_id    = far_read ? far_id_q : target_id_q;
+  assign payload_raddr = {payload_id, entry_q[payload_id].head};
+  assign payload_we    = cmd_valid_i && (cmd_i.cmd inside {MSHR_ALLOC, MSHR_JOIN});
+  assign payload_slot  = (cmd_i.cmd == MSHR_ALLOC) ? '0 : target_idx_t'(entry_q[cmd_i.id].tail);
+  assign payload_waddr = {cmd_i.id, payload_slot};
 
   kd_ram_1r1w #(
     .WIDTH(PayloadW),
@@ -405,6 +453,119 @@ module kd_mshr
     target_op_o.mshr    = target_id_q;
     target_op_o.err     = entry_q[target_id_q].err;
   end
+
+  // --------------------------------------------------------------------------
+  // Far requests
+  // --------------------------------------------------------------------------
+
+  // One request is formed at a time. Its payload is read when the port is
+  // free, captured in the next cycle and held on the channel until taken.
+  // verilator lint_off UNUSEDSIGNAL
+  kd_mshr_target_t far_meta;
+  // verilator lint_on UNUSEDSIGNAL
+  kd_far_req_t     far_req_q;
+  logic            far_sent;
+  logic            far_load;
+
+  assign far_free        = (far_state_q == FAR_IDLE);
+  assign far_load        = (far_state_q == FAR_LOAD);
+  assign far_sent        = far_req_valid_o && far_req_ready_i;
+  assign far_meta        = entry_q[far_id_q].targets[entry_q[far_id_q].head];
+  assign far_req_valid_o = (far_state_q == FAR_HOLD);
+  assign far_req_o       = far_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      far_state_q <= FAR_IDLE;
+      far_id_q    <= '0;
+      far_req_q   <= '0;
+    end else begin
+      unique case (far_state_q)
+        FAR_IDLE: begin
+          if (check_far) begin
+            far_state_q <= FAR_READ;
+            far_id_q    <= pick_id_q;
+          end
+        end
+        FAR_READ: begin
+          if (far_read) begin
+            far_state_q <= FAR_LOAD;
+          end
+        end
+        FAR_LOAD: begin
+          far_state_q <= FAR_HOLD;
+          far_req_q.id <= far_id_q;
+          far_req_q.addr <= {entry_q[far_id_q].addr, amo_lane_of(payload_rdata.be), 2'b00};
+          far_req_q.amo <= far_meta.amo;
+          far_req_q.size <= far_meta.size;
+          far_req_q.operand <= amo_word(payload_rdata.data, payload_rdata.be, far_meta.size);
+          far_req_q.compare <= (far_meta.size == AMO_SIZE_64) ? payload_rdata.compare
+                                                              : {32'h0, payload_rdata.compare[31:0]};
+        end
+        FAR_HOLD: begin
+          if (far_req_ready_i) begin
+            far_state_q <= FAR_IDLE;
+          end
+        end
+        default: far_state_q <= FAR_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Far responses
+  // --------------------------------------------------------------------------
+
+  // The answer enters the pipeline as a far op with the atomic's own fields
+  kd_far_rsp_t     far_rsp_head;
+  // verilator lint_off UNUSEDSIGNAL
+  kd_mshr_target_t far_rsp_meta;
+  // verilator lint_on UNUSEDSIGNAL
+  line_addr_t      far_rsp_addr;
+  amo_lane_t       far_rsp_lane;
+  amo_data_t       far_old;
+
+  kd_fifo #(
+    .T    (kd_far_rsp_t),
+    .DEPTH(2)
+  ) u_far_rsp (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (far_rsp_valid_i),
+    .in_ready_o (far_rsp_ready_o),
+    .in_data_i  (far_rsp_i),
+    .out_valid_o(far_valid_o),
+    .out_ready_i(far_ready_i),
+    .out_data_o (far_rsp_head),
+    // verilator lint_off PINCONNECTEMPTY
+    .count_o    ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign far_rsp_addr = entry_q[far_rsp_head.id].addr;
+  assign far_rsp_lane = entry_q[far_rsp_head.id].lane;
+  assign far_rsp_meta = entry_q[far_rsp_head.id].targets[entry_q[far_rsp_head.id].head];
+  assign far_old       = (far_rsp_meta.size == AMO_SIZE_64) ? far_rsp_head.data
+                                                            : {32'h0, far_rsp_head.data[31:0]};
+
+  always_comb begin
+    far_op_o        = '0;
+    far_op_o.source = SOURCE_FAR;
+    far_op_o.op     = XOP_ATOMIC;
+    far_op_o.scope  = far_rsp_meta.scope;
+    far_op_o.amo    = far_rsp_meta.amo;
+    far_op_o.size   = far_rsp_meta.size;
+    far_op_o.src    = far_rsp_meta.src;
+    far_op_o.tag    = far_rsp_meta.tag;
+    far_op_o.addr   = far_rsp_addr;
+    far_op_o.be     = amo_be_of(far_rsp_lane, far_rsp_meta.size);
+    far_op_o.data   = amo_spread(far_old, far_rsp_meta.size);
+    far_op_o.mshr   = far_rsp_head.id;
+    far_op_o.err    = far_rsp_head.err;
+  end
+
+  assign far_err_valid_o = far_valid_o && far_ready_i && far_rsp_head.err;
+  assign far_err_addr_o  = far_rsp_addr;
 
   // --------------------------------------------------------------------------
   // Entry update
@@ -444,10 +605,26 @@ module kd_mshr
         entry_d[e].current = 1'b0;
       end
 
-      // Merge mask from the data stage
+      // Merge mask from the data stage, or the own write-back of a far
+      // atomic handed to kd_evict
       if (mask_valid_i && mask_id_i == mshr_id_t'(e)) begin
-        entry_d[e].state      = ENTRY_ISSUE;
-        entry_d[e].merge_mask = mask_i;
+        if (entry_q[e].state == ENTRY_FAR_EVICT) begin
+          entry_d[e].state = ENTRY_FAR_CHECK;
+        end else begin
+          entry_d[e].state      = ENTRY_ISSUE;
+          entry_d[e].merge_mask = mask_i;
+        end
+      end
+
+      // Far request progress
+      if (check_far && pick_id_q == mshr_id_t'(e)) begin
+        entry_d[e].state = ENTRY_FAR_SEND;
+      end
+      if (far_load && far_id_q == mshr_id_t'(e)) begin
+        entry_d[e].lane = amo_lane_of(payload_rdata.be);
+      end
+      if (far_sent && far_id_q == mshr_id_t'(e)) begin
+        entry_d[e].state = ENTRY_FAR;
       end
 
       // Pipeline commands
@@ -464,6 +641,9 @@ module kd_mshr
             entry_d[e].fwd_id     = cmd_i.fwd_id;
             entry_d[e].tail       = target_count_t'(1);
             entry_d[e].targets[0] = cmd_i.target;
+            if (cmd_i.far_atomic) begin
+              entry_d[e].state = cmd_i.mask_known ? ENTRY_FAR_CHECK : ENTRY_FAR_EVICT;
+            end
           end
           MSHR_JOIN: begin
             // The refetch decision sees a read issued in this same cycle
@@ -502,6 +682,30 @@ module kd_mshr
             entry_d[e].fwd_plain  = 1'b0;
             entry_d[e].fwd_sys    = 1'b0;
             entry_d[e].err        = 1'b0;
+          end
+          MSHR_FAR: begin
+            entry_d[e].state      = cmd_i.mask_known ? ENTRY_FAR_CHECK : ENTRY_FAR_EVICT;
+            entry_d[e].busy       = 1'b0;
+            entry_d[e].merge_mask = '0;
+            entry_d[e].issued     = 1'b0;
+            entry_d[e].current    = 1'b0;
+            entry_d[e].fresh_sys  = 1'b0;
+            entry_d[e].fwd_plain  = 1'b0;
+            entry_d[e].fwd_sys    = 1'b0;
+          end
+          MSHR_FAR_DONE: begin
+            // The line has no valid bytes left, so the read after it merges
+            // nothing
+            entry_d[e].head       = entry_q[e].head + 1'b1;
+            entry_d[e].state      = ENTRY_ISSUE;
+            entry_d[e].merge_mask = '0;
+            entry_d[e].err        = 1'b0;
+            if (target_count_t'(entry_q[e].head) + 1'b1 == entry_q[e].tail) begin
+              entry_d[e].state = ENTRY_FREE;
+            end
+          end
+          MSHR_RETRY: begin
+            entry_d[e].busy = 1'b0;
           end
           default: ;
         endcase
@@ -563,16 +767,18 @@ module kd_mshr
   logic          target_stall;
   logic          cmd_fill;
   logic          cmd_target;
+  logic          cmd_far_start;
 
   assign cmd_state        = entry_q[cmd_i.id].state;
   assign cmd_busy         = entry_q[cmd_i.id].busy;
   assign cmd_tail         = entry_q[cmd_i.id].tail;
-  assign cmd_needs_active = cmd_i.cmd inside {MSHR_JOIN, MSHR_FILL, MSHR_POP, MSHR_REFETCH};
+  assign cmd_needs_active = !(cmd_i.cmd inside {MSHR_NONE, MSHR_ALLOC});
   assign read_stall       = rd_req_valid_o && !rd_req_ready_i;
   assign forward_stall    = fwd_req_valid_o && !fwd_req_ready_i;
   assign target_stall     = target_valid_o && !target_ready_i;
   assign cmd_fill         = cmd_valid_i && cmd_i.cmd == MSHR_FILL;
-  assign cmd_target       = cmd_valid_i && cmd_i.cmd inside {MSHR_POP, MSHR_REFETCH};
+  assign cmd_target       = cmd_valid_i && cmd_i.cmd inside {MSHR_POP, MSHR_REFETCH, MSHR_RETRY};
+  assign cmd_far_start    = cmd_valid_i && cmd_i.cmd == MSHR_FAR;
 
   `KD_ASSERT(OneEntryPerLine_A, !line_twice)
   `KD_ASSERT(OneEntryPerWay_A, !way_twice)
@@ -582,11 +788,14 @@ module kd_mshr
   `KD_ASSERT(JoinRoom_A, cmd_valid_i && cmd_i.cmd == MSHR_JOIN |-> cmd_tail < TargetsMax)
   `KD_ASSERT(FillAwaited_A, cmd_fill |-> cmd_state inside {ENTRY_READ, ENTRY_FORWARD})
   `KD_ASSERT(TargetFromReplay_A, cmd_target |-> cmd_state == ENTRY_REPLAY && cmd_busy)
-  `KD_ASSERT(MaskAwaited_A, mask_valid_i |-> entry_q[mask_id_i].state == ENTRY_MASK)
+  `KD_ASSERT(FarFromReplay_A, cmd_far_start |-> cmd_state == ENTRY_REPLAY && cmd_busy)
+  `KD_ASSERT(MaskAwaited_A,
+             mask_valid_i |-> entry_q[mask_id_i].state inside {ENTRY_MASK, ENTRY_FAR_EVICT})
   `KD_ASSERT(MaskNotWithCommand_A, mask_valid_i && cmd_valid_i |-> mask_id_i != cmd_i.id)
   `KD_ASSERT(FillFromReader_A, mem_fill_valid_i |-> entry_q[mem_fill_i.id].state == ENTRY_READ)
   `KD_ASSERT(ForwardAnswered_A, fwd_rsp_valid_i |-> forward_busy_q && !forward_valid_q)
-  `KD_ASSERT(PickIssuable_A, pick_valid_q |-> entry_q[pick_id_q].state == ENTRY_ISSUE)
+  `KD_ASSERT(PickIssuable_A,
+             pick_valid_q |-> entry_q[pick_id_q].state inside {ENTRY_ISSUE, ENTRY_FAR_CHECK})
   `KD_ASSERT(SendIssuable_A, send_valid_q |-> entry_q[send_id_q].state == ENTRY_ISSUE)
   `KD_ASSERT(SendAddress_A, send_valid_q |-> send_addr_q == entry_q[send_id_q].addr)
   `KD_ASSERT(PickNotSent_A, pick_valid_q && send_valid_q |-> pick_id_q != send_id_q)
@@ -595,5 +804,12 @@ module kd_mshr
   `KD_ASSERT(ForwardHeld_A, forward_stall |=> fwd_req_valid_o && $stable(fwd_req_o))
   `KD_ASSERT(FillHeld_A, fill_valid_o && !fill_ready_i |=> fill_valid_o)
   `KD_ASSERT(TargetHeld_A, target_stall |=> target_valid_o && $stable(target_op_o))
+  `KD_ASSERT(FarRequestHeld_A, far_req_valid_o && !far_req_ready_i |=> far_req_valid_o && $stable
+                               (far_req_o))
+  `KD_ASSERT(FarSendState_A, far_state_q != FAR_IDLE |-> entry_q[far_id_q].state == ENTRY_FAR_SEND)
+  `KD_ASSERT(FarAnswerAwaited_A, far_valid_o |-> entry_q[far_rsp_head.id].state == ENTRY_FAR)
+  `KD_ASSERT(FarDoneAwaited_A, cmd_valid_i && cmd_i.cmd == MSHR_FAR_DONE |-> cmd_state == ENTRY_FAR)
+  `KD_ASSERT(FarHeadAtomic_A,
+             far_state_q != FAR_IDLE |-> far_meta.op == XOP_ATOMIC && far_meta.scope == SCOPE_SYS)
 
 endmodule

@@ -753,7 +753,7 @@ module tb_l2slice_bringup;
       unique case ($urandom_range(
           19
       ))
-        0:                      send(XOP_ATOMIC, SCOPE_DEV, line, byte_mask_t'(64'hf), '0);
+        0:                      send(XOP_ATOMIC, SCOPE_DEV, line, byte_mask_t'(64'h7), '0);
         1:                      send(XOP_SYS_REL, SCOPE_SYS, line, '0, '0);
         2, 3, 4, 5, 6, 7, 8, 9: store(line, random_be(), scope);
         default:                load(line, scope);
