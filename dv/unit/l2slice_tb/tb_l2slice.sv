@@ -17,6 +17,8 @@ module tb_l2slice;
   localparam l2_tag_t FreshTagBase = l2_tag_t'(1) << (L2_TAG_W - 2);
   localparam int unsigned SetStride = (L2_SETS > 8) ? 37 : 1;
   localparam int unsigned QuietCycles = 64;
+  localparam int unsigned AtomicBatch = 8;
+  localparam int unsigned AtomicGap = 5;
 
   // --------------------------------------------------------------------------
   // Clock, reset and knobs
@@ -37,7 +39,14 @@ module tb_l2slice;
   int unsigned pool_sets;
   int unsigned pool_tags;
   int unsigned store_pct;
-  int unsigned unbuilt_pct;
+  int unsigned refused_pct;
+  int unsigned amo_pct;
+  int unsigned far_pct;
+  int unsigned cas_match_pct;
+  int unsigned far_ready_pct;
+  int unsigned far_lat_min;
+  int unsigned far_lat_max;
+  int unsigned far_err_pct;
   int unsigned zero_pct;
   int unsigned send_pct;
   int unsigned rsp_ready_pct;
@@ -53,7 +62,11 @@ module tb_l2slice;
   int unsigned need_one_beat;
   int unsigned need_rresp;
   int unsigned need_bresp;
-  int unsigned need_unbuilt;
+  int unsigned need_refused;
+  int unsigned need_atomics;
+  int unsigned need_far;
+  int unsigned need_far_behind_write;
+  int unsigned need_atomic_joins;
   int unsigned slice_number;
   slice_id_t   slice_id;
 
@@ -101,7 +114,9 @@ module tb_l2slice;
   logic        far_req_valid;
   logic        far_req_ready;
   kd_far_req_t far_req;
+  logic        far_rsp_valid;
   logic        far_rsp_ready;
+  kd_far_rsp_t far_rsp;
   logic        init_done;
   logic        walk_busy;
   logic        stat_hit;
@@ -139,9 +154,9 @@ module tb_l2slice;
     .far_req_valid_o    (far_req_valid),
     .far_req_ready_i    (far_req_ready),
     .far_req_o          (far_req),
-    .far_rsp_valid_i    (1'b0),
+    .far_rsp_valid_i    (far_rsp_valid),
     .far_rsp_ready_o    (far_rsp_ready),
-    .far_rsp_i          ('0),
+    .far_rsp_i          (far_rsp),
     .init_done_o        (init_done),
     .journal_limit_i    (journal_count_t'(JOURNAL_DEPTH)),
     .journal_watermark_i('0),
@@ -182,7 +197,7 @@ module tb_l2slice;
   // --------------------------------------------------------------------------
 
   `KD_ASSERT(RspHeld, rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp))
-  `KD_ASSERT(FarIdle, !far_req_valid)
+  `KD_ASSERT(FarReqHeld, far_req_valid && !far_req_ready |=> far_req_valid && $stable(far_req))
 
   // --------------------------------------------------------------------------
   // Bench state
@@ -218,8 +233,14 @@ module tb_l2slice;
   // Case coverage
   int unsigned     secondary_loads;
   int unsigned     secondary_stores;
-  int unsigned     unbuilt_sent;
-  int unsigned     unbuilt_answered;
+  int unsigned     refused_sent;
+  int unsigned     refused_answered;
+  int unsigned     atomics_answered;
+  int unsigned     far_answered;
+  int unsigned     far_behind_write;
+  int unsigned     atomic_joins;
+  int unsigned     far_events;
+  int unsigned     atomic_gaps;
   int unsigned     load_errors;
   int unsigned     store_errors;
   int unsigned     forwards;
@@ -294,23 +315,47 @@ module tb_l2slice;
     return make_request(XOP_WRITE, src, line, make_mask(shape), random_scope());
   endfunction
 
-  // Atomics and system fences are answered with err until they are built
-  function automatic bench_request unbuilt_of(line_addr_t line);
+  // A well-formed atomic on a random word of the line. A CAS often compares
+  // with the word as the model sees it now, so that some of them succeed.
+  function automatic bench_request atomic_of(line_addr_t line, core_id_t src, kd_scope_e scope);
+    bench_request request;
+    kd_amo_size_e size;
+    byte_mask_t   be;
+    size = chance(50) ? AMO_SIZE_64 : AMO_SIZE_32;
+    be = (size == AMO_SIZE_64) ? byte_mask_t'(8'hff) << (8 * $urandom_range(7)) :
+        byte_mask_t'(4'hf) << (4 * $urandom_range(15));
+    request = make_request(XOP_ATOMIC, src, line, be, scope);
+    request.req.amo = kd_amo_e'($urandom_range(int'(AMO_CAS)));
+    request.req.size = size;
+    if (request.req.amo == AMO_CAS && chance(cas_match_pct)) begin
+      request.req.compare = word_at(model.view_line(line), be);
+    end
+    return request;
+  endfunction
+
+  function automatic bench_request local_atomic_of(line_addr_t line, core_id_t src);
+    return atomic_of(line, src, random_scope());
+  endfunction
+
+  function automatic bench_request far_atomic_of(line_addr_t line, core_id_t src);
+    return atomic_of(line, src, SCOPE_SYS);
+  endfunction
+
+  // System fences are not performed yet, and malformed atomics never are.
+  // Both are answered with err and change nothing.
+  function automatic bench_request refused_of(line_addr_t line);
     bench_request request;
     int unsigned  kind;
-    kind = $urandom_range(2);
-    if (kind == 0) begin
-      kd_amo_size_e size;
-      byte_mask_t   be;
-      size = chance(50) ? AMO_SIZE_64 : AMO_SIZE_32;
-      be = (size == AMO_SIZE_64) ? byte_mask_t'(8'hff) << (8 * $urandom_range(7)) :
-          byte_mask_t'(4'hf) << (4 * $urandom_range(15));
-      request = make_request(XOP_ATOMIC, random_src(), line, be,
-                             kd_scope_e'($urandom_range(int'(SCOPE_SYS))));
-      request.req.amo = kd_amo_e'($urandom_range(int'(AMO_CAS)));
-      request.req.size = size;
+    kind = $urandom_range(3);
+    if (kind < 2) begin
+      request = atomic_of(line, random_src(), kd_scope_e'($urandom_range(int'(SCOPE_SYS))));
+      if (kind == 0) begin
+        request.req.amo = kd_amo_e'($urandom_range(15, 10));
+      end else begin
+        request.req.be = request.req.be ^ (byte_mask_t'(1) << $urandom_range(LINE_BYTES - 1));
+      end
     end else begin
-      request = make_request(kind == 1 ? XOP_SYS_REL : XOP_SYS_ACQ, random_src(),
+      request = make_request(kind == 2 ? XOP_SYS_REL : XOP_SYS_ACQ, random_src(),
                              line_addr_t'(slice_id), '0, SCOPE_SYS);
     end
     return request;
@@ -319,9 +364,18 @@ module tb_l2slice;
   function automatic bench_request random_request(line_addr_t line);
     int unsigned roll;
     roll = $urandom_range(99);
-    if (roll < unbuilt_pct) return unbuilt_of(line);
-    if (roll < unbuilt_pct + store_pct) return store_of(line, random_src(), random_shape(zero_pct));
+    if (roll < refused_pct) return refused_of(line);
+    roll -= refused_pct;
+    if (roll < amo_pct) return local_atomic_of(line, random_src());
+    roll -= amo_pct;
+    if (roll < far_pct) return far_atomic_of(line, random_src());
+    roll -= far_pct;
+    if (roll < store_pct) return store_of(line, random_src(), random_shape(zero_pct));
     return load_of(line, random_src());
+  endfunction
+
+  function automatic logic refused(kd_xreq_t req);
+    return req.op inside {XOP_SYS_REL, XOP_SYS_ACQ} || (req.op == XOP_ATOMIC && !atomic_ok(req));
   endfunction
 
   task automatic enqueue(bench_request request);
@@ -368,11 +422,12 @@ module tb_l2slice;
     outstanding[src_tag_t'(request.serial)] = request;
     model.note_sent(request);
     if (first_send < 0) first_send = now();
-    if (request.req.op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ}) unbuilt_sent++;
+    if (refused(request.req)) refused_sent++;
     if (request.req.op inside {XOP_READ, XOP_WRITE} && fill_open(line)) begin
       if (request.req.op == XOP_READ) secondary_loads++;
       else secondary_stores++;
     end
+    if (request.req.op == XOP_ATOMIC && !refused(request.req) && fill_open(line)) atomic_joins++;
     if (request.req.op == XOP_READ) begin
       if (!loads_out.exists(line)) begin
         loads_out[line] = 0;
@@ -455,10 +510,38 @@ module tb_l2slice;
           model.ack_store(request);
         end
       end
+      XOP_ATOMIC: begin
+        if (refused(request.req)) begin
+          refused_answered++;
+          if (message.kind != XRSP_DATA || !message.err) begin
+            model.fail($sformatf(
+                       "malformed %s answered as %s err %0d",
+                       request.describe(),
+                       message.kind.name(),
+                       message.err
+                       ));
+          end
+        end else begin
+          if (message.kind != XRSP_DATA)
+            model.fail({request.describe(), " answered as ", message.kind.name()});
+          if (request.req.scope == SCOPE_SYS) far_answered++;
+          if (message.err) begin
+            answered_err++;
+            model.drop_atomic(request);
+            if (!port.rresp_lines.exists(line) && !far_err_lines.exists(line)) begin
+              model.fail({request.describe(), " answered with err, no read or far atomic failed"});
+            end
+          end else begin
+            answered_ok++;
+            atomics_answered++;
+            model.answer_atomic(request, message.data);
+          end
+        end
+      end
       default: begin
         kd_xrsp_kind_e expected;
-        expected = (request.req.op == XOP_ATOMIC) ? XRSP_DATA : XRSP_FENCE;
-        unbuilt_answered++;
+        expected = XRSP_FENCE;
+        refused_answered++;
         if (message.kind != expected || !message.err) begin
           model.fail($sformatf(
                      "%s answered as %s err %0d, expected %s with err",
@@ -500,7 +583,107 @@ module tb_l2slice;
 
       if (rsp_valid && rsp_ready) take_response(rsp);
       rsp_ready     <= chance(rsp_ready_pct);
-      far_req_ready <= chance(50);
+      far_req_ready <= chance(far_ready_pct);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Far end
+  // --------------------------------------------------------------------------
+
+  // The far end performs each request on the memory model when it accepts it
+  // and answers after a random latency, in any order. An injected error
+  // leaves memory alone.
+  typedef struct {
+    kd_far_rsp_t rsp;
+    longint      due;
+  } far_job_t;
+
+  far_job_t far_jobs     [          $];
+  logic     far_busy     [  mshr_id_t];
+  logic     far_err_lines[line_addr_t];
+  int       far_pick;
+
+  function automatic void far_accept(kd_far_req_t message);
+    line_addr_t        line;
+    byte_mask_t        be;
+    logic       [63:0] old;
+    far_job_t          job;
+    line = message.addr[PADDR_W-1:OFFSET_W];
+    be = (message.size == AMO_SIZE_64) ? byte_mask_t'(8'hff) << message.addr[OFFSET_W-1:0] :
+        byte_mask_t'(4'hf) << message.addr[OFFSET_W-1:0];
+    if (slice_of(line) != slice_id) model.fail($sformatf("far request for line %h", line));
+    if (!amo_be_ok(be, message.size)) model.fail($sformatf("far address %h", message.addr));
+    if (far_busy.exists(message.id)) model.fail($sformatf("far id %0d reused", message.id));
+    if (message.size == AMO_SIZE_32 && (message.operand[63:32] != '0 ||
+                                        message.compare[63:32] != '0)) begin
+      model.fail($sformatf("far request id %0d has upper bits set", message.id));
+    end
+    if (port.write_pending(line)) begin
+      model.fail($sformatf("far request for line %h while a write of it waits for B", line));
+    end
+    if (port.last_b.exists(line) && port.last_aw[line] > open_far_send(line)) far_behind_write++;
+    old                  = word_at(model.memory_line(line), be);
+    job.rsp.id           = message.id;
+    job.rsp.err          = chance(far_err_pct);
+    job.rsp.data         = job.rsp.err ? {$urandom, $urandom} : old;
+    job.due              = now() + longint'($urandom_range(far_lat_max, far_lat_min));
+    far_busy[message.id] = 1'b1;
+    if (job.rsp.err) begin
+      far_err_lines[line] = 1'b1;
+    end else begin
+      model.memory[line] = word_to_lanes(
+          model.memory_line(
+              line
+          ),
+          be,
+          amo_result(
+              message.amo, message.size, old, message.operand, message.compare)
+      );
+    end
+    if (traced(line))
+      $display("%0d far id %0d old %h err %0d", now(), message.id, old, job.rsp.err);
+    far_jobs.push_back(job);
+  endfunction
+
+  // Oldest accept time of an unanswered system atomic of the line
+  function automatic longint open_far_send(line_addr_t line);
+    longint oldest;
+    oldest = now();
+    foreach (outstanding[tag]) begin
+      if (outstanding[tag].req.addr == line && outstanding[tag].req.op == XOP_ATOMIC &&
+          outstanding[tag].req.scope == SCOPE_SYS && outstanding[tag].accept < oldest) begin
+        oldest = outstanding[tag].accept;
+      end
+    end
+    return oldest;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      far_rsp_valid <= 1'b0;
+      far_rsp       <= '0;
+      far_jobs.delete();
+      far_busy.delete();
+      far_pick = -1;
+    end else begin
+      if (far_rsp_valid && far_rsp_ready) begin
+        far_busy.delete(far_rsp.id);
+        far_jobs.delete(far_pick);
+        far_pick = -1;
+        far_rsp_valid <= 1'b0;
+      end
+      if (far_req_valid && far_req_ready) far_accept(far_req);
+      if (far_pick < 0 && !(far_rsp_valid && !far_rsp_ready)) begin
+        int due[$];
+        due.delete();
+        foreach (far_jobs[i]) if (far_jobs[i].due <= now()) due.push_back(i);
+        if (due.size() != 0) begin
+          far_pick = due[$urandom_range(due.size()-1)];
+          far_rsp_valid <= 1'b1;
+          far_rsp       <= far_jobs[far_pick].rsp;
+        end
+      end
     end
   end
 
@@ -552,7 +735,11 @@ module tb_l2slice;
           end
           ERR_REQUEST: begin
             request_events++;
-            if (unbuilt_sent == 0) model.fail("request error with no unbuilt op sent");
+            if (refused_sent == 0) model.fail("request error with no refused op sent");
+          end
+          ERR_FAR: begin
+            far_events++;
+            if (!far_err_lines.exists(line)) model.fail($sformatf("far error for line %h", line));
           end
           default: model.fail($sformatf("error kind %s", err_kind.name()));
         endcase
@@ -656,34 +843,45 @@ module tb_l2slice;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    seed             = knob("seed", 1);
-    max_cycles       = knob("max_cycles", 200000);
-    hang_cycles      = knob("hang_cycles", 5000);
-    min_checks       = knob("min_checks", 1000);
-    ops              = knob("ops", 2000);
-    rounds           = knob("rounds", 20);
-    pool_sets        = knob("sets", 4);
-    pool_tags        = knob("tags", 2 * L2_WAYS);
-    store_pct        = knob("store_pct", 45);
-    unbuilt_pct      = knob("unbuilt_pct", 0);
-    zero_pct         = knob("zero_pct", 0);
-    send_pct         = knob("send_pct", 80);
-    rsp_ready_pct    = knob("rsp_ready_pct", 80);
-    max_outstanding  = knob("max_outstanding", 64);
-    resets           = knob("resets", 0);
-    reset_checks     = knob("reset_checks", 0) != 0;
-    max_reads        = knob("max_reads", 0);
-    need_reads_out   = knob("need_reads_out", 0);
-    need_writes_out  = knob("need_writes_out", 0);
-    need_interleaved = knob("need_interleaved", 0);
-    need_secondary   = knob("need_secondary", 0);
-    need_partial     = knob("need_partial", 0);
-    need_one_beat    = knob("need_one_beat", 0);
-    need_rresp       = knob("need_rresp", 0);
-    need_bresp       = knob("need_bresp", 0);
-    need_unbuilt     = knob("need_unbuilt", 0);
-    slice_number     = knob("slice", 0);
-    slice_id         = slice_id_t'(slice_number);
+    seed                  = knob("seed", 1);
+    max_cycles            = knob("max_cycles", 200000);
+    hang_cycles           = knob("hang_cycles", 5000);
+    min_checks            = knob("min_checks", 1000);
+    ops                   = knob("ops", 2000);
+    rounds                = knob("rounds", 20);
+    pool_sets             = knob("sets", 4);
+    pool_tags             = knob("tags", 2 * L2_WAYS);
+    store_pct             = knob("store_pct", 45);
+    refused_pct           = knob("refused_pct", 0);
+    amo_pct               = knob("amo_pct", 0);
+    far_pct               = knob("far_pct", 0);
+    cas_match_pct         = knob("cas_match_pct", 50);
+    far_ready_pct         = knob("far_ready_pct", 50);
+    far_lat_min           = knob("far_lat_min", 2);
+    far_lat_max           = knob("far_lat_max", 40);
+    far_err_pct           = knob("far_err_pct", 0);
+    zero_pct              = knob("zero_pct", 0);
+    send_pct              = knob("send_pct", 80);
+    rsp_ready_pct         = knob("rsp_ready_pct", 80);
+    max_outstanding       = knob("max_outstanding", 64);
+    resets                = knob("resets", 0);
+    reset_checks          = knob("reset_checks", 0) != 0;
+    max_reads             = knob("max_reads", 0);
+    need_reads_out        = knob("need_reads_out", 0);
+    need_writes_out       = knob("need_writes_out", 0);
+    need_interleaved      = knob("need_interleaved", 0);
+    need_secondary        = knob("need_secondary", 0);
+    need_partial          = knob("need_partial", 0);
+    need_one_beat         = knob("need_one_beat", 0);
+    need_rresp            = knob("need_rresp", 0);
+    need_bresp            = knob("need_bresp", 0);
+    need_refused          = knob("need_refused", 0);
+    need_atomics          = knob("need_atomics", 0);
+    need_far              = knob("need_far", 0);
+    need_far_behind_write = knob("need_far_behind_write", 0);
+    need_atomic_joins     = knob("need_atomic_joins", 0);
+    slice_number          = knob("slice", 0);
+    slice_id              = slice_id_t'(slice_number);
     void'($urandom(seed));
 
     model               = new();
@@ -701,8 +899,14 @@ module tb_l2slice;
     alias_lines         = 0;
     secondary_loads     = 0;
     secondary_stores    = 0;
-    unbuilt_sent        = 0;
-    unbuilt_answered    = 0;
+    refused_sent        = 0;
+    refused_answered    = 0;
+    atomics_answered    = 0;
+    far_answered        = 0;
+    far_behind_write    = 0;
+    atomic_joins        = 0;
+    far_events          = 0;
+    atomic_gaps         = 0;
     load_errors         = 0;
     store_errors        = 0;
     rresp_events        = 0;
@@ -733,7 +937,10 @@ module tb_l2slice;
       "ways_locked":                                     ways_locked();
       "fill_store_sweep":                                fill_store_sweep();
       "alias_low_bits":                                  alias_low_bits();
-      "unbuilt_ops":                                     unbuilt_ops();
+      "refused_ops":                                     refused_ops();
+      "atomic_lists":                                    atomic_lists();
+      "far_writeback":                                   far_writeback();
+      "atomic_rate":                                     atomic_rate();
       default:                                           $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

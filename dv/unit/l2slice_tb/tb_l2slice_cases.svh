@@ -274,18 +274,108 @@ task automatic alias_low_bits();
   end
 endtask
 
-// Atomics and system fences between stores and loads of one line
-task automatic unbuilt_ops();
+// Malformed atomics and system fences between stores and loads of one line
+task automatic refused_ops();
   for (int unsigned round = 0; round < rounds; round++) begin
     line_addr_t line;
     line = pool_line($urandom_range(pool_sets - 1), $urandom_range(pool_tags - 1));
     enqueue(store_of(line, random_src(), random_shape(0)));
-    enqueue(unbuilt_of(line));
+    enqueue(refused_of(line));
     enqueue(load_of(line, random_src()));
-    enqueue(unbuilt_of(line));
+    enqueue(refused_of(line));
     enqueue(load_of(line, random_src()));
     wait_backlog(4);
   end
+endtask
+
+// Atomics of every scope join a line whose fill is pending, between loads
+// and stores of several sources. The device atomics are re-issued from the
+// list in order, and a system atomic in the list sends the line far and has
+// the requests behind it served from a new read.
+task automatic atomic_lists();
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line_addr_t  line;
+    int unsigned count;
+    line = fresh_line(random_set());
+    case ($urandom_range(
+        2
+    ))
+      0:       enqueue(load_of(line, random_src()));
+      1:       enqueue(local_atomic_of(line, random_src()));
+      default: enqueue(far_atomic_of(line, random_src()));
+    endcase
+    count = $urandom_range(L2_TARGETS + 2, 2);
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned roll;
+      roll = $urandom_range(99);
+      if (roll < 35) enqueue(local_atomic_of(line, random_src()));
+      else if (roll < 50) enqueue(far_atomic_of(line, random_src()));
+      else if (roll < 75) enqueue(load_of(line, random_src()));
+      else enqueue(store_of(line, random_src(), random_shape(0)));
+    end
+    wait_backlog(4);
+    if (round % 4 == 3) wait_idle();
+  end
+endtask
+
+// Device atomics of several sources to one resident line, sent back to back
+// with every ready high. Each waits on the set-conflict check for the one
+// before it, so their responses leave exactly AtomicGap cycles apart.
+task automatic atomic_rate();
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line_addr_t   line;
+    bench_request load;
+    bench_request batch[$];
+    line = fresh_line(random_set());
+    load = load_of(line, random_src());
+    enqueue(load);
+    wait_idle();
+    wait_cycles(8);
+    for (int unsigned i = 0; i < AtomicBatch; i++) begin
+      bench_request atomic;
+      atomic = atomic_of(line, core_id_t'(i % CORES), SCOPE_DEV);
+      batch.push_back(atomic);
+      enqueue(atomic);
+    end
+    wait_idle();
+    for (int unsigned i = 1; i < AtomicBatch; i++) begin
+      longint gap;
+      gap = batch[i].response - batch[i-1].response;
+      atomic_gaps++;
+      if (gap != longint'(AtomicGap)) begin
+        model.fail($sformatf(
+                   "atomics %0d and %0d to line %h answered %0d cycles apart", i - 1, i, line, gap
+                   ));
+      end
+    end
+  end
+endtask
+
+// A system atomic to a line whose dirty bytes are still on their way to
+// memory, either written back by this atomic or evicted just before it. The
+// far end checks that no write of the line waits for B when the request
+// arrives.
+task automatic far_writeback();
+  port.b_lat_min = 150;
+  port.b_lat_max = 250;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line_addr_t   line;
+    bench_request atomic;
+    logic         written;
+    line = fresh_line(random_set());
+    enqueue(load_of(line, random_src()));
+    enqueue(store_of(line, random_src(), MASK_RANDOM));
+    wait_idle();
+    if (round % 2 == 1) evict_until_written(line, written);
+    atomic = far_atomic_of(line, random_src());
+    enqueue(atomic);
+    enqueue(load_of(line, random_src()));
+    enqueue(local_atomic_of(line, random_src()));
+    enqueue(load_of(line, random_src()));
+    wait_idle();
+  end
+  port.b_lat_min = knob("b_lat_min", 2);
+  port.b_lat_max = knob("b_lat_max", 40);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -379,8 +469,16 @@ task automatic finish_test();
           "%0d requests answered with a read error", load_errors + store_errors));
   require(port.bresp_injected >= need_bresp, $sformatf(
           "%0d write errors injected", port.bresp_injected));
-  require(unbuilt_answered >= need_unbuilt, $sformatf(
-          "%0d atomics and system fences answered", unbuilt_answered));
+  require(refused_answered >= need_refused, $sformatf(
+          "%0d malformed atomics and system fences answered", refused_answered));
+  require(atomics_answered >= need_atomics, $sformatf("%0d atomics answered", atomics_answered));
+  require(far_answered >= need_far, $sformatf("%0d system atomics answered", far_answered));
+  require(far_behind_write >= need_far_behind_write, $sformatf(
+          "%0d far requests sent after a write-back of their line", far_behind_write));
+  require(atomic_joins >= need_atomic_joins, $sformatf(
+          "%0d atomics sent while a fill of their line was pending", atomic_joins));
+  if (far_err_lines.num() != 0 && far_events == 0)
+    model.fail("far errors answered but none logged");
   require(reset_count >= resets, $sformatf("%0d resets", reset_count));
   case (test_name)
     "writeback_hold":
@@ -394,6 +492,9 @@ task automatic finish_test();
     "ways_locked":
     require(replay_cases >= rounds / 2, $sformatf("%0d sets with every way locked", replay_cases));
     "alias_low_bits": require(alias_lines >= rounds, $sformatf("%0d aliasing lines", alias_lines));
+    "atomic_rate":
+    require(atomic_gaps >= rounds * (AtomicBatch - 1), $sformatf(
+            "%0d atomic response gaps measured", atomic_gaps));
     default: ;
   endcase
 
@@ -402,6 +503,8 @@ task automatic finish_test();
   $display("%s: %0d reads, %0d writes, %0d read errors, %0d write errors, %0d order-only",
            test_name, port.ar_total, port.b_handshakes, port.rresp_injected, port.bresp_injected,
            model.order_only);
+  $display("%s: %0d atomics, %0d system atomics, %0d far errors, %0d deferred byte writes",
+           test_name, model.atomic_checks, far_answered, far_events, model.deferred_writes);
   if (model.failures != 0) begin
     $fatal(1, "%s: %0d checks failed", test_name, model.failures);
   end

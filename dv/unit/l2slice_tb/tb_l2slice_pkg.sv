@@ -85,6 +85,80 @@ package tb_l2slice_pkg;
     return mask;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Atomics
+  // --------------------------------------------------------------------------
+
+  // Written from the operation table of the Interface Specification, in
+  // signed and unsigned arithmetic of the word size
+  function automatic logic [63:0] amo_result(kd_amo_e amo, kd_amo_size_e size, logic [63:0] old,
+                                             logic [63:0] operand, logic [63:0] compare);
+    logic [63:0] mask;
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] c;
+    logic        less_signed;
+    logic        less_unsigned;
+    logic [63:0] result;
+    mask = (size == AMO_SIZE_64) ? '1 : 64'h0000_0000_ffff_ffff;
+    a    = old & mask;
+    b    = operand & mask;
+    c    = compare & mask;
+    if (size == AMO_SIZE_64) begin
+      less_signed = $signed(a) < $signed(b);
+    end else begin
+      less_signed = $signed(a[31:0]) < $signed(b[31:0]);
+    end
+    less_unsigned = a < b;
+    case (amo)
+      AMO_ADD:  result = a + b;
+      AMO_AND:  result = a & b;
+      AMO_OR:   result = a | b;
+      AMO_XOR:  result = a ^ b;
+      AMO_SMIN: result = less_signed ? a : b;
+      AMO_SMAX: result = less_signed ? b : a;
+      AMO_UMIN: result = less_unsigned ? a : b;
+      AMO_UMAX: result = less_unsigned ? b : a;
+      AMO_XCHG: result = b;
+      AMO_CAS:  result = (a == c) ? b : a;
+      default:  result = a;
+    endcase
+    return result & mask;
+  endfunction
+
+  // The word of an atomic at its byte lanes, moved to the low bits
+  function automatic logic [63:0] word_at(line_data_t data, byte_mask_t be);
+    logic        [63:0] word;
+    int unsigned        count;
+    word  = '0;
+    count = 0;
+    for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+      if (be[b]) begin
+        word[8*count+:8] = data[8*b+:8];
+        count++;
+      end
+    end
+    return word;
+  endfunction
+
+  function automatic line_data_t word_to_lanes(line_data_t data, byte_mask_t be, logic [63:0] word);
+    line_data_t  placed;
+    int unsigned count;
+    placed = data;
+    count  = 0;
+    for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+      if (be[b]) begin
+        placed[8*b+:8] = word[8*count+:8];
+        count++;
+      end
+    end
+    return placed;
+  endfunction
+
+  function automatic logic atomic_ok(kd_xreq_t req);
+    return amo_op_ok(req.amo) && amo_be_ok(req.be, req.size);
+  endfunction
+
   function automatic mask_shape_e random_shape(int unsigned zero_pct);
     int unsigned roll;
     if ($urandom_range(99) < zero_pct) return MASK_ZERO;
@@ -110,16 +184,20 @@ package tb_l2slice_pkg;
     kd_xrsp_kind_e   kind;
     line_data_t      data;
     byte_mask_t      unwritten;
+    // A local atomic is logged as a store whose value is known only once it
+    // has been answered
+    logic            value_known;
 
     function new(longint unsigned serial, kd_xreq_t req);
-      this.serial    = serial;
-      this.req       = req;
-      this.accept    = -1;
-      this.response  = -1;
-      this.err       = 1'b0;
-      this.kind      = XRSP_DATA;
-      this.data      = '0;
-      this.unwritten = '0;
+      this.serial      = serial;
+      this.req         = req;
+      this.accept      = -1;
+      this.response    = -1;
+      this.err         = 1'b0;
+      this.kind        = XRSP_DATA;
+      this.data        = '0;
+      this.unwritten   = '0;
+      this.value_known = (req.op != XOP_ATOMIC);
     endfunction
 
     function string describe();
@@ -136,6 +214,19 @@ package tb_l2slice_pkg;
     endfunction
   endclass
 
+  // A memory write of a byte that waits for an atomic's value
+  class deferred_byte;
+    int unsigned       index;
+    logic        [7:0] value;
+    longint            written;
+
+    function new(int unsigned index, logic [7:0] value, longint written);
+      this.index   = index;
+      this.value   = value;
+      this.written = written;
+    endfunction
+  endclass
+
   // --------------------------------------------------------------------------
   // Slice model
   // --------------------------------------------------------------------------
@@ -147,11 +238,12 @@ package tb_l2slice_pkg;
 
     // Memory behind the port, and the value of every line as seen through the
     // slice in response order
-    line_data_t   memory        [line_addr_t];
-    line_data_t   base          [line_addr_t];
-    line_data_t   image         [line_addr_t];
-    bench_request stores        [line_addr_t] [$];
-    bench_request unwritten     [line_addr_t] [$];
+    line_data_t   memory          [line_addr_t];
+    line_data_t   base            [line_addr_t];
+    line_data_t   image           [line_addr_t];
+    bench_request stores          [line_addr_t] [$];
+    bench_request unwritten       [line_addr_t] [$];
+    deferred_byte deferred        [line_addr_t] [$];
 
     // Results
     int unsigned  failures;
@@ -160,16 +252,20 @@ package tb_l2slice_pkg;
     int unsigned  byte_writes;
     int unsigned  image_bytes;
     int unsigned  order_only;
+    int unsigned  atomic_checks;
+    int unsigned  deferred_writes;
 
     function new();
-      cycle         = 0;
-      relaxed_order = 1'b0;
-      failures      = 0;
-      load_checks   = 0;
-      store_acks    = 0;
-      byte_writes   = 0;
-      image_bytes   = 0;
-      order_only    = 0;
+      cycle           = 0;
+      relaxed_order   = 1'b0;
+      failures        = 0;
+      load_checks     = 0;
+      store_acks      = 0;
+      byte_writes     = 0;
+      image_bytes     = 0;
+      order_only      = 0;
+      atomic_checks   = 0;
+      deferred_writes = 0;
     endfunction
 
     function void fail(string message);
@@ -178,7 +274,7 @@ package tb_l2slice_pkg;
     endfunction
 
     function int unsigned checks();
-      return load_checks + store_acks + byte_writes + image_bytes;
+      return load_checks + store_acks + byte_writes + image_bytes + atomic_checks;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -201,13 +297,62 @@ package tb_l2slice_pkg;
     // Requests
     // ------------------------------------------------------------------------
 
+    // A system atomic is performed at memory, so the slice never writes its
+    // bytes and it stays out of the write log
     function void note_sent(bench_request request);
       line_addr_t line;
       line = request.req.addr;
-      if (request.req.op != XOP_WRITE) return;
+      if (request.req.op == XOP_ATOMIC && !atomic_ok(request.req)) return;
+      if (!(request.req.op inside {XOP_WRITE, XOP_ATOMIC})) return;
       stores[line].push_back(request);
+      if (request.req.op == XOP_ATOMIC && request.req.scope == SCOPE_SYS) return;
       request.unwritten = request.req.be;
       if (request.req.be != '0) unwritten[line].push_back(request);
+    endfunction
+
+    // The old word must be the model's word in response order, the other
+    // lanes zero. The result then takes the place of the operand, so the
+    // window rule and the write log see the value the atomic wrote.
+    function void answer_atomic(bench_request request, line_data_t data);
+      line_addr_t        line;
+      logic       [63:0] old;
+      logic       [63:0] seen;
+      logic       [63:0] result;
+      line = request.req.addr;
+      old = word_at(view_line(line), request.req.be);
+      seen = word_at(data, request.req.be);
+      result = amo_result(
+          request.req.amo,
+          request.req.size,
+          old,
+          word_at(
+              request.req.data, request.req.be
+          ),
+          request.req.compare
+      );
+      atomic_checks++;
+      if (seen != old) begin
+        fail($sformatf(
+             "atomic %s %s returned %h, model has %h",
+             request.describe(),
+             request.req.amo.name(),
+             seen,
+             old
+             ));
+      end
+      if ((data & ~word_to_lanes('0, request.req.be, '1)) != '0) begin
+        fail($sformatf("atomic %s returned nonzero bytes outside its lanes", request.describe()));
+      end
+      request.req.data    = word_to_lanes(request.req.data, request.req.be, result);
+      request.value_known = 1'b1;
+      image[line]         = word_to_lanes(view_line(line), request.req.be, result);
+      settle(line);
+    endfunction
+
+    function void drop_atomic(bench_request request);
+      request.value_known = 1'b1;
+      drop_store(request);
+      settle(request.req.addr);
     endfunction
 
     function void ack_store(bench_request request);
@@ -327,50 +472,105 @@ package tb_l2slice_pkg;
 
     // Each written byte must carry the value of a store accepted since the
     // byte was last written. The earliest matching store is taken, so a later
-    // store with the same value can never be blamed for a double write.
+    // store with the same value can never be blamed for a double write. A
+    // byte that an unanswered atomic may have written is checked once the
+    // atomic's value is known, and later writes of it wait behind it.
     function void memory_write(line_addr_t line, int unsigned half, logic [AXI_STRB_W-1:0] strb,
                                logic [AXI_DATA_W-1:0] data);
       line_data_t updated;
       updated = memory_line(line);
       for (int unsigned j = 0; j < HALF_BYTES; j++) begin
-        int unsigned       index;
-        logic        [7:0] value;
-        int                match;
-        logic              pending;
+        int unsigned        index;
+        logic         [7:0] value;
+        deferred_byte       later;
         if (!strb[j]) continue;
-        index   = half * HALF_BYTES + j;
-        value   = data[8*j+:8];
-        match   = -1;
-        pending = 1'b0;
+        index = half * HALF_BYTES + j;
+        value = data[8*j+:8];
         byte_writes++;
-        if (unwritten.exists(line)) begin
-          foreach (unwritten[line][i]) begin
-            if (unwritten[line][i].unwritten[index]) begin
-              pending = 1'b1;
-              if (byte_of(unwritten[line][i].req.data, index) == value) begin
-                match = i;
-                break;
-              end
-            end
-          end
-        end
-        if (!pending) begin
-          fail($sformatf(
-               "line %h byte %0d written (value %h) with no store since its last write",
-               line,
-               index,
-               value
-               ));
-        end else if (match < 0) begin
-          fail($sformatf(
-               "line %h byte %0d written with %h, which no pending store holds", line, index, value
-               ));
+        if (byte_blocked(line, index)) begin
+          later = new(index, value, cycle);
+          deferred[line].push_back(later);
+          deferred_writes++;
         end else begin
-          for (int i = 0; i <= match; i++) unwritten[line][i].unwritten[index] = 1'b0;
+          check_byte(line, index, value, cycle);
         end
         updated[8*index+:8] = value;
       end
       memory[line] = updated;
+      prune(line);
+    endfunction
+
+    function logic byte_blocked(line_addr_t line, int unsigned index);
+      if (deferred.exists(line)) begin
+        foreach (deferred[line][i]) if (deferred[line][i].index == index) return 1'b1;
+      end
+      if (unwritten.exists(line)) begin
+        foreach (unwritten[line][i]) begin
+          if (unwritten[line][i].unwritten[index] && !unwritten[line][i].value_known) return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void check_byte(line_addr_t line, int unsigned index, logic [7:0] value,
+                             longint written);
+      int   match;
+      logic pending;
+      match   = -1;
+      pending = 1'b0;
+      if (unwritten.exists(line)) begin
+        foreach (unwritten[line][i]) begin
+          if (unwritten[line][i].unwritten[index] && unwritten[line][i].accept <= written) begin
+            pending = 1'b1;
+            if (byte_of(unwritten[line][i].req.data, index) == value) begin
+              match = i;
+              break;
+            end
+          end
+        end
+      end
+      if (!pending) begin
+        fail($sformatf(
+             "line %h byte %0d written (value %h) with no store since its last write",
+             line,
+             index,
+             value
+             ));
+      end else if (match < 0) begin
+        fail($sformatf(
+             "line %h byte %0d written with %h, which no pending store holds", line, index, value));
+      end else begin
+        for (int i = 0; i <= match; i++) unwritten[line][i].unwritten[index] = 1'b0;
+      end
+    endfunction
+
+    // Check the deferred writes of a line whose atomics have been answered,
+    // in the order they were written
+    function void settle(line_addr_t line);
+      deferred_byte kept[$];
+      logic         held[int unsigned];
+      if (!deferred.exists(line)) return;
+      foreach (deferred[line][i]) begin
+        deferred_byte entry;
+        logic         blocked;
+        entry   = deferred[line][i];
+        blocked = held.exists(entry.index);
+        if (!blocked && unwritten.exists(line)) begin
+          foreach (unwritten[line][k]) begin
+            if (unwritten[line][k].unwritten[entry.index] && !unwritten[line][k].value_known &&
+                unwritten[line][k].accept <= entry.written) begin
+              blocked = 1'b1;
+            end
+          end
+        end
+        if (blocked) begin
+          held[entry.index] = 1'b1;
+          kept.push_back(entry);
+        end else begin
+          check_byte(line, entry.index, entry.value, entry.written);
+        end
+      end
+      deferred[line] = kept;
       prune(line);
     endfunction
 
@@ -393,6 +593,7 @@ package tb_l2slice_pkg;
       image.delete();
       stores.delete();
       unwritten.delete();
+      deferred.delete();
     endfunction
 
     function void check_image();
