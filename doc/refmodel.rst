@@ -12,7 +12,7 @@ their cycle numbers, the byte writes on the AXI ports and the writes of the
 host agent. It does not model caches, queues or timing inside the block. The
 rules are those of the Kaduna-L2 Interface Specification, sections 6.1 to 6.3,
 for loads and byte-enabled stores at workgroup and device scope with device
-fences.
+fences, and for atomics of every scope.
 
 The same store history serves a second check, the write log, which decides
 whether each byte written to memory carries a store that is still dirty.
@@ -38,6 +38,12 @@ Load answered              Every byte is checked, and a device-scope load
 AXI write beat accepted    Every strobed byte is checked against the dirty
                            stores of its line
 Host write                 Memory is updated and a host record is added
+Atomic accepted            A record with an unknown result is added, and the
+                           atomic is pending as a device-scope load
+Far atomic accepted        The far end updates memory and keeps the old value
+                           and the result for the atomic's response
+Atomic answered            The old value is checked and the record takes the
+                           result
 Reset                      Every line restarts from the memory contents
 =========================  ===================================================
 
@@ -97,6 +103,31 @@ so two legal stores can carry the same byte value. The observation recorded for
 such a byte then uses the earliest acceptance among them, and a source only if
 they all share it.
 
+4.4 Atomics
+-----------
+
+An atomic is checked as a device-scope load of its word followed by a store of
+its result. Its window opens at its acceptance, and its own record is never a
+candidate for its old value. The old value must pass the test of section 4.3
+on every byte of the word, and the bytes outside the word must be zero. The
+model then computes the result from the old value, the operand and the compare
+value with its own ALU and stores it in the record, which is known to be
+performed from the response on.
+
+The result is unknown until the response. Until then any value is accepted for
+the record's bytes, both in the load check and in the write log, because a
+load of another core or a write-back may carry the result first.
+
+A system atomic is performed at memory, so its record is never dirty. The
+far-atomic responder (section 7) keeps the old value and the result of every
+far atomic it performs. The old value returned to the core must match one such
+far atomic with the same word address, operation, size, operand and compare
+value, and each far atomic answers one core response. An atomic answered with
+``err`` is removed together with its effect on the core's floors.
+
+Malformed atomics (Kaduna-L2 Interface Specification, section 10) must be
+answered with ``err`` and add nothing to the model.
+
 5 Write Log
 ===========
 
@@ -120,7 +151,36 @@ workgroup-scope loads, so the earlier memory contents stay legal for them. The
 tests write only lines that no cache holds, and the cores only read those
 lines afterwards.
 
-7 Reset
+7 Far-Atomic Responder
+======================
+
+One responder per slice port performs each far atomic on the memory image
+that the AXI memory model and the host share, in the cycle it accepts the
+request. It answers after a random latency, picks at random among the due
+responses, so they overtake each other, and puts random bits in the unused
+upper half of a 32-bit old value. The following table lists its settings.
+
+===================  =======  ==================================================
+Setting              Default  Effect
+===================  =======  ==================================================
+``+far_latency``     40       Cycles from acceptance to the earliest response,
+                              plus up to 40 more at random
+``+far_ready``       100      Percentage of cycles with the request ready high
+Error percentage     0        Requests that fail, leave memory unchanged and
+                              return random data with ``err``
+Hold                 off      No response is offered while it is set
+===================  =======  ==================================================
+
+The responder fails the test when a request breaks a rule of the Kaduna-L2
+Interface Specification, section 8. It checks that the address is aligned to
+the size and belongs to the port's slice, that the upper halves of a 32-bit
+operand and compare value are zero, that the code is not reserved, that the id
+is an MSHR index with no request outstanding, and that no AXI write of the
+line is waiting for its B response. A write is counted as waiting from its AW
+handshake to its B handshake. Far atomics accepted before a reset stay
+performed at memory, and their responses are dropped.
+
+8 Reset
 =======
 
 A reset abandons every outstanding request and drops the dirty bytes held in
@@ -128,7 +188,7 @@ the block. The model then clears every line and every pending load. Each line
 restarts from the contents of memory at its next access, which hold only the
 writes whose B response was given before the reset.
 
-8 History Pruning
+9 History Pruning
 =================
 
 A store byte is removed from the load check once it precedes a store of the
@@ -136,12 +196,47 @@ weakest floor of every core. That floor is the one a pending load of the core
 with the oldest window would see. A record is deleted when no byte of it is
 legal for any core and no byte is dirty.
 
-9 Limits
-========
+10 Litmus Outcomes
+==================
+
+The litmus tests of use case 5 run each program many times on fixed seeds,
+with random start offsets and gaps, on distinct cores, and fail on the
+forbidden outcome. Every access is at device scope and every fence is a device
+fence. A read counts as 1 when it sees the value written in its iteration and
+as 0 when it sees the value before it. Any other value fails the test.
+
+The forbidden outcomes follow from the Kaduna-L2 Interface Specification,
+section 6.1. Each access is performed at one instant in its home slice, a
+release completes only after every earlier access of its core is performed,
+and an acquire completes only after every earlier load and atomic of its core
+is performed. The following table lists the programs.
+
+=====  ===============================================  ========================
+Test   Threads                                          Forbidden
+=====  ===============================================  ========================
+MP     write x, release, write flag                     flag 1, x 0
+       read flag, acquire, read x
+SB     write x, acquire-release, read y                 both 0
+       write y, acquire-release, read x
+IRIW   write x                                          x 1, y 0 and y 1, x 0
+       write y
+       read x, acquire, read y
+       read y, acquire, read x
+=====  ===============================================  ========================
+
+In the atomic variants the flag of MP and the writes of IRIW are exchange
+atomics, and each other access is an exchange or OR-with-zero atomic or a
+plain store or load, chosen at random. The plain variants use stores and loads
+only.
+
+11 Limits
+=========
 
 The following constraints are not checked by the model:
 
 * orderings between loads of different cores beyond the floors above, which
   the litmus tests cover;
-* atomics, system-scope requests and system fences, which are not yet built;
+* system-scope loads, stores and fences, which are not yet built;
+* the chain of atomics on one word beyond the legal value of each old value,
+  which the counter tests check exactly;
 * outstanding requests that share an id, because the agents never issue them.

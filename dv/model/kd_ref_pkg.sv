@@ -32,6 +32,76 @@ package kd_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Atomic words
+  // --------------------------------------------------------------------------
+
+  function automatic amo_data_t amo_size_mask(kd_amo_size_e size);
+    return (size == AMO_SIZE_64) ? '1 : amo_data_t'(32'hffff_ffff);
+  endfunction
+
+  function automatic int unsigned amo_offset(byte_mask_t be);
+    for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+      if (be[index]) begin
+        return index;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic amo_data_t amo_extract(line_data_t data, byte_mask_t be, kd_amo_size_e size);
+    return amo_data_t'(data >> (amo_offset(be) * 8)) & amo_size_mask(size);
+  endfunction
+
+  function automatic line_data_t amo_place(amo_data_t word, byte_mask_t be, kd_amo_size_e size);
+    return line_data_t'(word & amo_size_mask(size)) << (amo_offset(be) * 8);
+  endfunction
+
+  function automatic line_data_t amo_lanes(byte_mask_t be);
+    line_data_t lanes;
+    for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+      lanes[index*8+:8] = {8{be[index]}};
+    end
+    return lanes;
+  endfunction
+
+  // Signed compares sign-extend a 32-bit word first
+  function automatic amo_data_t amo_result(kd_amo_e amo, kd_amo_size_e size, amo_data_t old,
+                                           amo_data_t operand, amo_data_t compare);
+    amo_data_t     mask;
+    amo_data_t     first;
+    amo_data_t     second;
+    longint signed first_signed;
+    longint signed second_signed;
+    amo_data_t     result;
+
+    mask   = amo_size_mask(size);
+    first  = old & mask;
+    second = operand & mask;
+    if (size == AMO_SIZE_64) begin
+      first_signed  = longint'(first);
+      second_signed = longint'(second);
+    end else begin
+      first_signed  = longint'(signed'(first[31:0]));
+      second_signed = longint'(signed'(second[31:0]));
+    end
+
+    case (amo)
+      AMO_ADD:  result = first + second;
+      AMO_AND:  result = first & second;
+      AMO_OR:   result = first | second;
+      AMO_XOR:  result = first ^ second;
+      AMO_SMIN: result = (first_signed < second_signed) ? first : second;
+      AMO_SMAX: result = (first_signed > second_signed) ? first : second;
+      AMO_UMIN: result = (first < second) ? first : second;
+      AMO_UMAX: result = (first > second) ? first : second;
+      AMO_XCHG: result = second;
+      AMO_CAS:  result = (first == (compare & mask)) ? second : first;
+      default:  result = first;
+    endcase
+    return result & mask;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Memory image
   // --------------------------------------------------------------------------
 
@@ -89,6 +159,8 @@ package kd_ref_pkg;
     line_data_t data;
     byte_mask_t live;
     byte_mask_t dirty;
+    bit         atomic;
+    bit         known;
 
     function new(int source, int accepted, int performed, byte_mask_t mask, line_data_t data,
                  bit writes_back);
@@ -99,6 +171,14 @@ package kd_ref_pkg;
       this.data      = data;
       this.live      = mask;
       this.dirty     = writes_back ? mask : '0;
+      this.atomic    = 1'b0;
+      this.known     = 1'b1;
+    endfunction
+
+    // An atomic's result is unknown until its old value returns, and until
+    // then any value of its bytes is accepted
+    function bit holds(int unsigned index, logic [7:0] value);
+      return !known || byte_at(data, index) == value;
     endfunction
 
     // Certainly ordered before later at the point of coherence
@@ -108,6 +188,9 @@ package kd_ref_pkg;
 
     function string describe(int unsigned index);
       string value;
+      if (!known) begin
+        return $sformatf("any (core %0d atomic, accepted %0d, unanswered)", source, accepted);
+      end
       value = $sformatf("0x%02h", byte_at(data, index));
       if (source == HOST) begin
         return (accepted == BEFORE_START) ? {value, " (memory)"} :
@@ -377,7 +460,8 @@ package kd_ref_pkg;
 
     // Returns an empty string when every byte is legal, else the failing case
     function string load_check(int core, line_addr_t addr, kd_scope_e scope, int accepted,
-                               int answered, line_data_t data);
+                               int answered, line_data_t data, byte_mask_t lanes = '1,
+                               kd_ref_store self = null);
       kd_ref_line   state;
       kd_ref_view   view;
       kd_ref_update observation;
@@ -408,6 +492,7 @@ package kd_ref_pkg;
         logic [7:0] value;
         int         time_floor;
         int         order_floor[SOURCES];
+        if (!lanes[index]) continue;
         value      = byte_at(data, index);
         time_floor = BEFORE_START;
         foreach (order_floor[from]) begin
@@ -458,14 +543,14 @@ package kd_ref_pkg;
         foreach (state.stores[position]) begin
           kd_ref_store store;
           store = state.stores[position];
-          if (!store.mask[index] || !store.live[index]) continue;
+          if (!store.mask[index] || !store.live[index] || store == self) continue;
           if (store.accepted >= answered) continue;
           if (store.source == core && store.accepted > accepted) continue;
           if (store.performed < time_floor || store.accepted < order_floor[store.source]) continue;
           if (legal.len() < 400) begin
             legal = {legal, (legal.len() == 0) ? "" : ", ", store.describe(index)};
           end
-          if (byte_at(store.data, index) != value) continue;
+          if (!store.holds(index, value)) continue;
           if (hits == 0) begin
             common = store.source;
           end else if (common != store.source) begin
@@ -502,6 +587,62 @@ package kd_ref_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Atomics
+    // ------------------------------------------------------------------------
+
+    // An atomic is a load of its word at device scope and a store of the
+    // result. A system atomic writes memory directly, so its bytes are
+    // never dirty in the block.
+    function kd_ref_store atomic_accept(int core, line_addr_t addr, byte_mask_t be, bit at_memory,
+                                        int cycle);
+      kd_ref_store store;
+      store        = store_accept(core, addr, be, '0, cycle);
+      store.atomic = 1'b1;
+      store.known  = 1'b0;
+      if (at_memory) begin
+        store.dirty = '0;
+      end
+      load_accept(core, cycle);
+      return store;
+    endfunction
+
+    // The old value must be legal for a device-scope load of the word, and
+    // the record then takes the result
+    function string atomic_answer(int core, kd_ref_store store, line_addr_t addr, int accepted,
+                                  int answered, line_data_t old, line_data_t result);
+      string verdict;
+      verdict     = load_check(core, addr, SCOPE_DEV, accepted, answered, old, store.mask, store);
+      store.data  = result;
+      store.known = 1'b1;
+      store_performed(store, answered);
+      return verdict;
+    endfunction
+
+    // An atomic answered with an error has no effect
+    function void atomic_drop(int core, kd_ref_store store, line_addr_t addr, int accepted);
+      kd_ref_view   view;
+      kd_ref_update kept [$];
+      void'(load_drop(core, accepted));
+      store.mask  = '0;
+      store.live  = '0;
+      store.dirty = '0;
+      store.known = 1'b1;
+      if (!lines.exists(addr)) begin
+        return;
+      end
+      view = lines[addr].views[core];
+      if (view == null) begin
+        return;
+      end
+      foreach (view.updates[position]) begin
+        if (view.updates[position].observed || view.updates[position].key != accepted) begin
+          kept.push_back(view.updates[position]);
+        end
+      end
+      view.updates = kept;
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Write log
     // ------------------------------------------------------------------------
 
@@ -532,7 +673,7 @@ package kd_ref_pkg;
               dirty_values, (dirty_values.len() == 0) ? "" : ", ", store.describe(index)
             };
           end
-          if (byte_at(store.data, index) != value) continue;
+          if (!store.holds(index, value)) continue;
           matched.push_back(store);
           if (earliest == null || store.accepted < earliest.accepted) begin
             earliest = store;

@@ -97,10 +97,12 @@ module kd_tb_core_agent
                expected.name()
                ));
     end
-    if (rsp_i.err && !(env.errors_expected && entry.op.op == OP_LOAD)) begin
+    if (rsp_i.err && !(env.errors_expected && entry.op.op == OP_LOAD) && !error_allowed(
+            entry.op
+        )) begin
       env.fail($sformatf("%s: error response, none expected", case_of(entry, rsp_i.id)));
     end
-    if (rsp_i.kind != RSP_LOAD && rsp_i.data != '0) begin
+    if (!(rsp_i.kind inside {RSP_LOAD, RSP_ATOMIC}) && rsp_i.data != '0) begin
       env.fail($sformatf("%s: data not zero", case_of(entry, rsp_i.id)));
     end
 
@@ -130,7 +132,7 @@ module kd_tb_core_agent
         fence_open = 1'b0;
         env.fences_answered++;
       end
-      default: ;
+      default: take_atomic(entry, rsp_i.id);
     endcase
 
     if (!rsp_i.err) begin
@@ -140,6 +142,82 @@ module kd_tb_core_agent
     free_ids.push_back(int'(rsp_i.id));
     env.outstanding[CORE]--;
     env.progress();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Atomics
+  // --------------------------------------------------------------------------
+
+  // Malformed atomics must fail, and a system atomic may fail when the far
+  // end injects errors. A read error fails every request waiting on it.
+  function automatic bit error_allowed(kd_tb_op_t op);
+    if (op.op != OP_ATOMIC) begin
+      return 1'b0;
+    end
+    return atomic_malformed(
+        op
+    ) || env.errors_expected || (op.scope == SCOPE_SYS && env.far_error_percent != 0);
+  endfunction
+
+  function automatic void take_atomic(kd_tb_pending entry, req_id_t id);
+    kd_tb_op_t       op;
+    kd_tb_far_record far;
+    amo_data_t       old;
+    amo_data_t       result;
+    line_data_t      lanes;
+    string           verdict;
+
+    op = entry.op;
+    if (atomic_malformed(op)) begin
+      if (!rsp_i.err) begin
+        env.fail($sformatf("%s: malformed atomic answered without err", case_of(entry, id)));
+      end
+      env.malformed_answered++;
+      return;
+    end
+
+    lanes = amo_lanes(op.be);
+    if (!rsp_i.err && (rsp_i.data & ~lanes) != '0) begin
+      env.fail($sformatf("%s: data outside the word's lanes not zero", case_of(entry, id)));
+    end
+    old = amo_extract(rsp_i.data, op.be, op.size);
+
+    // A system atomic's old value must come from a far atomic with the same
+    // request
+    if (op.scope == SCOPE_SYS) begin
+      far = env.far_claim(op, old, rsp_i.err);
+      if (far == null) begin
+        env.fail($sformatf(
+                 "%s: %s 0x%016h matches no far atomic performed for it",
+                 case_of(
+                     entry, id
+                 ),
+                 rsp_i.err ? "error response" : "old value",
+                 old
+                 ));
+      end
+    end
+
+    if (rsp_i.err) begin
+      env.model.atomic_drop(CORE, entry.store, op.addr, entry.accepted);
+      env.atomic_errors++;
+      return;
+    end
+    result = amo_result(op.amo, op.size, old, amo_extract(op.data, op.be, op.size), op.compare);
+    verdict = env.model.atomic_answer(
+        CORE,
+        entry.store,
+        op.addr,
+        entry.accepted,
+        env.cycle,
+        rsp_i.data,
+        amo_place(
+            result, op.be, op.size)
+    );
+    if (verdict != "") begin
+      env.fail($sformatf("%s: old value %s", case_of(entry, id), verdict));
+    end
+    env.atomics_answered++;
   endfunction
 
   // Responses of earlier requests may still follow a device release, but
@@ -190,7 +268,12 @@ module kd_tb_core_agent
         fence_open = 1'b1;
         fence_id   = req_o.id;
       end
-      default: ;
+      default: begin
+        if (!atomic_malformed(presented)) begin
+          entry.store = env.model.atomic_accept(CORE, presented.addr, presented.be,
+                                                presented.scope == SCOPE_SYS, env.cycle);
+        end
+      end
     endcase
     pending[req_o.id] = entry;
     env.outstanding[CORE]++;
@@ -208,15 +291,18 @@ module kd_tb_core_agent
       req_valid_o <= 1'b0;
       return;
     end
-    presented     = op;
-    request       = '0;
-    request.op    = op.op;
-    request.scope = op.scope;
-    request.fence = op.fence;
-    request.id    = req_id_t'(free_ids.pop_front());
-    request.addr  = op.addr;
-    request.be    = op.be;
-    request.data  = op.data;
+    presented       = op;
+    request         = '0;
+    request.op      = op.op;
+    request.scope   = op.scope;
+    request.fence   = op.fence;
+    request.id      = req_id_t'(free_ids.pop_front());
+    request.addr    = op.addr;
+    request.be      = op.be;
+    request.data    = op.data;
+    request.amo     = op.amo;
+    request.size    = op.size;
+    request.compare = op.compare;
     req_valid_o <= 1'b1;
     req_o       <= request;
     env.presenting[CORE] = 1;

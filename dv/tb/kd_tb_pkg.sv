@@ -124,12 +124,15 @@ package kd_tb_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    kd_op_e     op;
-    kd_scope_e  scope;
-    kd_fence_e  fence;
-    line_addr_t addr;
-    byte_mask_t be;
-    line_data_t data;
+    kd_op_e       op;
+    kd_scope_e    scope;
+    kd_fence_e    fence;
+    line_addr_t   addr;
+    byte_mask_t   be;
+    line_data_t   data;
+    kd_amo_e      amo;
+    kd_amo_size_e size;
+    amo_data_t    compare;
   } kd_tb_op_t;
 
   function automatic kd_tb_op_t load_op(line_addr_t addr, kd_scope_e scope);
@@ -162,6 +165,31 @@ package kd_tb_pkg;
     return op;
   endfunction
 
+  // The word is counted in units of the size, so word 3 of a 32-bit atomic
+  // is bytes 12 to 15
+  function automatic kd_tb_op_t atomic_op(line_addr_t addr, kd_scope_e scope, kd_amo_e amo,
+                                          kd_amo_size_e size, int unsigned word, amo_data_t operand,
+                                          amo_data_t compare = '0);
+    kd_tb_op_t   op;
+    int unsigned bytes;
+    bytes      = (size == AMO_SIZE_64) ? 8 : 4;
+    op         = '0;
+    op.op      = OP_ATOMIC;
+    op.scope   = scope;
+    op.addr    = addr;
+    op.amo     = amo;
+    op.size    = size;
+    op.be      = byte_mask_t'((1 << bytes) - 1) << (word * bytes);
+    op.data    = amo_place(operand, op.be, size);
+    op.compare = compare & amo_size_mask(size);
+    return op;
+  endfunction
+
+  function automatic bit atomic_malformed(kd_tb_op_t op);
+    return op.op == OP_ATOMIC &&
+        (op.scope == SCOPE_RSVD || !amo_op_ok(op.amo) || !amo_be_ok(op.be, op.size));
+  endfunction
+
   function automatic string op_name(kd_tb_op_t op);
     string scope;
     case (op.scope)
@@ -174,7 +202,16 @@ package kd_tb_pkg;
       OP_LOAD:  return $sformatf("%s load of line 0x%09h", scope, op.addr);
       OP_STORE: return $sformatf("%s store of line 0x%09h be 0x%016h", scope, op.addr, op.be);
       OP_FENCE: return $sformatf("%s fence %s", scope, op.fence.name());
-      default:  return $sformatf("%s atomic of line 0x%09h", scope, op.addr);
+      default: begin
+        return $sformatf(
+            "%s atomic %0d size %0d of line 0x%09h be 0x%016h",
+            scope,
+            op.amo,
+            op.size,
+            op.addr,
+            op.be
+        );
+      end
     endcase
   endfunction
 
@@ -216,6 +253,8 @@ package kd_tb_pkg;
     int unsigned device_percent;
     int unsigned fence_percent;
     int unsigned shared_percent;
+    int unsigned atomic_percent;
+    amo_data_t last_old[line_addr_t];
 
     function new(kd_tb_random random, int unsigned count);
       this.random         = random;
@@ -224,6 +263,49 @@ package kd_tb_pkg;
       this.device_percent = 40;
       this.fence_percent  = 3;
       this.shared_percent = 60;
+      this.atomic_percent = 0;
+    endfunction
+
+    // Every operation and size at every scope. A CAS compares with the last
+    // old value seen on the line half of the time, so some succeed.
+    function kd_tb_op_t random_atomic(line_addr_t addr);
+      kd_scope_e    scope;
+      kd_amo_size_e size;
+      kd_amo_e      amo;
+      amo_data_t    compare;
+      amo_data_t    junk;
+      int unsigned  word;
+      kd_tb_op_t    op;
+      case (random.below(
+          3
+      ))
+        0:       scope = SCOPE_WG;
+        1:       scope = SCOPE_DEV;
+        default: scope = SCOPE_SYS;
+      endcase
+      size    = random.chance(50) ? AMO_SIZE_64 : AMO_SIZE_32;
+      amo     = kd_amo_e'(random.below(10));
+      compare = random.next64();
+      if (amo == AMO_CAS && last_old.exists(addr) && random.chance(50)) begin
+        compare = last_old[addr];
+      end
+      word = (size == AMO_SIZE_64) ? random.below(2) : random.below(4);
+      op   = atomic_op(addr, scope, amo, size, word, random.next64(), compare);
+
+      // The block ignores the bytes outside the word and the upper half of
+      // a 32-bit compare value, so they carry junk
+      junk = random.next64();
+      op.data |= random.line_data() & ~amo_lanes(op.be);
+      if (size == AMO_SIZE_32) begin
+        op.compare[63:32] = junk[63:32];
+      end
+      return op;
+    endfunction
+
+    virtual function void observe(kd_tb_op_t op, line_data_t data);
+      if (op.op == OP_ATOMIC) begin
+        last_old[op.addr] = amo_extract(data, op.be, op.size);
+      end
     endfunction
 
     virtual function bit next(output kd_tb_op_t op);
@@ -268,7 +350,9 @@ package kd_tb_pkg;
         addr = private_lines[random.below(private_lines.size())];
       end
       scope = random.chance(device_percent) ? SCOPE_DEV : SCOPE_WG;
-      if (random.chance(store_percent)) begin
+      if (random.chance(atomic_percent)) begin
+        op = random_atomic(addr);
+      end else if (random.chance(store_percent)) begin
         op = store_op(addr, scope, random.store_mask(), random.line_data());
       end else begin
         op = load_op(addr, scope);
@@ -487,53 +571,86 @@ package kd_tb_pkg;
   endclass
 
   // --------------------------------------------------------------------------
+  // Far atomics
+  // --------------------------------------------------------------------------
+
+  // One far atomic as the far end performed it, kept until a core response
+  // claims its old value
+  class kd_tb_far_record;
+    int unsigned  port;
+    paddr_t       addr;
+    kd_amo_e      amo;
+    kd_amo_size_e size;
+    amo_data_t    operand;
+    amo_data_t    compare;
+    amo_data_t    old;
+    amo_data_t    result;
+    bit           err;
+    int           accepted;
+  endclass
+
+  // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
 
   class kd_tb_env;
 
-    kd_ref_memory memory;
-    kd_ref_model  model;
-    kd_tb_stream  streams            [      CORES];
-    string        test_name;
-    string        seed_name;
-    int unsigned  seed;
-    int           cycle;
-    int           reset_age;
-    int           run_age;
-    int           last_progress;
-    int unsigned  max_cycles;
+    kd_ref_memory    memory;
+    kd_ref_model     model;
+    kd_tb_stream     streams            [      CORES];
+    string           test_name;
+    string           seed_name;
+    int unsigned     seed;
+    int              cycle;
+    int              reset_age;
+    int              run_age;
+    int              last_progress;
+    int unsigned     max_cycles;
 
     // Memory behaviour
-    int unsigned  latency;
-    int unsigned  ready_percent;
-    int unsigned  read_error_percent;
-    bit           errors_expected;
+    int unsigned     latency;
+    int unsigned     ready_percent;
+    int unsigned     read_error_percent;
+    bit              errors_expected;
+
+    // Atomics and the far end
+    int unsigned     atomic_percent;
+    int unsigned     far_latency;
+    int unsigned     far_jitter;
+    int unsigned     far_ready_percent;
+    int unsigned     far_error_percent;
+    bit              far_hold           [     SLICES];
+    kd_tb_far_record far_done           [          $];
 
     // Core state
-    int unsigned  outstanding        [      CORES];
-    int unsigned  presenting         [      CORES];
-    bit           hold_in_reset;
+    int unsigned     outstanding        [      CORES];
+    int unsigned     presenting         [      CORES];
+    bit              hold_in_reset;
 
     // Statistics
-    longint       loads_checked;
-    longint       stores_answered;
-    longint       fences_answered;
-    longint       load_errors;
-    longint       fences_overtaken;
-    longint       write_beats;
-    longint       single_beat_writes;
-    longint       bytes_written;
-    longint       read_bursts;
-    int unsigned  lines_written      [line_addr_t];
+    longint          loads_checked;
+    longint          stores_answered;
+    longint          fences_answered;
+    longint          load_errors;
+    longint          fences_overtaken;
+    longint          write_beats;
+    longint          single_beat_writes;
+    longint          bytes_written;
+    longint          read_bursts;
+    int unsigned     lines_written      [line_addr_t];
+    longint          atomics_answered;
+    longint          atomic_errors;
+    longint          malformed_answered;
+    longint          far_requests;
+    longint          far_errors;
 
     // Measurement window
-    bit           measuring;
-    longint       window_cycles;
-    longint       window_loads;
-    longint       window_read_beats  [     SLICES];
-    longint       window_reads_open  [     SLICES];
-    longint       window_loads_open;
+    bit              measuring;
+    longint          window_cycles;
+    longint          window_loads;
+    longint          window_read_beats  [     SLICES];
+    longint          window_reads_open  [     SLICES];
+    longint          window_loads_open;
 
     function new();
       memory = new();
@@ -552,6 +669,33 @@ package kd_tb_pkg;
       errors_expected    = 1'b0;
       hold_in_reset      = 1'b0;
       measuring          = 1'b0;
+      atomic_percent     = 0;
+      far_latency        = 40;
+      far_jitter         = 40;
+      far_ready_percent  = 100;
+      far_error_percent  = 0;
+    endfunction
+
+    // A far atomic whose request matches the core's, returning the old value
+    // that the core saw. Each record answers one core response.
+    function kd_tb_far_record far_claim(kd_tb_op_t op, amo_data_t old, bit err);
+      paddr_t    addr;
+      amo_data_t operand;
+      addr    = {op.addr, OFFSET_W'(amo_offset(op.be))};
+      operand = amo_extract(op.data, op.be, op.size);
+      foreach (far_done[position]) begin
+        kd_tb_far_record record;
+        record = far_done[position];
+        if (record.addr == addr && record.amo == op.amo && record.size == op.size
+            && record.operand == operand && record.err == err
+            && (op.amo != AMO_CAS || record.compare == (op.compare & amo_size_mask(
+                op.size
+            ))) && (err || record.old == old)) begin
+          far_done.delete(position);
+          return record;
+        end
+      end
+      return null;
     endfunction
 
     function void fail(string message);

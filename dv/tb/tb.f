@@ -12,4 +12,5 @@ dv/model/kd_ref_pkg.sv
 dv/tb/kd_tb_pkg.sv
 dv/tb/kd_tb_core_agent.sv
 dv/tb/kd_tb_axi_memory.sv
+dv/tb/kd_tb_far_atomic.sv
 dv/tb/tb_kd_top.sv

@@ -142,10 +142,24 @@ module tb_kd_top
       .r_o       (r[slice])
     );
 
-    // System atomics are not issued, so the far-atomic channel stays idle
-    assign far_req_ready[slice] = 1'b1;
-    assign far_rsp_valid[slice] = 1'b0;
-    assign far_rsp[slice]       = '0;
+    kd_tb_far_atomic #(
+      .PORT(slice)
+    ) u_far (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(far_req_valid[slice]),
+      .req_ready_o(far_req_ready[slice]),
+      .req_i      (far_req[slice]),
+      .rsp_valid_o(far_rsp_valid[slice]),
+      .rsp_ready_i(far_rsp_ready[slice]),
+      .rsp_o      (far_rsp[slice]),
+      .aw_valid_i (aw_valid[slice]),
+      .aw_ready_i (aw_ready[slice]),
+      .aw_i       (aw[slice]),
+      .b_valid_i  (b_valid[slice]),
+      .b_ready_i  (b_ready[slice]),
+      .b_i        (b[slice])
+    );
   end
 
   // --------------------------------------------------------------------------
@@ -193,15 +207,11 @@ module tb_kd_top
                       || far_req_valid[slice])) begin
         env.fail($sformatf("slice %0d drives a valid in reset", slice));
       end
-      if (rst_ni && env.run_age > InternalReset && !(b_ready[slice] && far_rsp_ready[slice])) begin
-        env.fail($sformatf("slice %0d B or far-atomic response ready low after reset", slice));
+      if (rst_ni && env.run_age > InternalReset && !b_ready[slice]) begin
+        env.fail($sformatf("slice %0d B ready low after reset", slice));
       end
-      if (rst_ni && far_req_valid[slice]) begin
-        env.fail($sformatf(
-                 "slice %0d far-atomic request to 0x%010h, no system atomic was issued",
-                 slice,
-                 far_req[slice].addr
-                 ));
+      if (rst_ni && env.run_age > InternalReset && !far_rsp_ready[slice]) begin
+        env.fail($sformatf("slice %0d far-atomic response ready low after reset", slice));
       end
     end
   end
@@ -391,9 +401,10 @@ module tb_kd_top
                                     int unsigned requests, int unsigned stream_base);
     for (int unsigned core = 0; core < CORES; core++) begin
       kd_tb_mix_stream stream;
-      stream              = new(random_for(stream_base + core), requests);
-      stream.shared_lines = shared;
-      stream.input_lines  = inputs;
+      stream                = new(random_for(stream_base + core), requests);
+      stream.atomic_percent = env.atomic_percent;
+      stream.shared_lines   = shared;
+      stream.input_lines    = inputs;
       private_lines(core, stream.private_lines);
       env.streams[core] = stream;
     end
@@ -821,6 +832,9 @@ module tb_kd_top
     void'($value$plusargs("latency=%d", env.latency));
     void'($value$plusargs("ready=%d", env.ready_percent));
     void'($value$plusargs("max_cycles=%d", env.max_cycles));
+    void'($value$plusargs("atomics=%d", env.atomic_percent));
+    void'($value$plusargs("far_latency=%d", env.far_latency));
+    void'($value$plusargs("far_ready=%d", env.far_ready_percent));
     if (!$value$plusargs("requests=%d", requests)) begin
       requests = 2000;
     end
@@ -874,6 +888,9 @@ module tb_kd_top
     $display("%0d fences answered ahead of earlier requests", env.fences_overtaken);
     $display("%0d bursts read, %0d beats and %0d bytes written", env.read_bursts, env.write_beats,
              env.bytes_written);
+    $display("%0d atomics answered, %0d with err, %0d malformed, %0d far requests, %0d far errors",
+             env.atomics_answered, env.atomic_errors, env.malformed_answered, env.far_requests,
+             env.far_errors);
     $display("TEST PASSED");
     $finish;
   end
