@@ -440,21 +440,24 @@ an error.
 ====================
 
 A system-scope atomic leaves its home slice as one request on the far-atomic
-channel. The far end performs the operation on memory at the instant it
-accepts the request, atomically with respect to every other access to that
-memory, and answers with the word's old value. Both directions use a
-valid/ready handshake, and the sender holds the payload stable until it is
-accepted. The following table lists the request fields of ``kd_far_req_t``.
+channel of that slice. The far end performs the operation on memory at the
+instant it accepts the request, atomically with respect to every other access
+to that memory, and answers with the word's old value. Both directions use a
+valid/ready handshake, and the sender holds valid and the payload stable until
+the transfer. The slice's request valid and payload come from registers. The
+following table lists the request fields of ``kd_far_req_t``.
 
 =============  ====  ================================================================
 Field          Bits  Description
 =============  ====  ================================================================
 ``id``         6     MSHR index of the atomic in its home slice
 ``addr``       40    Byte address of the word, aligned to its size
-``amo``        4     Operation code (section 5.5)
+``amo``        4     Operation code (section 5.5), never a reserved code
 ``size``       1     ``AMO_SIZE_32`` (0) or ``AMO_SIZE_64`` (1)
 ``operand``    64    Operand, in bits 31:0 for a 32-bit word
-``compare``    64    ``AMO_CAS`` compare value, in bits 31:0 for a 32-bit word
+``compare``    64    ``AMO_CAS`` compare value, in bits 31:0 for a 32-bit word. Sent
+                     for every code and ignored by the far end unless the code is
+                     ``AMO_CAS``
 =============  ====  ================================================================
 
 The following table lists the response fields of ``kd_far_rsp_t``.
@@ -467,10 +470,34 @@ Field       Bits  Description
 ``err``     1     The far end could not perform the operation
 ==========  ====  ================================================================
 
-Responses may return in any order. Each id has at most one request
-outstanding. Unused upper bits of a 32-bit operand, compare value and old value
-are zero in requests and ignored in responses. A far request for a line is
-never sent while a write of that line is waiting for its B response.
+Unused upper bits of a 32-bit operand, compare value and old value are zero in
+requests and ignored in responses. The far end computes the new value as
+section 5.5 defines it.
+
+8.1 Ordering
+------------
+
+Each id has at most one request outstanding, and since a line has at most one
+MSHR in its slice, each line has at most one far request outstanding. A slice
+may have far requests for different lines outstanding up to ``L2_MSHRS`` (48)
+at once. Responses may return in any order and after any delay. The slice
+sends a far request for a line only when no write of that line waits for its
+B response on the slice's AXI port, and it issues no AXI read or write of the
+line from the far request until it has taken the far response. Later requests
+of any core to the line are served from a new read issued after the response.
+
+``far_rsp_ready_o`` is low in reset (section 3.2) and otherwise high while the
+slice's two-entry response queue has room, so the far end must hold a response
+that is not taken.
+
+8.2 Errors and Reset
+--------------------
+
+A response with ``err`` set completes the atomic with ``err`` and sets
+``ERR_STATUS.FAR`` with the address of the line (section 9.5). Its ``data`` is
+ignored. The slice makes no assumption about the word after an error and reads
+the line from memory again before it serves the requests behind the atomic.
+A reset drops every far request and response in flight (section 3.3).
 
 9 Registers
 ===========

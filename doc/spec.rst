@@ -31,12 +31,13 @@ Unit               Instances       Contents
                                    set-conflict check
 ``kd_l2action``    1 per slice     P3 action and replay decision
 ``kd_l2data``      1 per slice     Data and dirty-mask banks, byte merging, D0 to D2
-``kd_mshr``        1 per slice     48 MSHRs, ordered target lists, fill merge
+``kd_mshr``        1 per slice     48 MSHRs, ordered target lists, fill merge,
+                                   far-atomic sequence and channel
 ``kd_evict``       1 per slice     Write-back and write-combining buffer, forwarding
 ``kd_axi``         1 per slice     AXI4 master, read-beat collection, write responses
 ``kd_journal``     1 per slice     Dirty-line journal, release drains, tag walks
 ``kd_epoch``       1 per slice     Slice epoch, scrubber
-``kd_atomic``      1 per slice     Atomic ALU, far-atomic channel
+``kd_atomic``      1 per slice     Two-stage atomic ALU inside ``kd_l2data``
 ``kd_csr``         1               APB registers, commands, error log, counters
 =================  ==============  ======================================================
 
@@ -460,7 +461,10 @@ ordered target lists of ``L2_TARGETS`` (8). The store data, byte enables and
 compare values of the targets sit in a 1R1W RAM beside the list. The MSHR
 index is the AXI read id.
 
-A load or atomic miss allocates an entry and reserves its way in P4. The victim
+A load or atomic miss allocates an entry and reserves its way in P4. The
+store data, byte enable and compare value of the first target are written to
+the payload RAM as for a join, because an allocating atomic is later
+re-issued or sent far from there. The victim
 is evicted then, through ``kd_evict`` if it is dirty. A store that misses with
 no entry for its line allocates the line without a read. Every later request to
 a line with an entry joins its target list, whatever its op, and stores that
@@ -473,19 +477,24 @@ joins or sees the installed line.
 The P4 command that ``kd_l2tag`` sends to ``kd_mshr`` (``kd_mshr_cmd_e``) has
 the effects given in the following table.
 
-================  ==================================================================
-Command           Effect
-================  ==================================================================
-``MSHR_ALLOC``    The entry takes the line, its way and its first target
-``MSHR_JOIN``     The target is appended to the list, with a refetch mark when the
-                  rules below require one
-``MSHR_FILL``     The leading loads are removed from the list, and the entry is
-                  freed if the list is then empty
-``MSHR_POP``      The head target is removed, and the entry is freed if the list is
-                  then empty
-``MSHR_REFETCH``  The head target loses its refetch mark, and the entry reads the
-                  line again
-================  ==================================================================
+=================  ==================================================================
+Command            Effect
+=================  ==================================================================
+``MSHR_ALLOC``     The entry takes the line, its way and its first target
+``MSHR_JOIN``      The target is appended to the list, with a refetch mark when the
+                   rules below require one
+``MSHR_FILL``      The leading loads are removed from the list, and the entry is
+                   freed if the list is then empty
+``MSHR_POP``       The head target is removed, and the entry is freed if the list is
+                   then empty
+``MSHR_REFETCH``   The head target loses its refetch mark, and the entry reads the
+                   line again
+``MSHR_FAR``       The system atomic at the head starts its far sequence
+                   (section 5.10)
+``MSHR_FAR_DONE``  The head atomic is removed after its far response, and the entry
+                   reads the line again, or is freed if the list is then empty
+``MSHR_RETRY``     The head target is handed back unchanged and re-issued later
+=================  ==================================================================
 
 Each time an entry issues a read, it takes the line's valid bytes at that
 moment as its merge mask. The mask is empty for an absent or invalidated line
@@ -668,31 +677,82 @@ runs above core requests.
 5.10 Atomics
 ------------
 
-Workgroup- and device-scope atomics are performed in the slice on a full,
-fresh line. ``kd_atomic`` implements the operations of the Kaduna-L2 Interface
-Specification, section 5.5, in two pipeline stages of the data path, because a
-64-bit add does not fit one cycle with its muxing. A following op to the same
-line waits on the set-conflict check. The slice checks the code and byte
-enable again and answers a malformed atomic with ``err`` and ``ERR_REQUEST``,
-although the L1 never sends one.
+Workgroup- and device-scope atomics are performed in the home slice, and
+system-scope atomics are performed at memory through the far-atomic channel.
+``kd_atomic`` implements the operations of the Kaduna-L2 Interface
+Specification, section 5.5. The slice checks the code and the byte enable
+again and answers a malformed atomic with ``err`` and no state change, and it
+logs ``ERR_REQUEST``, although the L1 never sends one.
+
+5.10.1 Atomics in the Slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An atomic that finds its line full and fresh, with no MSHR for the line, is
+one pipeline op. Its data op reads the bank in D0 like a partial store. In D1
+``kd_atomic`` selects the old word and the operand at the atomic's byte lanes
+and registers them, and in D2 it forms the result, which is written with the
+atomic's bytes of the dirty mask in the same bank write. The ALU takes two
+stages because a 64-bit add with its result mux does not fit one cycle after
+the bank read. Synthesized alone for the slow corner before placement
+(``make synth SYN_DESIGN=kd_atomic``), ``kd_atomic`` has 3,215 cells, and its
+second stage meets the 30 % output budget with 488 ps of slack. The response
+carries the old word at the atomic's byte lanes and zero elsewhere. The tag write sets D, so an atomic that makes an S line
+dirty with J clear also appends it to the journal (section 5.7).
+
+An atomic that finds the line absent, partial or stale allocates an MSHR with
+a read, as a load does, and one that finds an MSHR for its line joins the
+list. Its target is re-issued when its turn comes and is performed on the
+entry's line in the same way. An op to a set waits in P0 while an older op of
+the set is in P1 to P4, so atomics to one line from different cores are
+taken, and answered, one every 5 cycles (section 5.11).
+
+5.10.2 System Atomics
+~~~~~~~~~~~~~~~~~~~~~
 
 A system atomic never executes in the slice, wherever it sits. When it reaches
 the head of a target list, or finds no entry for its line, the entry runs the
 following sequence.
 
-1. Write back the line's dirty bytes through ``kd_evict`` and invalidate the
-   line.
+1. Write back the line's dirty bytes through ``kd_evict`` and leave the way as
+   an S line with no valid bytes (F and D clear). The entry keeps the way, so
+   later requests to the line join its list. An absent line is allocated in
+   this state without a write-back.
 2. Wait until ``kd_evict`` holds no entry for the line (``check_hit_o`` low),
    whether or not this sequence created it. A far atomic that overtook an
    earlier write of the line would be overwritten at memory by it (Kaduna-L2
    Protocol Models, section 7.3).
 3. Send the far request with the MSHR index as id, the word's byte address and
    the operand and compare value moved to the low bits.
-4. On the far response, answer the core with the old value placed at the
-   atomic's byte lanes, and log ``ERR_FAR`` if ``err`` is set.
-5. Re-arm the way as an S line with no valid bytes (F and D clear) and issue a
-   new read with an empty merge mask. Its fill serves the targets behind the
-   atomic.
+4. On the far response, send a far op down the pipeline (``SOURCE_FAR``). It
+   answers the core with the old value placed at the atomic's byte lanes, with
+   ``err`` set if the response has ``err``. Such a response logs ``ERR_FAR``
+   when the channel hands it over.
+5. In the same op, re-arm the way as an S line with no valid bytes and have the
+   entry issue a new read with an empty merge mask. Its fill serves the
+   targets behind the atomic. When no target is left, the line is invalidated
+   and the entry is freed instead.
+
+The following table lists the entry states of the sequence.
+
+=====================  ==============================================================
+State                  The entry waits for
+=====================  ==============================================================
+``ENTRY_FAR_EVICT``    Its own write-back to leave D2, reported like a merge mask
+``ENTRY_FAR_CHECK``    A turn in the read-issue pipeline with ``check_hit_o`` low
+``ENTRY_FAR_SEND``     The payload read and the far request handshake
+``ENTRY_FAR``          The far op to pass P4
+=====================  ==============================================================
+
+The check shares the read-issue pipeline of section 5.4 and its port of
+``kd_evict``, so a write-back that is still in D0 to D2 is never missed. The
+operand and compare value come from the target payload RAM, read in a cycle
+in which no target re-issue uses its read port. One far request is formed at a
+time per slice, and far responses wait for the pipeline in a two-entry queue.
+A far op has the priority of re-issued targets and comes after them.
+
+Internal ops are never replayed. A re-issued system atomic that must write
+back dirty bytes and finds no write-back credit therefore returns to its entry
+unchanged (``MSHR_RETRY``) and is re-issued later.
 
 5.11 Latencies
 --------------
@@ -711,6 +771,7 @@ MSHR allocation (P4) to AR handshake          4
 Last R beat to MSHR free (fill at P4)         6
 MSHR free to reallocation                     2
 Core request taken in P0 to ``rsp_valid_o``   8 for a hit
+Atomics to one line, response to response     5
 ============================================  ==================================
 
 6 Register Block
@@ -756,15 +817,18 @@ Read error                   ``kd_axi``              The fill carries ``err``. T
 Write error                  ``kd_axi``              The entry retires as done with ``err``. A drain
                                                      that waited on it acknowledges its releases with
                                                      ``err``. ``ERR_BRESP``
-Far-atomic error             ``kd_atomic``           The atomic is answered with ``err``. ``ERR_FAR``
+Far-atomic error             Far end, ``kd_mshr``    The atomic is answered with ``err``, and the
+                                                     requests behind it are served from a new read.
+                                                     ``ERR_FAR``
 ===========================  ======================  ====================================================
 
 Malformed requests never reach a slice from the L1, so they are answered in
 the core group and are not logged. A slice logs ``ERR_REQUEST`` for a request
 that it has accepted and cannot perform, when the request passes P3 at the
 ingress head. This covers a malformed atomic, which the L1 never sends, and,
-while a slice is built without ``kd_atomic``, ``kd_journal`` and ``kd_epoch``,
-every atomic and every system fence.
+while a slice is built without ``kd_journal`` and ``kd_epoch``, every system
+fence. ``kd_mshr`` logs ``ERR_FAR`` with the line address when it takes a
+far response with ``err`` from the channel.
 
 8 Reset
 =======
@@ -907,9 +971,9 @@ Port                                                      Dir      Description
 9.4 Slice Lookup Pipeline
 -------------------------
 
-``kd_l2tag`` takes one op per cycle into P1 from three sources, fills first,
-then re-issued targets, then core requests. An op is taken in the cycle its
-ready is asserted. The following table lists the op source ports.
+``kd_l2tag`` takes one op per cycle into P1 in the priority order of section
+5.2. An op is taken in the cycle its ready is asserted. The following table
+lists the op source ports.
 
 ==================  ===  ================  ==============================================
 Port                Dir  Type              Description
@@ -921,6 +985,10 @@ Port                Dir  Type              Description
 ``target_valid_i``  in   logic             A re-issued target is offered by ``kd_mshr``
 ``target_ready_o``  out  logic             Target taken into P1
 ``target_op_i``     in   ``kd_l2_op_t``    Target fields, payload and MSHR index
+``far_valid_i``     in   logic             A far response is offered by ``kd_mshr``
+``far_ready_o``     out  logic             Far op taken into P1
+``far_op_i``        in   ``kd_l2_op_t``    Atomic fields, old value at every lane of
+                                           its size, ``err`` and MSHR index
 ``core_valid_i``    in   logic             The ingress holds an unissued request
 ``core_ready_o``    out  logic             Request taken into P1
 ``core_op_i``       in   ``kd_l2_op_t``    Request with its ingress slot
@@ -975,9 +1043,9 @@ Port                     Dir  Type               Description
 =======================  ===  =================  ==============================================
 
 The remaining outputs of ``kd_l2tag`` feed the data stage, the journal and the
-slice events, as the following table shows. Every core load or store is
-counted once, at P4. Atomics and system fences are not counted while the slice
-answers them with ``ERR_REQUEST`` (section 7).
+slice events, as the following table shows. Every core load, store or atomic
+is counted once, at P4. A malformed atomic or a system fence answered with
+``ERR_REQUEST`` is not counted (section 7).
 
 ======================  ===  =================  ==============================================
 Port                    Dir  Type               Description
@@ -989,10 +1057,10 @@ Port                    Dir  Type               Description
                                                 and J was set
 ``journal_set_o``       out  ``l2_set_t``       Set of that line
 ``journal_way_o``       out  ``l2_way_t``       Way of that line
-``stat_hit_o``          out  logic              A core load or store found its line present
-                                                with the bytes it needs
-``stat_miss_o``         out  logic              A core load or store allocated or joined an
-                                                MSHR, or found its line absent
+``stat_hit_o``          out  logic              A core load, store or atomic found its line
+                                                present with the bytes it needs
+``stat_miss_o``         out  logic              A core load, store or atomic allocated or
+                                                joined an MSHR, or found its line absent
 ``fill_err_valid_o``    out  logic              A fill with a read error has passed P4
 ``fill_err_addr_o``     out  ``line_addr_t``    Line of that fill
 ======================  ===  =================  ==============================================
@@ -1002,7 +1070,9 @@ Port                    Dir  Type               Description
 
 A data op leaves P4 and enters D0 when ``stall_o`` is low. A fill answers its
 leading loads from D2, one per cycle, and holds the pipeline until the last
-one is queued. The following table lists the ports of ``kd_l2data``.
+one is queued. An atomic data op carries its code, size and compare value,
+and ``kd_l2data`` holds the ``kd_atomic`` instance. The following table lists
+the ports of ``kd_l2data``.
 
 ==================  ===  ==================  ==============================================
 Port                Dir  Type                Description
@@ -1065,3 +1135,46 @@ Port                                                       Dir   Description
 ``wr_rsp_valid_o``, ``wr_rsp_o``                           out   One pulse per B response (``kd_wr_rsp_t``)
 ``m_axi_*``                                                both  AXI4 master channels
 =========================================================  ====  ========================================================
+
+9.8 Atomic ALU
+--------------
+
+``kd_atomic`` is instanced in ``kd_l2data``. Its first stage registers the
+words in the cycle that the data op moves from D1 to D2, and its second stage
+is combinational in D2. The following table lists its ports.
+
+===============  ===  =================  =====================================================
+Port             Dir  Type               Description
+===============  ===  =================  =====================================================
+``advance_i``    in   logic              An atomic moves from D1 to D2 this cycle
+``line_i``       in   ``line_data_t``    Line read from the bank, or the far result in every
+                                         lane of its size
+``operand_i``    in   ``line_data_t``    Operand at the atomic's byte lanes
+``be_i``         in   ``byte_mask_t``    Byte enable, one aligned word
+``amo_i``        in   ``kd_amo_e``       Operation code
+``size_i``       in   ``kd_amo_size_e``  Word size
+``compare_i``    in   ``amo_data_t``     ``AMO_CAS`` compare value
+``old_o``        out  ``amo_data_t``     Old word in the low bits, from the registers
+``result_o``     out  ``amo_data_t``     New word in the low bits, upper half zero for a
+                                         32-bit word
+===============  ===  =================  =====================================================
+
+The far-atomic channel of the slice is driven by ``kd_mshr``. Its ports are
+listed in the following table, and ``kd_l2slice`` holds ``far_rsp_ready_o`` low
+in reset.
+
+=====================  ===  =================  =====================================================
+Port                   Dir  Type               Description
+=====================  ===  =================  =====================================================
+``far_req_valid_o``    out  logic              Far request valid, registered
+``far_req_ready_i``    in   logic              Far request ready
+``far_req_o``          out  ``kd_far_req_t``   Far request, registered
+``far_rsp_valid_i``    in   logic              Far response valid
+``far_rsp_ready_o``    out  logic              The two-entry response queue has room
+``far_rsp_i``          in   ``kd_far_rsp_t``   Far response
+``far_valid_o``        out  logic              Far op offered to ``kd_l2tag``
+``far_ready_i``        in   logic              Far op taken into P1
+``far_op_o``           out  ``kd_l2_op_t``     Far op
+``far_err_valid_o``    out  logic              A far response with ``err`` was taken
+``far_err_addr_o``     out  ``line_addr_t``    Line of that response
+=====================  ===  =================  =====================================================

@@ -564,8 +564,10 @@ module kd_mshr
     far_op_o.err    = far_rsp_head.err;
   end
 
-  assign far_err_valid_o = far_valid_o && far_ready_i && far_rsp_head.err;
-  assign far_err_addr_o  = far_rsp_addr;
+  // The error is logged when the far end hands it over, not when the pipeline
+  // takes it, so that the log is not held behind fills
+  assign far_err_valid_o = far_rsp_valid_i && far_rsp_ready_o && far_rsp_i.err;
+  assign far_err_addr_o  = entry_q[far_rsp_i.id].addr;
 
   // --------------------------------------------------------------------------
   // Entry update
