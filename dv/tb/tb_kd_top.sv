@@ -210,7 +210,9 @@ module tb_kd_top
       if (rst_ni && env.run_age > InternalReset && !b_ready[slice]) begin
         env.fail($sformatf("slice %0d B ready low after reset", slice));
       end
-      if (rst_ni && env.run_age > InternalReset && !far_rsp_ready[slice]) begin
+      // The far-response ready rises with the end of reset and may fall
+      // later while the slice's response queue is full
+      if (rst_ni && env.run_age == InternalReset + 1 && !far_rsp_ready[slice]) begin
         env.fail($sformatf("slice %0d far-atomic response ready low after reset", slice));
       end
     end

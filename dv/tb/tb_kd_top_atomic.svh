@@ -1035,10 +1035,14 @@ endfunction
 
 function automatic void litmus_report(string name, string forbidden);
   int unsigned total;
+  string       mark;
   total = 0;
   foreach (litmus_histogram[outcome]) begin
-    $display("litmus %s: %s %6d%s", name, outcome, litmus_histogram[outcome],
-             (outcome == forbidden) ? "  forbidden" : "");
+    mark = "";
+    if (outcome == forbidden) begin
+      mark = "  forbidden";
+    end
+    $display("litmus %s: %s %6d%s", name, outcome, litmus_histogram[outcome], mark);
     total += litmus_histogram[outcome];
   end
   $display("litmus %s: %0d iterations", name, total);
