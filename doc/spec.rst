@@ -32,7 +32,9 @@ Unit               Instances       Contents
 ``kd_l2action``    1 per slice     P3 action and replay decision
 ``kd_l2data``      1 per slice     Data and dirty-mask banks, byte merging, D0 to D2
 ``kd_mshr``        1 per slice     48 MSHRs, ordered target lists, fill merge,
-                                   far-atomic sequence and channel
+                                   far-atomic sequence
+``kd_far``         1 per slice     Far-atomic request and response channel, inside
+                                   ``kd_mshr``
 ``kd_evict``       1 per slice     Write-back and write-combining buffer, forwarding
 ``kd_axi``         1 per slice     AXI4 master, read-beat collection, write responses
 ``kd_journal``     1 per slice     Dirty-line journal, release drains, tag walks
@@ -693,9 +695,10 @@ one pipeline op. Its data op reads the bank in D0 like a partial store. In D1
 and registers them, and in D2 it forms the result, which is written with the
 atomic's bytes of the dirty mask in the same bank write. The ALU takes two
 stages because a 64-bit add with its result mux does not fit one cycle after
-the bank read. Synthesized alone for the slow corner before placement
-(``make synth SYN_DESIGN=kd_atomic``), ``kd_atomic`` has 3,215 cells, and its
-second stage meets the 30 % output budget with 488 ps of slack. The response
+the bank read. Synthesized alone for the slow corner before placement,
+``kd_atomic`` has 3,215 cells, and its second stage meets the 30 % output
+budget with 488 ps of slack (``make synth SYN_DESIGN=kd_atomic`` with
+``SYN_FILE_LISTS`` set to the primitive, ASAP7 RAM and L2 file lists). The response
 carries the old word at the atomic's byte lanes and zero elsewhere. The tag write sets D, so an atomic that makes an S line
 dirty with J clear also appends it to the journal (section 5.7).
 
@@ -746,8 +749,9 @@ State                  The entry waits for
 The check shares the read-issue pipeline of section 5.4 and its port of
 ``kd_evict``, so a write-back that is still in D0 to D2 is never missed. The
 operand and compare value come from the target payload RAM, read in a cycle
-in which no target re-issue uses its read port. One far request is formed at a
-time per slice, and far responses wait for the pipeline in a two-entry queue.
+in which no target re-issue uses its read port. ``kd_far`` forms one far
+request at a time per slice, and far responses wait for the pipeline in its
+two-entry queue.
 A far op has the priority of re-issued targets and comes after them.
 
 Internal ops are never replayed. A re-issued system atomic that must write
@@ -1159,9 +1163,10 @@ Port             Dir  Type               Description
                                          32-bit word
 ===============  ===  =================  =====================================================
 
-The far-atomic channel of the slice is driven by ``kd_mshr``. Its ports are
-listed in the following table, and ``kd_l2slice`` holds ``far_rsp_ready_o`` low
-in reset.
+The far-atomic channel of the slice is driven by ``kd_far``, which
+``kd_mshr`` instances and whose channel ports it passes through. The
+following table lists the ports of ``kd_mshr`` for the channel, and
+``kd_l2slice`` holds ``far_rsp_ready_o`` low in reset.
 
 =====================  ===  =================  =====================================================
 Port                   Dir  Type               Description
@@ -1170,7 +1175,8 @@ Port                   Dir  Type               Description
 ``far_req_ready_i``    in   logic              Far request ready
 ``far_req_o``          out  ``kd_far_req_t``   Far request, registered
 ``far_rsp_valid_i``    in   logic              Far response valid
-``far_rsp_ready_o``    out  logic              The two-entry response queue has room
+``far_rsp_ready_o``    out  logic              The two-entry response queue of ``kd_far`` has
+                                               room
 ``far_rsp_i``          in   ``kd_far_rsp_t``   Far response
 ``far_valid_o``        out  logic              Far op offered to ``kd_l2tag``
 ``far_ready_i``        in   logic              Far op taken into P1

@@ -88,12 +88,6 @@ module kd_mshr
     ENTRY_FAR       = 4'd9
   } entry_state_e;
 
-  typedef enum logic [1:0] {
-    FAR_IDLE = 2'd0,
-    FAR_READ = 2'd1,
-    FAR_LOAD = 2'd2,
-    FAR_HOLD = 2'd3
-  } far_state_e;
 
   typedef enum logic [1:0] {
     TARGET_IDLE = 2'd0,
@@ -357,8 +351,7 @@ module kd_mshr
   payload_addr_t    payload_raddr;
   mshr_id_t         payload_id;
   target_idx_t      payload_slot;
-  far_state_e       far_state_q;
-  mshr_id_t         far_id_q;
+  mshr_id_t         far_id;
   logic             far_read;
 
   always_comb begin
@@ -368,7 +361,6 @@ module kd_mshr
   end
 
   // The far request reads the payload port only while no target holds it
-  assign far_read      = (far_state_q == FAR_READ) && (target_state_q == TARGET_IDLE);
   assign reissue_start = (target_state_q == TARGET_IDLE) && reissue_pick_valid && !far_read;
 
   kd_rr_arb #(
@@ -413,7 +405,7 @@ module kd_mshr
   // An allocating atomic is re-issued or sent far from its payload, so the
   // first target is written too
   assign payload_re    = (target_state_q == TARGET_READ) || far_read;
-  assign payload_id    = far_read ? far_id_q : target_id_q;
+  assign payload_id    = far_read ? far_id : target_id_q;
   assign payload_raddr = {payload_id, entry_q[payload_id].head};
   assign payload_we    = cmd_valid_i && (cmd_i.cmd inside {MSHR_ALLOC, MSHR_JOIN});
   assign payload_slot  = (cmd_i.cmd == MSHR_ALLOC) ? '0 : target_idx_t'(entry_q[cmd_i.id].tail);
@@ -455,114 +447,43 @@ module kd_mshr
   end
 
   // --------------------------------------------------------------------------
-  // Far requests
+  // Far-atomic channel
   // --------------------------------------------------------------------------
 
-  // One request is formed at a time. Its payload is read when the port is
-  // free, captured in the next cycle and held on the channel until taken.
-  // verilator lint_off UNUSEDSIGNAL
-  kd_mshr_target_t far_meta;
-  // verilator lint_on UNUSEDSIGNAL
-  kd_far_req_t     far_req_q;
-  logic            far_sent;
-  logic            far_load;
+  logic      far_sent;
+  logic      far_load;
+  mshr_id_t  far_rsp_id;
+  amo_lane_t far_lane;
 
-  assign far_free        = (far_state_q == FAR_IDLE);
-  assign far_load        = (far_state_q == FAR_LOAD);
-  assign far_sent        = far_req_valid_o && far_req_ready_i;
-  assign far_meta        = entry_q[far_id_q].targets[entry_q[far_id_q].head];
-  assign far_req_valid_o = (far_state_q == FAR_HOLD);
-  assign far_req_o       = far_req_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      far_state_q <= FAR_IDLE;
-      far_id_q    <= '0;
-      far_req_q   <= '0;
-    end else begin
-      unique case (far_state_q)
-        FAR_IDLE: begin
-          if (check_far) begin
-            far_state_q <= FAR_READ;
-            far_id_q    <= pick_id_q;
-          end
-        end
-        FAR_READ: begin
-          if (far_read) begin
-            far_state_q <= FAR_LOAD;
-          end
-        end
-        FAR_LOAD: begin
-          far_state_q <= FAR_HOLD;
-          far_req_q.id <= far_id_q;
-          far_req_q.addr <= {entry_q[far_id_q].addr, amo_lane_of(payload_rdata.be), 2'b00};
-          far_req_q.amo <= far_meta.amo;
-          far_req_q.size <= far_meta.size;
-          far_req_q.operand <= amo_word(payload_rdata.data, payload_rdata.be, far_meta.size);
-          far_req_q.compare <= (far_meta.size == AMO_SIZE_64) ? payload_rdata.compare
-                                                              : {32'h0, payload_rdata.compare[31:0]};
-        end
-        FAR_HOLD: begin
-          if (far_req_ready_i) begin
-            far_state_q <= FAR_IDLE;
-          end
-        end
-        default: far_state_q <= FAR_IDLE;
-      endcase
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Far responses
-  // --------------------------------------------------------------------------
-
-  // The answer enters the pipeline as a far op with the atomic's own fields
-  kd_far_rsp_t     far_rsp_head;
-  // verilator lint_off UNUSEDSIGNAL
-  kd_mshr_target_t far_rsp_meta;
-  // verilator lint_on UNUSEDSIGNAL
-  line_addr_t      far_rsp_addr;
-  amo_lane_t       far_rsp_lane;
-  amo_data_t       far_old;
-
-  kd_fifo #(
-    .T    (kd_far_rsp_t),
-    .DEPTH(2)
-  ) u_far_rsp (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (far_rsp_valid_i),
-    .in_ready_o (far_rsp_ready_o),
-    .in_data_i  (far_rsp_i),
-    .out_valid_o(far_valid_o),
-    .out_ready_i(far_ready_i),
-    .out_data_o (far_rsp_head),
-    // verilator lint_off PINCONNECTEMPTY
-    .count_o    ()
-    // verilator lint_on PINCONNECTEMPTY
+  kd_far u_far (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (check_far),
+    .start_id_i     (pick_id_q),
+    .free_o         (far_free),
+    .port_idle_i    (target_state_q == TARGET_IDLE),
+    .read_o         (far_read),
+    .id_o           (far_id),
+    .line_i         (entry_q[far_id].addr),
+    .head_i         (entry_q[far_id].targets[entry_q[far_id].head]),
+    .payload_i      (payload_rdata),
+    .lane_valid_o   (far_load),
+    .lane_o         (far_lane),
+    .sent_o         (far_sent),
+    .far_req_valid_o(far_req_valid_o),
+    .far_req_ready_i(far_req_ready_i),
+    .far_req_o      (far_req_o),
+    .far_rsp_valid_i(far_rsp_valid_i),
+    .far_rsp_ready_o(far_rsp_ready_o),
+    .far_rsp_i      (far_rsp_i),
+    .rsp_id_o       (far_rsp_id),
+    .rsp_line_i     (entry_q[far_rsp_id].addr),
+    .rsp_lane_i     (entry_q[far_rsp_id].lane),
+    .rsp_head_i     (entry_q[far_rsp_id].targets[entry_q[far_rsp_id].head]),
+    .far_valid_o    (far_valid_o),
+    .far_ready_i    (far_ready_i),
+    .far_op_o       (far_op_o)
   );
-
-  assign far_rsp_addr = entry_q[far_rsp_head.id].addr;
-  assign far_rsp_lane = entry_q[far_rsp_head.id].lane;
-  assign far_rsp_meta = entry_q[far_rsp_head.id].targets[entry_q[far_rsp_head.id].head];
-  assign far_old       = (far_rsp_meta.size == AMO_SIZE_64) ? far_rsp_head.data
-                                                            : {32'h0, far_rsp_head.data[31:0]};
-
-  always_comb begin
-    far_op_o        = '0;
-    far_op_o.source = SOURCE_FAR;
-    far_op_o.op     = XOP_ATOMIC;
-    far_op_o.scope  = far_rsp_meta.scope;
-    far_op_o.amo    = far_rsp_meta.amo;
-    far_op_o.size   = far_rsp_meta.size;
-    far_op_o.src    = far_rsp_meta.src;
-    far_op_o.tag    = far_rsp_meta.tag;
-    far_op_o.addr   = far_rsp_addr;
-    far_op_o.be     = amo_be_of(far_rsp_lane, far_rsp_meta.size);
-    far_op_o.data   = amo_spread(far_old, far_rsp_meta.size);
-    far_op_o.mshr   = far_rsp_head.id;
-    far_op_o.err    = far_rsp_head.err;
-  end
 
   // The error is logged when the far end hands it over, not when the pipeline
   // takes it, so that the log is not held behind fills
@@ -622,10 +543,10 @@ module kd_mshr
       if (check_far && pick_id_q == mshr_id_t'(e)) begin
         entry_d[e].state = ENTRY_FAR_SEND;
       end
-      if (far_load && far_id_q == mshr_id_t'(e)) begin
-        entry_d[e].lane = amo_lane_of(payload_rdata.be);
+      if (far_load && far_id == mshr_id_t'(e)) begin
+        entry_d[e].lane = far_lane;
       end
-      if (far_sent && far_id_q == mshr_id_t'(e)) begin
+      if (far_sent && far_id == mshr_id_t'(e)) begin
         entry_d[e].state = ENTRY_FAR;
       end
 
@@ -806,12 +727,8 @@ module kd_mshr
   `KD_ASSERT(ForwardHeld_A, forward_stall |=> fwd_req_valid_o && $stable(fwd_req_o))
   `KD_ASSERT(FillHeld_A, fill_valid_o && !fill_ready_i |=> fill_valid_o)
   `KD_ASSERT(TargetHeld_A, target_stall |=> target_valid_o && $stable(target_op_o))
-  `KD_ASSERT(FarRequestHeld_A, far_req_valid_o && !far_req_ready_i |=> far_req_valid_o && $stable
-                               (far_req_o))
-  `KD_ASSERT(FarSendState_A, far_state_q != FAR_IDLE |-> entry_q[far_id_q].state == ENTRY_FAR_SEND)
-  `KD_ASSERT(FarAnswerAwaited_A, far_valid_o |-> entry_q[far_rsp_head.id].state == ENTRY_FAR)
+  `KD_ASSERT(FarSendState_A, !far_free |-> entry_q[far_id].state == ENTRY_FAR_SEND)
+  `KD_ASSERT(FarAnswerAwaited_A, far_valid_o |-> entry_q[far_rsp_id].state == ENTRY_FAR)
   `KD_ASSERT(FarDoneAwaited_A, cmd_valid_i && cmd_i.cmd == MSHR_FAR_DONE |-> cmd_state == ENTRY_FAR)
-  `KD_ASSERT(FarHeadAtomic_A,
-             far_state_q != FAR_IDLE |-> far_meta.op == XOP_ATOMIC && far_meta.scope == SCOPE_SYS)
 
 endmodule

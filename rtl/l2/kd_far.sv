@@ -1,0 +1,173 @@
+// ============================================================================
+// kd_far.sv
+// Far-atomic request and response channel of one slice
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_far
+  import kd_pkg::*;
+  import kd_l2_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input  logic             start_i,
+  input  mshr_id_t         start_id_i,
+  output logic             free_o,
+  input  logic             port_idle_i,
+  output logic             read_o,
+  output mshr_id_t         id_o,
+  input  line_addr_t       line_i,
+  // The tag and refetch mark of a head target are not needed here
+  // verilator lint_off UNUSEDSIGNAL
+  input  kd_mshr_target_t  head_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  kd_mshr_payload_t payload_i,
+  output logic             lane_valid_o,
+  output amo_lane_t        lane_o,
+  output logic             sent_o,
+
+  output logic        far_req_valid_o,
+  input  logic        far_req_ready_i,
+  output kd_far_req_t far_req_o,
+  input  logic        far_rsp_valid_i,
+  output logic        far_rsp_ready_o,
+  input  kd_far_rsp_t far_rsp_i,
+
+  output mshr_id_t        rsp_id_o,
+  input  line_addr_t      rsp_line_i,
+  input  amo_lane_t       rsp_lane_i,
+  // verilator lint_off UNUSEDSIGNAL
+  input  kd_mshr_target_t rsp_head_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic            far_valid_o,
+  input  logic            far_ready_i,
+  output kd_l2_op_t       far_op_o
+);
+
+  typedef enum logic [1:0] {
+    FAR_IDLE = 2'd0,
+    FAR_READ = 2'd1,
+    FAR_LOAD = 2'd2,
+    FAR_HOLD = 2'd3
+  } far_state_e;
+
+  // --------------------------------------------------------------------------
+  // Requests
+  // --------------------------------------------------------------------------
+
+  // One request is formed at a time. The payload is read when the MSHR
+  // payload port is free, captured in the next cycle because the RAM output
+  // is not held, and kept on the channel until taken.
+  far_state_e  state_q;
+  mshr_id_t    id_q;
+  kd_far_req_t req_q;
+  amo_data_t   compare;
+
+  assign free_o = (state_q == FAR_IDLE);
+  assign read_o = (state_q == FAR_READ) && port_idle_i;
+  assign id_o = id_q;
+  assign lane_valid_o = (state_q == FAR_LOAD);
+  assign lane_o = amo_lane_of(payload_i.be);
+  assign sent_o = far_req_valid_o && far_req_ready_i;
+  assign far_req_valid_o = (state_q == FAR_HOLD);
+  assign far_req_o = req_q;
+
+  assign compare = (head_i.size == AMO_SIZE_64) ? payload_i.compare
+                                                : {32'h0, payload_i.compare[31:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= FAR_IDLE;
+      id_q    <= '0;
+      req_q   <= '0;
+    end else begin
+      unique case (state_q)
+        FAR_IDLE: begin
+          if (start_i) begin
+            state_q <= FAR_READ;
+            id_q    <= start_id_i;
+          end
+        end
+        FAR_READ: begin
+          if (read_o) begin
+            state_q <= FAR_LOAD;
+          end
+        end
+        FAR_LOAD: begin
+          state_q       <= FAR_HOLD;
+          req_q.id      <= id_q;
+          req_q.addr    <= {line_i, lane_o, 2'b00};
+          req_q.amo     <= head_i.amo;
+          req_q.size    <= head_i.size;
+          req_q.operand <= amo_word(payload_i.data, payload_i.be, head_i.size);
+          req_q.compare <= compare;
+        end
+        FAR_HOLD: begin
+          if (far_req_ready_i) begin
+            state_q <= FAR_IDLE;
+          end
+        end
+        default: state_q <= FAR_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Responses
+  // --------------------------------------------------------------------------
+
+  // A response enters the pipeline as a far op with the atomic's own fields
+  // and the old value copied to every lane of its size
+  kd_far_rsp_t rsp_head;
+  amo_data_t   old_word;
+
+  kd_fifo #(
+    .T    (kd_far_rsp_t),
+    .DEPTH(2)
+  ) u_rsp_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (far_rsp_valid_i),
+    .in_ready_o (far_rsp_ready_o),
+    .in_data_i  (far_rsp_i),
+    .out_valid_o(far_valid_o),
+    .out_ready_i(far_ready_i),
+    .out_data_o (rsp_head),
+    // verilator lint_off PINCONNECTEMPTY
+    .count_o    ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign rsp_id_o = rsp_head.id;
+  assign old_word = (rsp_head_i.size == AMO_SIZE_64) ? rsp_head.data : {32'h0, rsp_head.data[31:0]};
+
+  always_comb begin
+    far_op_o        = '0;
+    far_op_o.source = SOURCE_FAR;
+    far_op_o.op     = XOP_ATOMIC;
+    far_op_o.scope  = rsp_head_i.scope;
+    far_op_o.amo    = rsp_head_i.amo;
+    far_op_o.size   = rsp_head_i.size;
+    far_op_o.src    = rsp_head_i.src;
+    far_op_o.tag    = rsp_head_i.tag;
+    far_op_o.addr   = rsp_line_i;
+    far_op_o.be     = amo_be_of(rsp_lane_i, rsp_head_i.size);
+    far_op_o.data   = amo_spread(old_word, rsp_head_i.size);
+    far_op_o.mshr   = rsp_head.id;
+    far_op_o.err    = rsp_head.err;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `KD_ASSERT(RequestHeld_A, far_req_valid_o && !far_req_ready_i |=> far_req_valid_o && $stable
+                            (far_req_o))
+  `KD_ASSERT(StartWhenFree_A, start_i |-> free_o)
+  `KD_ASSERT(SystemAtomicHead_A,
+             state_q != FAR_IDLE |-> head_i.op == XOP_ATOMIC && head_i.scope == SCOPE_SYS)
+  `KD_ASSERT(WellFormed_A, lane_valid_o |-> amo_be_ok(payload_i.be, head_i.size))
+
+endmodule
