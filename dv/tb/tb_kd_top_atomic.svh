@@ -511,8 +511,8 @@ endtask
 // Far atomic behind a write-back
 // --------------------------------------------------------------------------
 
-// The stored word is evicted with its B response held, and a system atomic
-// to it must wait for that response
+// The stored word is evicted while memory answers writes only after
+// HoldLatency cycles, and a system atomic to it must wait for the B response
 task automatic test_far_after_writeback(int unsigned rounds);
   kd_tb_random       random;
   kd_tb_trace_stream trace;
@@ -574,8 +574,8 @@ endtask
 // Atomics and stores behind one miss
 // --------------------------------------------------------------------------
 
-// With the read of the line held, two adds, a compare-and-swap, a store of
-// the next word and a load all wait in one MSHR
+// With the line's read answered only after HoldLatency cycles, two adds, a
+// compare-and-swap, a store of the next word and a load all wait in one MSHR
 task automatic test_atomic_target_chain(int unsigned rounds);
   kd_tb_random       random;
   kd_tb_trace_stream trace;
@@ -628,7 +628,7 @@ task automatic test_atomic_target_chain(int unsigned rounds);
 endtask
 
 // A system acquire clears the MSHR's current bit while a device add and a
-// store wait for the held read
+// store wait for the delayed read
 task automatic test_acquire_during_fill_targets(int unsigned rounds);
   kd_tb_random       random;
   kd_tb_trace_stream trace;
@@ -896,9 +896,9 @@ endtask
 // Reset with atomics in flight
 // --------------------------------------------------------------------------
 
-// Far responses are held so that far atomics are in flight at reset. Just
-// before the reset every core turns to atomics only, so the request held
-// through reset, taken in the first cycle of ready, is an atomic.
+// Far responses are held so that far atomics are in flight at reset. Before
+// the reset every core turns to atomics only, so the request held through
+// reset, taken in the first cycle of ready, is an atomic.
 task automatic test_atomic_reset(int unsigned requests);
   kd_tb_random       random;
   kd_tb_trace_stream traces             [CORES];
