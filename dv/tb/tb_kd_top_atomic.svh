@@ -355,6 +355,56 @@ task automatic test_atomic_dirty_hit(int unsigned rounds);
 endtask
 
 // --------------------------------------------------------------------------
+// Atomic on a line held in the L1
+// --------------------------------------------------------------------------
+
+// Core 0 holds the line in its L1 from a workgroup load. Its own atomic must
+// remove the copy, so its next workgroup load sees the result.
+task automatic test_atomic_l1_copy(int unsigned rounds);
+  kd_tb_random       random;
+  kd_tb_trace_stream trace;
+  kd_tb_op_t         atomic;
+  line_addr_t        line;
+  line_data_t        current;
+  line_data_t        seen;
+  kd_scope_e         scope;
+
+  random = random_for(41);
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line = fresh_line(1500 + round);
+    current = kd_ref_memory::pattern(line);
+    scope = LoadScopes[round%3];
+    atomic = atomic_op(
+        line,
+        scope,
+        kd_amo_e'(random.below(
+            10
+        )),
+        kd_amo_size_e'(random.below(
+            2
+        )),
+        random.below(
+            2
+        ),
+        random.next64(),
+        random.next64()
+    );
+    load_line(0, line, SCOPE_WG, seen);
+    expect_line("workgroup load that fills the L1", line, seen, current);
+
+    trace = new();
+    trace.add(atomic);
+    trace.add(load_op(line, SCOPE_WG), int'(random.below(3)));
+    run_trace(0, trace);
+    expect_word({op_name(atomic), ", old value"}, trace.old_of(0), amo_extract(
+                current, atomic.be, atomic.size));
+    current = with_word(current, atomic, result_for(atomic, trace.old_of(0)));
+    expect_line("workgroup load after the atomic", line, trace.result_of(OP_LOAD, 0), current);
+  end
+  require("atomics answered", env.atomics_answered, rounds);
+endtask
+
+// --------------------------------------------------------------------------
 // Exact counters
 // --------------------------------------------------------------------------
 
@@ -1257,6 +1307,7 @@ task automatic run_atomic_test(string name, output bit found);
     "atomic_ops":                  test_atomic_ops();
     "atomic_dirty_hit":            test_atomic_dirty_hit(rounds);
     "atomic_counter":              test_atomic_counter(rounds);
+    "atomic_l1_copy":              test_atomic_l1_copy(rounds);
     "sys_atomic_host_counter":     test_sys_atomic_counter(rounds, rounds / 2, SCOPE_SYS);
     "sys_atomic_counter":          test_sys_atomic_counter(rounds, rounds / 2, SCOPE_DEV);
     "far_atomic_after_writeback":  test_far_after_writeback(rounds);
