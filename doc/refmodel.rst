@@ -121,8 +121,9 @@ load of another core or a write-back may carry the result first.
 A system atomic is performed at memory, so its record is never dirty. The
 far-atomic responder (section 7) keeps the old value and the result of every
 far atomic it performs. The old value returned to the core must match one such
-far atomic with the same word address, operation, size, operand and compare
-value, and each far atomic answers one core response. An atomic answered with
+far atomic with the same word address, operation, size and operand, and for a
+compare-and-swap the same compare value. Each far atomic answers one core
+response. An atomic answered with
 ``err`` is removed together with its effect on the core's floors.
 
 Malformed atomics (Kaduna-L2 Interface Specification, section 10) must be
