@@ -840,9 +840,10 @@ far response with ``err`` from the channel.
 ``rst_ni`` enters ``kd_top`` through ``kd_rst_sync``, whose two flops release
 the internal reset on the second clock edge after ``rst_ni`` rises. Every unit
 uses the synchronized reset, and every control flop is reset. RAM contents are
-not reset. A ready that is otherwise always high, such as ``BREADY`` or the
-far-response ready, must still be low during reset (Kaduna-L2 Interface
-Specification, section 3.2).
+not reset. A ready that is otherwise always high, such as ``BREADY``, must still
+be low during reset, and so must the far-response ready, which rises after
+reset and falls only while its response queue is full (Kaduna-L2 Interface
+Specification, sections 3.2 and 8.1).
 
 After reset each slice writes every tag row invalid, one row per cycle, before
 it returns its ingress credits and raises ``init_done_o``. ``kd_top`` registers
