@@ -712,6 +712,47 @@ task automatic test_acquire_during_fill_targets(int unsigned rounds);
   end
 endtask
 
+// A store joins a system load whose read is delayed, and a system acquire of
+// another core clears the entry's current bit before the data returns. The
+// host writes byte 8 after the read was issued, so a second system load must
+// read the line again.
+task automatic test_refetch_after_join(int unsigned rounds);
+  kd_tb_random       random;
+  kd_tb_trace_stream trace;
+  line_addr_t        line;
+  line_data_t        current;
+  line_data_t        stored;
+  line_data_t        host;
+  line_data_t        seen;
+  int unsigned       other;
+
+  random = random_for(42);
+  other  = (CORES > 1) ? 1 : 0;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line        = fresh_line(1600 + round);
+    current     = kd_ref_memory::pattern(line);
+    stored      = random.line_data();
+    host        = random.line_data();
+
+    env.latency = HoldLatency;
+    trace       = new();
+    trace.add(load_op(line, SCOPE_SYS));
+    trace.add(store_op(line, SCOPE_DEV, byte_mask_t'(1), stored));
+    env.streams[0] = trace;
+    wait_for(1'b0, line, 200);
+    repeat (20) @(negedge clk_i);
+    env.model.host_write(line, host, byte_mask_t'(1 << 8), env.cycle);
+    set_queue(other, '{fence_op(FENCE_ACQ, SCOPE_SYS)});
+    env.latency = NormalLatency;
+    settle();
+
+    expect_line("system load ahead of the store", line, trace.result_of(OP_LOAD, 0), current);
+    current = merged(merged(current, byte_mask_t'(1), stored), byte_mask_t'(1 << 8), host);
+    load_line(0, line, SCOPE_SYS, seen);
+    expect_line("system load after the acquire", line, seen, current);
+  end
+endtask
+
 // --------------------------------------------------------------------------
 // System atomic with a load right behind it
 // --------------------------------------------------------------------------
@@ -1314,6 +1355,7 @@ task automatic run_atomic_test(string name, output bit found);
     "atomic_target_chain":         test_atomic_target_chain(rounds);
     "acquire_during_fill_targets": test_acquire_during_fill_targets(rounds);
     "sys_atomic_then_load":        test_sys_atomic_then_load(rounds);
+    "store_join_refetch":          test_refetch_after_join(rounds);
     "far_errors":                  test_far_errors(requests);
     "atomic_malformed":            test_atomic_malformed();
     "atomic_reset":                test_atomic_reset(requests);
