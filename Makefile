@@ -50,7 +50,7 @@ test:
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr
 MUTANT_TABLE ?= dv/mutants.tsv
-MUTANT_JOBS  ?= 4
+MUTANT_JOBS  ?= $(shell nproc)
 
 mutants:
 	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
@@ -71,9 +71,12 @@ format:
 # Formal
 # ----------------------------------------------------------------------------
 
-# One line per proof, from the work folders in build/formal
+# One line per proof and per mutant proved equivalent
 formal:
-	formal/run_formal.sh
+	@status=0; \
+	formal/run_formal.sh || status=1; \
+	formal/run_equiv.sh || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Synthesis
