@@ -219,8 +219,66 @@ module tb_l2slice_bringup;
     end
   end
 
+  // Word of an atomic at its byte lanes, in the low bits
+  function automatic logic [63:0] lanes_word(line_data_t value, byte_mask_t be);
+    logic        [63:0] word;
+    int unsigned        count;
+    word  = '0;
+    count = 0;
+    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+      if (be[lane]) begin
+        word[count*8+:8] = value[lane*8+:8];
+        count++;
+      end
+    end
+    return word;
+  endfunction
+
+  function automatic line_data_t word_lanes(line_data_t value, byte_mask_t be, logic [63:0] word);
+    line_data_t  placed;
+    int unsigned count;
+    placed = value;
+    count  = 0;
+    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+      if (be[lane]) begin
+        placed[lane*8+:8] = word[count*8+:8];
+        count++;
+      end
+    end
+    return placed;
+  endfunction
+
+  // New word of an atomic, from the operation table of the Interface
+  // Specification, section 5.5
+  function automatic logic [63:0] atomic_word(kd_amo_e amo, kd_amo_size_e size, logic [63:0] old,
+                                              logic [63:0] operand, logic [63:0] compare);
+    logic [63:0] keep;
+    logic [63:0] sum;
+    logic        less;
+    logic        less_signed;
+    keep = (size == AMO_SIZE_64) ? '1 : 64'hffff_ffff;
+    sum  = (old + operand) & keep;
+    less = (old & keep) < (operand & keep);
+    if (size == AMO_SIZE_64) less_signed = $signed(old) < $signed(operand);
+    else less_signed = $signed(old[31:0]) < $signed(operand[31:0]);
+    unique case (amo)
+      AMO_ADD:  return sum;
+      AMO_AND:  return old & operand & keep;
+      AMO_OR:   return (old | operand) & keep;
+      AMO_XOR:  return (old ^ operand) & keep;
+      AMO_SMIN: return (less_signed ? old : operand) & keep;
+      AMO_SMAX: return (less_signed ? operand : old) & keep;
+      AMO_UMIN: return (less ? old : operand) & keep;
+      AMO_UMAX: return (less ? operand : old) & keep;
+      AMO_XCHG: return operand & keep;
+      AMO_CAS:  return (((old ^ compare) & keep) == '0) ? operand & keep : old & keep;
+      default:  return old & keep;
+    endcase
+  endfunction
+
   task automatic send(kd_xop_e op, kd_scope_e scope, line_addr_t line, byte_mask_t be,
-                      line_data_t data);
+                      line_data_t data, kd_amo_e amo = AMO_ADD, kd_amo_size_e size = AMO_SIZE_32,
+                      amo_data_t compare = '0);
     kd_xreq_t request;
     expect_t  entry;
     src_tag_t tag;
@@ -237,6 +295,9 @@ module tb_l2slice_bringup;
     request.addr     = line;
     request.be       = be;
     request.data     = data;
+    request.amo      = amo;
+    request.size     = size;
+    request.compare  = compare;
     entry.err        = 1'b0;
     entry.check_data = 1'b1;
     entry.data       = '0;
@@ -259,9 +320,23 @@ module tb_l2slice_bringup;
         end
       end
       XOP_ATOMIC: begin
-        entry.kind       = XRSP_DATA;
-        entry.err        = 1'b1;
-        entry.check_data = 1'b0;
+        entry.kind = XRSP_DATA;
+        if (amo_op_ok(amo) && amo_be_ok(be, size)) begin
+          // One line's requests are performed in ingress order, so the
+          // atomic sees the line as sent so far
+          logic [63:0] old;
+          logic [63:0] result;
+          old               = lanes_word(golden_line(line), be);
+          result            = atomic_word(amo, size, old, lanes_word(data, be), compare);
+          entry.data        = word_lanes('0, be, old);
+          golden[line]      = word_lanes(golden_line(line), be, result);
+          stored_ever[line] = (stored_ever.exists(line) ? stored_ever[line] : '0) | be;
+          store_data[line].push_back(golden[line]);
+          store_mask[line].push_back(be);
+        end else begin
+          entry.err        = 1'b1;
+          entry.check_data = 1'b0;
+        end
       end
       default: begin
         entry.kind = XRSP_FENCE;
@@ -269,7 +344,7 @@ module tb_l2slice_bringup;
       end
     endcase
     expected[tag] = entry;
-    if (op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ}) begin
+    if (entry.err && op inside {XOP_ATOMIC, XOP_SYS_REL, XOP_SYS_ACQ}) begin
       refused_lines[line] = 1'b1;
     end else begin
       counted++;
@@ -762,6 +837,36 @@ module tb_l2slice_bringup;
     wait_idle();
   endtask
 
+  // Device and workgroup atomics of every code on a few words of lines in two
+  // sets, between loads and stores, with enough lines to evict the results
+  task automatic test_atomic();
+    for (int unsigned count = 0; count < op_count; count++) begin
+      line_addr_t   line;
+      kd_amo_size_e size;
+      byte_mask_t   be;
+      line_data_t   data;
+      amo_data_t    compare;
+      line = line_in_set(2 + $urandom_range(1), $urandom_range(L2_WAYS + 2));
+      size = kd_amo_size_e'($urandom_range(1));
+      be = (size == AMO_SIZE_64) ? byte_mask_t'(8'hff) << (8 * $urandom_range(1)) :
+          byte_mask_t'(4'hf) << (4 * $urandom_range(3));
+      for (int unsigned word = 0; word < LINE_W / 32; word++) begin
+        data[word*32+:32] = $urandom();
+      end
+      compare = $urandom_range(1) ? lanes_word(golden_line(line), be) : {$urandom(), $urandom()};
+      unique case ($urandom_range(
+          5
+      ))
+        0: load(line, SCOPE_DEV);
+        1: store(line, random_be(), SCOPE_DEV);
+        default:
+        send(XOP_ATOMIC, kd_scope_e'($urandom_range(1)), line, be, data, kd_amo_e'($urandom_range(9
+             )), size, compare);
+      endcase
+    end
+    wait_idle();
+  endtask
+
   // Hits on resident lines at full rate. Each slice must keep up with 0.9
   // requests per cycle for the L2-resident stream.
   task automatic test_stream();
@@ -910,6 +1015,7 @@ module tb_l2slice_bringup;
       "stream":               test_stream();
       "read_error":           test_read_error();
       "forward_behind_evict": test_forward_behind_evict();
+      "atomic":               test_atomic();
       default:                fail($sformatf("unknown test %s", test_name));
     endcase
     sweep();
