@@ -72,17 +72,6 @@ module kd_l2slice
   // verilog_format: on
 
   // --------------------------------------------------------------------------
-  // Slice epoch
-  // --------------------------------------------------------------------------
-
-  // No system acquire is executed yet, so the epoch stays at its reset value.
-  epoch_t epoch;
-  logic   epoch_adv;
-
-  assign epoch     = '0;
-  assign epoch_adv = 1'b0;
-
-  // --------------------------------------------------------------------------
   // Ingress
   // --------------------------------------------------------------------------
 
@@ -209,7 +198,16 @@ module kd_l2slice
   logic          far_ready;
   kd_l2_op_t     far_op;
   logic          maint_ready;
+  logic          scrub_valid;
+  logic          scrub_urgent;
   logic          scrub_ready;
+  kd_l2_op_t     scrub_op;
+  logic          scrub_done;
+  l2_set_t       scrub_done_set;
+  logic          acquire_valid;
+  logic          acquire_ready;
+  epoch_t        epoch;
+  logic          clear_current;
 
   kd_l2tag u_tag (
     .clk_i             (clk_i),
@@ -232,10 +230,14 @@ module kd_l2slice
     .core_valid_i      (core_valid),
     .core_ready_o      (core_ready),
     .core_op_i         (core_op),
-    .scrub_valid_i     (1'b0),
-    .scrub_urgent_i    (1'b0),
+    .scrub_valid_i     (scrub_valid),
+    .scrub_urgent_i    (scrub_urgent),
     .scrub_ready_o     (scrub_ready),
-    .scrub_op_i        ('0),
+    .scrub_op_i        (scrub_op),
+    .scrub_done_o      (scrub_done),
+    .scrub_done_set_o  (scrub_done_set),
+    .acquire_valid_o   (acquire_valid),
+    .acquire_ready_i   (acquire_ready),
     .replay_o          (replay),
     .core_pass_o       (core_pass),
     .core_pass_slot_o  (core_pass_slot),
@@ -316,6 +318,30 @@ module kd_l2slice
   );
 
   // --------------------------------------------------------------------------
+  // Slice epoch and scrubber
+  // --------------------------------------------------------------------------
+
+  // The invalidate walk that shares the current-bit clear is not built yet
+  kd_epoch u_epoch (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .slice_id_i       (slice_id_i),
+    .acquire_valid_i  (acquire_valid),
+    .acquire_ready_o  (acquire_ready),
+    .writeback_take_i (wb_credit_take),
+    .writeback_alloc_i(wb_alloc_valid),
+    .clear_current_i  (1'b0),
+    .epoch_o          (epoch),
+    .clear_current_o  (clear_current),
+    .scrub_valid_o    (scrub_valid),
+    .scrub_urgent_o   (scrub_urgent),
+    .scrub_ready_i    (scrub_ready),
+    .scrub_op_o       (scrub_op),
+    .scrub_done_i     (scrub_done),
+    .scrub_done_set_i (scrub_done_set)
+  );
+
+  // --------------------------------------------------------------------------
   // MSHRs
   // --------------------------------------------------------------------------
 
@@ -385,7 +411,7 @@ module kd_l2slice
     .far_op_o        (far_op),
     .far_err_valid_o (far_err_valid),
     .far_err_addr_o  (far_err_addr),
-    .epoch_adv_i     (epoch_adv)
+    .epoch_adv_i     (clear_current)
   );
 
   // The far response ready is low in reset and rises in the first cycle after
@@ -445,7 +471,7 @@ module kd_l2slice
     .fwd_rsp_valid_o(fwd_rsp_valid),
     .fwd_rsp_o      (fwd_rsp),
     .fwd_rsp_ok_o   (fwd_rsp_ok),
-    .epoch_adv_i    (epoch_adv),
+    .epoch_adv_i    (clear_current),
     .wr_req_valid_o (wr_req_valid),
     .wr_req_ready_i (wr_req_ready),
     .wr_req_o       (wr_req),
@@ -496,8 +522,8 @@ module kd_l2slice
 
   // One event per kind waits here, so errors of different kinds in the same
   // cycle all reach the log. A repeat of a waiting kind adds nothing to it.
-  // Malformed atomics and system fences are answered with err and logged as
-  // requests the slice cannot perform.
+  // Malformed atomics and system releases are answered with err and logged
+  // as requests the slice cannot perform.
   localparam int unsigned EventKinds = 4;
 
   typedef logic [EventKinds-1:0] event_vec_t;
@@ -524,7 +550,7 @@ module kd_l2slice
   assign pass_size     = ingress_q[slot_t'(head_q)].size;
   assign pass_amo_ok   = amo_op_ok(pass_amo) && amo_be_ok(pass_be, pass_size);
   assign pass_amo_bad  = (pass_op == XOP_ATOMIC) && !pass_amo_ok;
-  assign pass_refused  = pass_amo_bad || (pass_op inside {XOP_SYS_REL, XOP_SYS_ACQ});
+  assign pass_refused  = pass_amo_bad || (pass_op == XOP_SYS_REL);
 
   assign event_new[0]  = fill_err_valid;
   assign event_addr[0] = fill_err_addr;
@@ -585,7 +611,7 @@ module kd_l2slice
   logic unused_inputs;
   assign unused_inputs = ^{journal_limit_i, journal_watermark_i, flush_req_i, inval_req_i,
                            journal_valid, journal_set, journal_way, done.id, core_pass_slot,
-                           rsp_count, wb_credit_count, maint_ready, scrub_ready};
+                           rsp_count, wb_credit_count, maint_ready};
   // verilator lint_on UNUSEDSIGNAL
 
   // --------------------------------------------------------------------------
