@@ -10,8 +10,6 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the timing and throughput budgets. A second pass
 later checked the scope, journal, epoch and atomic rules. Every fault that
 could be shown with a failing case was fixed in the Kaduna-L2 Specification.
-A covering test or run that has not landed is marked as planned, with the
-reason.
 
 The following table lists the faults, the fix and the test or run that covers
 each.
@@ -41,7 +39,8 @@ each.
      - A system atomic never executes in the slice. At the head of a list it
        runs the write-back, invalidate and far-atomic sequence before the
        targets behind it.
-     - planned: ``top_sys_atomic_host_counter`` (atomics are not built)
+     - ``top_sys_atomic_host_counter``, ``top_sys_atomic_counter``,
+       ``formal_sys_atomic_counter``
    * - 3
      - A dirty line evicted before a system acquire is forwarded from the
        write-back buffer to a system-scope miss after the acquire and installed
@@ -49,8 +48,9 @@ each.
      - Data corruption
      - Write-back entries record full, S and a current bit that every epoch
        advance clears. An entry forwards only when it is fresh for the request.
-     - ``evict_epochs`` (forward refused for a stale entry); planned:
-       ``top_sys_acquire_wb_forward`` (the slice epoch is not built)
+     - ``evict_epochs`` (forward refused for a stale entry),
+       ``top_sys_acquire_wb_forward``, ``formal_sys_acquire_wb_forward``,
+       ``reduced_sys_acquire_wb_forward``
    * - 4
      - A slow fill allocated at epoch 0 returns after 16 system acquires and
        matches the wrapped epoch, so data from before the acquires is
@@ -58,7 +58,9 @@ each.
      - Data corruption
      - A current bit per MSHR, set at read issue and cleared by every epoch
        advance, replaces the epoch compare.
-     - planned: ``top_epoch_wrap_slow_fill`` (the slice epoch is not built)
+     - ``top_epoch_wrap_slow_fill``, ``formal_epoch_wrap_slow_fill``,
+       ``l2slice_acquire_fill_sweep``, ``make formal`` (``kd_epoch_fresh``,
+       bounded at 20 cycles)
    * - 5
      - A fill with a read error passes the L1 epoch and closed checks and is
        installed, so later hits return garbage without the error bit.
@@ -74,8 +76,9 @@ each.
      - Data corruption
      - The merge mask is taken from the line's valid bytes each time the entry
        issues a read.
-     - planned: ``top_sys_atomic_then_load``, ``top_store_join_refetch``
-       (atomics and the slice epoch are not built)
+     - ``top_sys_atomic_then_load``, ``formal_sys_atomic_then_load``,
+       ``top_store_join_refetch``, ``formal_store_join_refetch``,
+       ``top_refetch_after_join``, ``formal_refetch_after_join``
    * - 7
      - A store held by the set-conflict check joins an MSHR in the cycle its
        list is served and freed. It is never applied or acknowledged, and the
@@ -107,7 +110,7 @@ each.
      - The fill installs the line and answers the leading loads. Targets from
        the first store or atomic on are re-issued in order through the normal
        ALU path.
-     - planned: ``top_atomic_target_chain`` (atomics are not built)
+     - ``top_atomic_target_chain``, ``formal_atomic_target_chain``
    * - 11
      - A set index fixed at bits 16:8 with bits 7:6 dropped makes lines alias
        when there are fewer than four slices, which breaks the proved build.
@@ -142,8 +145,8 @@ each.
      - Data corruption
      - Any op that leaves a line S and dirty with J clear appends it to the
        journal and sets J.
-     - ``make model`` (rule checked in the message model); planned:
-       ``top_sys_load_journal_release`` (the journal is not built)
+     - ``make model`` (rule checked in the message model),
+       ``top_sys_load_journal_release``, ``formal_sys_load_journal``
    * - 15
      - A system atomic finds the line clean while an earlier write-back of it
        is still on AXI. The far atomic reaches memory first, and the older
@@ -151,8 +154,8 @@ each.
      - Data corruption
      - Before sending a far atomic, the slice waits until the write-back buffer
        holds no entry for the line, whoever created it.
-     - ``make model``; planned: ``top_far_atomic_after_writeback`` (the
-       far-atomic channel is not built)
+     - ``make model``, ``top_far_atomic_after_writeback``,
+       ``formal_far_atomic_after_writeback``
    * - 16
      - A device atomic and a store wait in an MSHR when a system acquire clears
        its current bit. The fill is installed not full, the re-issued atomic
@@ -161,8 +164,9 @@ each.
      - Re-issued targets without a refetch mark treat the entry's line as full
        and fresh whatever the epoch. F is cleared after the last of them, and
        the scrubber and walks leave the locked way alone until then.
-     - ``make model``; planned: ``top_acquire_during_fill_targets`` (atomics
-       and the slice epoch are not built)
+     - ``make model``, ``top_acquire_during_fill_targets``,
+       ``top_acquire_fill_targets``, ``formal_acquire_fill_targets``,
+       ``l2slice_scrub``
    * - 17
      - A non-S line filled at device scope survives a full epoch wrap. A
        system-scope store makes it S with F still set and E equal to the slice
@@ -170,8 +174,8 @@ each.
      - Data corruption
      - A system-scope store or atomic that turns a line from non-S to S clears
        F in the same tag write.
-     - ``make model``; planned: ``top_sys_store_epoch_wrap`` (the slice epoch
-       is not built)
+     - ``make model``, ``top_sys_store_epoch_wrap``,
+       ``formal_sys_store_epoch_wrap``, ``reduced_sys_store_epoch_wrap``
    * - 18
      - A system-scope load joins, before its read is issued, an MSHR whose fill
        will be forwarded from a non-S write-back entry, and receives a clean
@@ -179,8 +183,7 @@ each.
      - Data corruption
      - A system-scope request joins plainly only if the fill will be fresh for
        system scope. Otherwise it joins with a refetch mark.
-     - ``make model``; planned: ``top_sys_join_forward`` (the slice epoch is
-       not built)
+     - ``make model``, ``top_sys_join_forward``, ``formal_sys_join_forward``
 
 2 Budgets Checked
 =================
@@ -201,7 +204,7 @@ their targets.
      - ``top_uc2`` (100.0 % read-data busy on every port against 90 %)
    * - System release after 256 sparse writes
      - About 265 cycles from fence to completion against 400
-     - planned: ``top_uc3_sparse_release`` (the journal is not built)
+     - ``top_uc3_sparse_release`` (281 cycles from acceptance to completion)
    * - L1 data port in the L2-resident stream
      - About 90% busy
      - ``l1d_directed`` measures one hit per cycle; ``top_uc1``
