@@ -1383,27 +1383,27 @@ Port                                                     Dir   Description
 
 The following table lists the ports of ``kd_epoch``.
 
-====================  ===  ===============  ====================================================
-Port                  Dir  Type             Description
-====================  ===  ===============  ====================================================
-``slice_id_i``        in   ``slice_id_t``   Constant per instance, for the scrub op address
-``acquire_valid_i``   in   logic            A system acquire is in P3 and the pipeline moves
-``acquire_ready_o``   out  logic            The advance stays off the floor and no victim is
-                                            between P3 and ``kd_evict``. When low, the
-                                            acquire is replayed
-``writeback_take_i``  in   logic            A write-back credit was taken at P3
-``writeback_alloc_i`` in   logic            ``kd_evict`` allocated a write-back
-``clear_current_i``   in   logic            Pulse from ``kd_journal``, clear every current bit
-                                            without an advance
-``epoch_o``           out  ``epoch_t``      Slice epoch, registered
-``clear_current_o``   out  logic            Pulse, clear every MSHR and write-back current bit
-``scrub_valid_o``     out  logic            A scrub op is offered
-``scrub_urgent_o``    out  logic            An acquire waits on the floor
-``scrub_ready_i``     in   logic            Scrub op taken into P1
-``scrub_op_o``        out  ``kd_l2_op_t``   Scrub op, set in the line address
-``scrub_done_i``      in   logic            A scrub op left P4
-``scrub_done_set_i``  in   ``l2_set_t``     Set of that op
-====================  ===  ===============  ====================================================
+=====================  ===  ===============  ====================================================
+Port                   Dir  Type             Description
+=====================  ===  ===============  ====================================================
+``slice_id_i``         in   ``slice_id_t``   Constant per instance, for the scrub op address
+``acquire_valid_i``    in   logic            A system acquire is in P3 and the pipeline moves
+``acquire_ready_o``    out  logic            The advance stays off the floor and no victim is
+                                             between P3 and ``kd_evict``. When low, the
+                                             acquire is replayed
+``writeback_take_i``   in   logic            A write-back credit was taken at P3
+``writeback_alloc_i``  in   logic            ``kd_evict`` allocated a write-back
+``clear_current_i``    in   logic            Pulse from ``kd_journal``, clear every current bit
+                                             without an advance
+``epoch_o``            out  ``epoch_t``      Slice epoch, registered
+``clear_current_o``    out  logic            Pulse, clear every MSHR and write-back current bit
+``scrub_valid_o``      out  logic            A scrub op is offered
+``scrub_urgent_o``     out  logic            An acquire waits on the floor
+``scrub_ready_i``      in   logic            Scrub op taken into P1
+``scrub_op_o``         out  ``kd_l2_op_t``   Scrub op, set in the line address
+``scrub_done_i``       in   logic            A scrub op left P4
+``scrub_done_set_i``   in   ``l2_set_t``     Set of that op
+=====================  ===  ===============  ====================================================
 
 The matching ports of ``kd_l2tag`` are ``acquire_valid_o``,
 ``acquire_ready_i``, ``scrub_valid_i``, ``scrub_urgent_i``, ``scrub_ready_o``,

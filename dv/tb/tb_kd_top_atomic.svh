@@ -753,6 +753,159 @@ task automatic test_refetch_after_join(int unsigned rounds);
 endtask
 
 // --------------------------------------------------------------------------
+// System load behind a workgroup copy
+// --------------------------------------------------------------------------
+
+localparam int unsigned HoldCycles = 400;
+
+// Slice HITS and MISSES together count every core request that reaches a
+// slice, so a load answered by the L1 leaves their sum unchanged. This is
+// the only view of the crossbar request that the ports give.
+task automatic slice_requests(output longint unsigned total);
+  logic [APB_DATA_W-1:0] value;
+  total = 0;
+  for (int unsigned slice = 0; slice < SLICES; slice++) begin
+    read_register(slice_counter(slice, CSR_SLICE_HITS), value);
+    total += value;
+    read_register(slice_counter(slice, CSR_SLICE_MISSES), value);
+    total += value;
+  end
+endtask
+
+// Runs a list on core 0. The line's held B response is freed once the list
+// has waited HoldCycles, because a request may rightly wait for it.
+task automatic run_holding(line_addr_t line, kd_tb_op_t ops[$], output kd_tb_record_stream record);
+  int started;
+  record         = new();
+  record.queue   = ops;
+  env.streams[0] = record;
+  started        = env.cycle;
+  do begin
+    @(negedge clk_i);
+    if (env.hold_writes.exists(line) && env.cycle - started > int'(HoldCycles)) begin
+      env.hold_writes.delete(line);
+      $display("[%0d] B response of line 0x%09h freed after %0d cycles", env.cycle, line,
+               HoldCycles);
+    end
+  end while (!env.idle());
+endtask
+
+// One load from core 0, checked for whether it reached a slice
+task automatic counted_load(line_addr_t line, kd_scope_e scope, int unsigned reached,
+                            output line_data_t data);
+  kd_tb_record_stream record;
+  longint unsigned    requests_before;
+  longint unsigned    requests_after;
+  slice_requests(requests_before);
+  run_holding(line, '{load_op(line, scope)}, record);
+  repeat (CounterDelay) @(negedge clk_i);
+  slice_requests(requests_after);
+  expect_count($sformatf("%s load of line 0x%09h, requests reaching a slice", scope.name(), line),
+               int'(requests_after - requests_before), int'(reached));
+  if (record.answers.size() != 1) begin
+    env.fail($sformatf("%s load of line 0x%09h gave no data", scope.name(), line));
+  end
+  data = record.answers[0];
+endtask
+
+// A device atomic leaves word 0 dirty and the line not S. The line is
+// evicted with its B response held, so a workgroup load after the system
+// acquire may be answered from the write-back entry with the old byte 8 and
+// fill the L1. Device and system loads must still go to the slice, and the
+// system load must return the host's byte 8.
+task automatic test_l1_sys_load_non_s(int unsigned rounds);
+  kd_tb_random        random;
+  kd_tb_trace_stream  trace;
+  kd_tb_record_stream record;
+  kd_tb_op_t          atomic;
+  line_addr_t         line;
+  line_data_t         current;
+  line_data_t         host_data;
+  line_data_t         seen;
+  byte_mask_t         host_byte;
+  byte_mask_t         others;
+  int unsigned        other;
+  int unsigned        held_loads;
+  int                 waited;
+
+  random     = random_for(43);
+  other      = CORES - 1;
+  host_byte  = byte_mask_t'(1) << 8;
+  others     = ~host_byte;
+  held_loads = 0;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line = fresh_line(1700 + round);
+    current = kd_ref_memory::pattern(line);
+    atomic = atomic_op(
+        line,
+        SCOPE_DEV,
+        (round % 2 == 0) ? AMO_ADD : AMO_XCHG,
+        AMO_SIZE_64,
+        0,
+        random.next64() | 64'h1
+    );
+
+    // Device atomic on word 0
+    trace = new();
+    trace.add(atomic);
+    run_trace(0, trace);
+    expect_word({op_name(atomic), ", old value"}, trace.old_of(0), amo_extract(
+                current, atomic.be, atomic.size));
+    current               = with_word(current, atomic, result_for(atomic, trace.old_of(0)));
+
+    // Eviction with the B response held
+    env.hold_writes[line] = 1'b1;
+    evict_line(other, line, 40 + round);
+
+    // Host byte 8, always different from the pattern
+    host_data         = random.line_data();
+    host_data[8*8+:8] = byte_at(current, 8) ^ 8'(1 + random.below(255));
+    host_write(line, host_byte, host_data);
+
+    // Acquire, workgroup miss and workgroup hit
+    run_holding(line, '{fence_op(FENCE_ACQ, SCOPE_SYS)}, record);
+    counted_load(line, SCOPE_WG, 1, seen);
+    expect_bytes("workgroup load after the acquire", line, seen, others, current);
+    counted_load(line, SCOPE_WG, 0, seen);
+    expect_bytes("workgroup load from the L1", line, seen, others, current);
+
+    // In odd rounds a device load bypasses the copy and removes it
+    if (round % 2 == 1) begin
+      counted_load(line, SCOPE_DEV, 1, seen);
+      expect_bytes("device load behind the L1 copy", line, seen, others, current);
+      counted_load(line, SCOPE_WG, 1, seen);
+      expect_bytes("workgroup load after the device load", line, seen, others, current);
+      counted_load(line, SCOPE_WG, 0, seen);
+      expect_bytes("workgroup load from the refilled L1", line, seen, others, current);
+    end
+
+    current = merged(current, host_byte, host_data);
+    held_loads += env.hold_writes.exists(line);
+    counted_load(line, SCOPE_SYS, 1, seen);
+    expect_line("system load behind the L1 copy", line, seen, current);
+    counted_load(line, SCOPE_WG, 1, seen);
+    expect_bytes("workgroup load after the system load", line, seen, others, current);
+
+    // The write-back carries word 0 only
+    env.hold_writes.delete(line);
+    waited = 0;
+    while (!atomic_b_cycle.exists(
+        line
+    )) begin
+      @(negedge clk_i);
+      if (++waited > 2000) begin
+        env.fail($sformatf("no B response for line 0x%09h within 2000 cycles", line));
+      end
+    end
+    expect_line("memory after the write-back", line, env.memory.read(line), current);
+  end
+  $display("[%0d] %0d of %0d system loads issued with the B response still held", env.cycle,
+           held_loads, rounds);
+  require("directed checks", longint'(directed_checks + acquire_checks),
+          longint'(10 * rounds + 6 * (rounds / 2)));
+endtask
+
+// --------------------------------------------------------------------------
 // System atomic with a load right behind it
 // --------------------------------------------------------------------------
 
@@ -1355,6 +1508,7 @@ task automatic run_atomic_test(string name, output bit found);
     "acquire_during_fill_targets": test_acquire_during_fill_targets(rounds);
     "sys_atomic_then_load":        test_sys_atomic_then_load(rounds);
     "refetch_after_join":          test_refetch_after_join(rounds);
+    "l1_sys_load_non_s":           test_l1_sys_load_non_s(rounds);
     "far_errors":                  test_far_errors(requests);
     "atomic_malformed":            test_atomic_malformed();
     "atomic_reset":                test_atomic_reset(requests);

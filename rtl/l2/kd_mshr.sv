@@ -119,8 +119,8 @@ module kd_mshr
 
   localparam target_count_t TargetsMax = target_count_t'(L2_TARGETS);
 
-  entry_t    entry_q [L2_MSHRS];
-  entry_t    entry_d [L2_MSHRS];
+  entry_t    entry_q    [L2_MSHRS];
+  entry_t    entry_d    [L2_MSHRS];
 
   // --------------------------------------------------------------------------
   // Address match and view
@@ -129,6 +129,16 @@ module kd_mshr
   mshr_vec_t active;
   mshr_vec_t hit_vec;
   logic      hit_any;
+  l2_set_t   entry_set  [L2_MSHRS];
+  l2_set_t   lookup_set;
+
+  // The set index folds the tag, so it is formed once per entry
+  always_comb begin
+    lookup_set = set_of(lookup_addr_i);
+    for (int unsigned e = 0; e < L2_MSHRS; e++) begin
+      entry_set[e] = set_of(entry_q[e].addr);
+    end
+  end
 
   always_comb begin
     lookup_locked_o = '0;
@@ -137,7 +147,7 @@ module kd_mshr
       hit_vec[e]   = active[e] && (entry_q[e].addr == lookup_addr_i);
       free_o[e]    = !active[e];
       current_o[e] = entry_q[e].current;
-      if (active[e] && (set_of(entry_q[e].addr) == set_of(lookup_addr_i))) begin
+      if (active[e] && (entry_set[e] == lookup_set)) begin
         lookup_locked_o[entry_q[e].way] = 1'b1;
       end
     end
@@ -675,7 +685,7 @@ module kd_mshr
         if (active[e] && active[other]) begin
           line_twice |= (entry_q[e].addr == entry_q[other].addr);
           same_way = (entry_q[e].way == entry_q[other].way);
-          way_twice |= same_way && (set_of(entry_q[e].addr) == set_of(entry_q[other].addr));
+          way_twice |= same_way && (entry_set[e] == entry_set[other]);
         end
       end
     end

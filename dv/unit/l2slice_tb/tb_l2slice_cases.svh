@@ -274,7 +274,7 @@ task automatic alias_low_bits();
   end
 endtask
 
-// Malformed atomics and system fences between stores and loads of one line
+// Malformed atomics between stores and loads of one line
 task automatic refused_ops();
   for (int unsigned round = 0; round < rounds; round++) begin
     line_addr_t line;

@@ -42,8 +42,8 @@ Built and tested:
 - Eight 16 KiB, 4-way write-through L1s with 16 MSHRs, non-allocating reads
   when the MSHRs are full, one-cycle flash invalidate and epoch-tagged fills
 - Workgroup-scope loads served by the L1, device- and system-scope loads
-  and every store sent through to the L2, and device fences sequenced per
-  core
+  and every store sent through to the L2, and device and system fences
+  sequenced per core
 - An 8x4 request and 4x8 response crossbar with per-output ordered input
   buffers, a two-stage allocator and credit flow control
 - Four 512 KiB, 16-way L2 slices with tree PLRU, a 64-bit dirty byte mask per
@@ -53,12 +53,16 @@ Built and tested:
 - A 32-entry write-back and write-combining buffer per slice with partial-line
   writes under WSTRB and forwarding of fresh lines to reads
 - Four 256-bit AXI4 master ports with out-of-order, interleaved read data
+- A 1,024-entry dirty-line journal per slice that drives system releases,
+  with an overflow tag walk, watermark drains, flush-all and invalidate-all
+- A 4-bit slice epoch advanced by system acquires, a scrubber that retires
+  stale lines in idle pipeline slots, and a wrap guard
+- Workgroup- and device-scope atomics (add, and, or, xor, signed and
+  unsigned min and max, exchange, compare-and-swap on 32- and 64-bit words)
+  in a two-stage ALU in each slice, and system-scope atomics on the
+  far-atomic channel
 - APB4 registers for commands, journal thresholds, the error log and
   48-bit counters, described in `sw/kd_regs.h`
-
-Specified but not built yet (see Known issues): the dirty-line journal and
-system release drains, the slice epoch and scrubber, atomics in the slice and
-on the far-atomic channel, and the flush-all and invalidate-all walks.
 
 The ports and registers are specified in `doc/interface.rst`, the
 microarchitecture in `doc/spec.rst` and the review of the architecture in
@@ -102,6 +106,11 @@ The following figures were measured on the full build.
 | Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.83 | `make test` (`top_uc1`) |
 | Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 100.0 % on every port | `make test` (`top_uc2`) |
 | Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 90.3 % on the slowest port | `make test` (`top_uc2_aligned`) |
+| Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 281 | `make test` (`top_uc3_sparse_release`) |
+| Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
+| Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
+| Use case 5: forbidden outcomes of the MP, SB and IRIW litmus tests, 300 iterations each | none | none | `make test` (`top_litmus_*`) |
+| Use case 6: release through the tag walk after the journal overflows, byte-exact | passes | passes at a limit of 16 and of 1,024 | `make test` (`top_uc6_overflow_low`, `top_uc6_overflow_full`) |
 | Crossbar requests accepted per slice port, uniform saturated traffic | at least 0.92 | 0.966 to 0.982 | `make test` (`xbar_throughput`) |
 | Crossbar responses accepted per slice port, uniform saturated traffic | at least 0.92 | 0.994 to 0.996 | `make test` (`xbar_throughput`) |
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
@@ -126,30 +135,14 @@ Both are packed now, and the group has not been synthesized again since.
 
 ## Known issues
 
-Features not built yet:
+Not built yet:
 
-- The dirty-line journal, system release drains and the tag walk.
-- The slice epoch and the scrubber, so the slice epoch stays at zero.
-- Atomics in the slice and on the far-atomic channel. The far-atomic request
-  port is driven idle (valid low).
-- System release and acquire messages in the slice. The slice answers atomics
-  and system fence messages with an error response and no state change, so
-  atomics and system fences complete with `err` set, and the slice logs
-  `ERR_REQUEST`.
-- The flush-all and invalidate-all walks in the slice. The register commands
-  pulse the slices, whose walk busy output stays low, so the commands finish
-  at once.
 - `make pnr` and `make coverage`.
-- The directed tests that wait for these features are described in
-  `dv/tb/PLANNED.rst`: the protocol-model counterexamples that need the
-  journal, the epoch, system fences or atomics, the review findings on
-  atomics and epochs, and the sparse-release budget of use case 3.
-
-Targets missed and tests that fail:
-
 - `make synth` of the whole `kd_top` did not finish: its technology mapping
-  was still running after 110 minutes and was stopped. The three units above
-  were synthesized and timed separately.
+  was still running after 110 minutes and was stopped. The units in the table
+  above were synthesized and timed separately.
+
+Targets missed and tests that fail: none in `make test`.
 
 Weaknesses found and not yet covered:
 
@@ -159,18 +152,38 @@ Weaknesses found and not yet covered:
   newest-value property did not finish. The unbounded `kd_xbar_order`
   induction takes up to six minutes, so `make formal` runs it as a 10-cycle
   bounded proof.
-- Mutant `m002` of `kd_l1d` is still waived by argument. Mutant `m008` of
-  `kd_scope` is proved equivalent by `formal/run_equiv.sh` (see
-  `formal/README.md`), but an equivalence run for `m002` was too slow to
-  finish.
+- The release bound (`kd_journal_bound`) is proved to 70 cycles against a
+  stand-in pipeline and write-back buffer, whose assumptions are listed in
+  `formal/README.md`. That a release is answered within 131 cycles follows
+  from it and three invariants and is not proved directly. No proof of "no
+  dirty byte is lost or written twice" covers the slice write-back path with
+  releases. The property is checked in simulation by every release test.
+- The epoch freshness proof (`kd_epoch_fresh`) covers `kd_l2tag` and
+  `kd_epoch` with the MSHR and write-back state as free inputs and is bounded
+  at 20 cycles. An unbounded run found a fault at step 38, which is fixed,
+  and was then stopped undecided, so a return of that fault would not be
+  caught by the bounded proof.
+- Mutants `m002` (`kd_l1d`) and `m040` (`kd_journal`) are waived as
+  equivalent by argument, which uses both waivers. Mutant `m008` of
+  `kd_scope` is proved equivalent by `formal/run_equiv.sh`.
+- After a write error at a slice, the next system release of every core at
+  that slice completes with `err`, even when the failed write held none of
+  its bytes (Kaduna-L2 Specification, section 7).
+- The wrap guard admits about 16 system acquires per scrub pass. In use case
+  4, 303 system acquires averaged 631 cycles each, and under traffic one
+  acquire waited 554 cycles. A system acquire also waits while a dirty victim
+  is between P3 and its write-back entry.
 - `top_uc2_aligned` passes with little margin (90.3 % against 90 %). What
   still holds the ingress head in that test has not been analysed.
-- No top-level test injects write-response errors, because the reference
-  model cannot yet represent bytes missing from memory. The slice and
-  write-back benches do (`l2s_bresp_errors`, `evict_errors`).
-- The spec lets `kd_l2tag` read the slice epoch in P3 and the MSHR current
-  bit at the P4 tag write, where the pipeline model samples both in P1. This
-  is safe while the epoch is read no later than the current bit, but no model
-  or test has checked it, and the epoch does not advance yet.
+- A full outstanding-request counter in `kd_scope` holds every core request,
+  fences included, because the core ready no longer looks at the request.
+  The throughput cost has not been measured.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
   three cycles per slice. No measured target depends on it.
+- Some top-level tests hold a line's read or write response by raising the
+  memory latency for a window rather than by a per-line hold. Until an atomic
+  is answered, the reference model accepts any value for its bytes. In the
+  random release tests, the exactly-once check on written bytes is made only
+  after the final flush, and before it the check is that no byte is written
+  more often than it was stored.
+- No slice-level test sends system acquires and releases together.
