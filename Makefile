@@ -48,7 +48,7 @@ test:
 	python3 scripts/run_tests.py $(TESTS)
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr
+MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr atomic
 MUTANT_TABLE ?= dv/mutants.tsv
 MUTANT_JOBS  ?= $(shell nproc)
 

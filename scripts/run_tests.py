@@ -102,7 +102,17 @@ def compile_build(name, build, build_jobs):
     folder = os.path.join(BUILD_ROOT, name)
     os.makedirs(folder, exist_ok=True)
     make_vars, cache_env = cache_settings()
-    make_vars += [f"OPT_FAST={build['cxx']}", f"OPT_SLOW={build['cxx']}"]
+    # Verilator inlines the testbench tasks into one timing coroutine of
+    # several megabytes, which takes many minutes at -O1, so the testbench
+    # files alone are compiled without optimization and without the
+    # precompiled header, which holds only for the level it was built with.
+    # Pattern-specific values are used because a value on the make command
+    # line would override them.
+    top = build["top"]
+    make_vars += [f"--eval=%.o:OPT_FAST={build['cxx']}", f"--eval=%.o:OPT_SLOW={build['cxx']}"]
+    for pattern in (f"V{top}_{top}__%.o", f"V{top}___024root__0.o"):
+        make_vars += [f"--eval={pattern}:OPT_FAST=-O0", f"--eval={pattern}:OPT_SLOW=-O0",
+                      f"--eval={pattern}:VK_PCH_I_FAST=", f"--eval={pattern}:VK_PCH_I_SLOW="]
     command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(build_jobs)]
     for item in build["files"]:
         command += ["-f", item] if item.endswith(".f") else [item]

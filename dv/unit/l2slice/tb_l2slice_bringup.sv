@@ -407,6 +407,14 @@ module tb_l2slice_bringup;
           stored_ever[line] = (stored_ever.exists(line) ? stored_ever[line] : '0) | be;
           store_data[line].push_back(golden[line]);
           store_mask[line].push_back(be);
+          store_sys[line].push_back(scope == SCOPE_SYS);
+          if (!stores_seen.exists(line)) begin
+            stores_seen[line] = '{default: 0};
+            writes_seen[line] = '{default: 0};
+          end
+          for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+            stores_seen[line][lane] += 32'(be[lane]);
+          end
         end else begin
           entry.err        = 1'b1;
           entry.check_data = 1'b0;

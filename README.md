@@ -122,16 +122,13 @@ after pre-placement buffering, against the 1,876 ps clock.
 | Design | Cells | Macros | Worst setup slack | Make target |
 |--------|-------|--------|-------------------|-------------|
 | `kd_xbar` | 605,021 | 0 | +625 ps | `make synth SYN_DESIGN=kd_xbar` |
-| `kd_core_group` (one `kd_scope` and `kd_l1d`) | 93,430 | 2 | +269 ps | `make synth SYN_DESIGN=kd_core_group` |
-| `kd_l2slice` | 419,014 | 171 | +495 ps | `make synth SYN_DESIGN=kd_l2slice` |
+| `kd_core_group` (one `kd_scope` and `kd_l1d`) | 92,533 | 2 | +537 ps | `make synth SYN_DESIGN=kd_core_group` |
+| `kd_l2slice` | 464,825 | 186 | +424 ps | `make synth SYN_DESIGN=kd_l2slice` |
 
 `make pnr` does not exist yet, so no layout has been run. The plan is that one
 L1 and one slice reduced to 64 KiB (`KD_CFG_REDUCED`) go through layout unit
 by unit.
 
-The `kd_core_group` figure comes from an earlier L1 whose tag array and
-response buffer were unpacked arrays, which needed `SYNTH_MEMORY_MAX_BITS=8192`.
-Both are packed now, and the group has not been synthesized again since.
 
 ## Known issues
 
@@ -141,8 +138,19 @@ Not built yet:
 - `make synth` of the whole `kd_top` did not finish: its technology mapping
   was still running after 110 minutes and was stopped. The units in the table
   above were synthesized and timed separately.
+- Every unit now runs at the top level, but CI does not yet run coverage or
+  the proofs (`make formal` runs outside CI), and the mutants of `kd_epoch`
+  (`m034`, `m035`, `m037`, `m038`) and `kd_journal` (`m042`, now pointed at
+  `formal_release_bresp`) have not been run, so those two units are not in
+  `MUTANT_UNITS`.
 
-Targets missed and tests that fail: none in `make test`.
+Targets missed and tests that fail:
+
+- CI runs well past the ten minutes aimed at. `make test` alone took about
+  ten minutes on eight cores, and the mutants and the clean-clone builds come
+  on top of it. Verilator inlines the testbench tasks into one timing
+  coroutine of 15 to 70 MB of C++, which took more than 30 minutes per build
+  at `-O1`, so those files are now compiled at `-O0` and the design at `-O1`.
 
 Weaknesses found and not yet covered:
 
