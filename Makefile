@@ -50,7 +50,9 @@ test:
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr atomic
 MUTANT_TABLE ?= dv/mutants.tsv
-MUTANT_JOBS  ?= $(shell nproc)
+# One mutant copy per core, but at most one per 6 GB of memory, because the
+# larger testbenches take up to 6 GB each to compile
+MUTANT_JOBS  ?= $(shell python3 -c "import os; print(max(1, min(os.cpu_count(), os.sysconf('SC_PAGE_SIZE') * os.sysconf('SC_PHYS_PAGES') // (6 << 30))))")
 
 mutants:
 	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)

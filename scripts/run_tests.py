@@ -189,7 +189,10 @@ def main():
     needed = sorted({test["build"] for test in tests})
     build_jobs = options.jobs if len(needed) == 1 else min(2, options.jobs)
     built = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // build_jobs)) as pool:
+    # The testbench coroutine of the larger benches takes up to 6 GB to compile
+    memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
+    build_slots = max(1, min(options.jobs // build_jobs, memory // (6 << 30)))
+    with concurrent.futures.ThreadPoolExecutor(build_slots) as pool:
         futures = {pool.submit(compile_build, name, builds[name], build_jobs): name
                    for name in needed}
         for future in concurrent.futures.as_completed(futures):

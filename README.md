@@ -151,6 +151,11 @@ Targets missed and tests that fail:
   on top of it. Verilator inlines the testbench tasks into one timing
   coroutine of 15 to 70 MB of C++, which took more than 30 minutes per build
   at `-O1`, so those files are now compiled at `-O0` and the design at `-O1`.
+  Even so, one compile takes up to 6 GB. A clean run with a mutant copy per
+  core lost the builds of `m023` and `m026` to the out-of-memory killer, so
+  they were reported as not built. Builds and mutant copies are now limited
+  to one per 6 GB of memory, and that limit has not yet been through a whole
+  clean run.
 
 Weaknesses found and not yet covered:
 
