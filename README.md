@@ -146,9 +146,8 @@ Not built yet:
 
 Targets missed and tests that fail:
 
-- CI runs well past the ten minutes aimed at. `make test` alone took about
-  ten minutes on eight cores, and the mutants and the clean-clone builds come
-  on top of it. Verilator inlines the testbench tasks into one timing
+- CI runs well past the ten minutes aimed at. A clean `.ci/run` took about
+  29 minutes on eight cores, of which `make test` took about ten. Verilator inlines the testbench tasks into one timing
   coroutine of 15 to 70 MB of C++, which took more than 30 minutes per build
   at `-O1`, so those files are now compiled at `-O0` and the design at `-O1`.
   Even so, one compile takes up to 6 GB. A clean run with a mutant copy per
