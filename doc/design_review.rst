@@ -184,6 +184,39 @@ each.
      - A system-scope request joins plainly only if the fill will be fresh for
        system scope. Otherwise it joins with a refetch mark.
      - ``make model``, ``top_sys_join_forward``, ``formal_sys_join_forward``
+   * - 19
+     - A delayed epoch advance fires in the same cycle as a dirty S victim at
+       P3, or a drain way op, whose credit the victim count does not hold
+       yet. The victim's write-back entry is allocated current after the
+       advance, and a system load after the acquire is forwarded clean bytes
+       from before it.
+     - Data corruption
+     - The delayed advance is an op of its own that advances at P3 exactly as
+       an acquire does, so no other op takes a credit at P3 in its cycle, and
+       it advances only when no victim is in flight.
+     - ``l2slice_delayed_advance_victim``
+   * - 20
+     - An acquire is parked while other cores stream evicting stores through
+       the slice. A victim is always in flight, and the acquire is never
+       answered.
+     - Hang
+     - While an acquire is parked and the guard is open, no core request or
+       re-issued target takes a write-back credit and no maintenance op is
+       taken, until the victims in flight have drained and the delayed
+       advance has passed P3. The longest wait of an acquire is specified.
+     - ``l2slice_parked_acquire_stream``
+   * - 21
+     - A fill reads its MSHR current bit as set at P4 in the cycle in which an
+       acquire without an advance clears it. The fill installs data from
+       before the acquire full and fresh. A stamp flag set at P3 avoids it,
+       but a flag set where the stamp is written (P4) would not, and the
+       protocol models read E and the current bit in P1.
+     - Data corruption
+     - Every current clear, an acquire without an advance included, counts as
+       earlier than the current bits read at P4 in its cycle, which read as
+       clear. The stage ordering is specified, and the models read E and the
+       current bit in P4 as the RTL does.
+     - ``l2slice_noadvance_fill_sweep``, ``make model``
 
 2 Budgets Checked
 =================

@@ -286,12 +286,22 @@ Release    system            As device, then every slice writes back its system-
 Acquire    workgroup         None
 Acquire    device            Every earlier load and atomic of the core has been performed, then
                              the core's L1 is cleared
-Acquire    system            As device, then every slice advances its epoch, which makes its
-                             clean system-shareable lines stale
+Acquire    system            As device, then every slice makes its clean system-shareable lines
+                             stale, by an epoch advance when any line was filled since its last
+                             advance
 =========  ================  ===================================================================
 
 ``FENCE_ACQREL`` does the release part and then the acquire part. An error in
 any part completes the fence with ``err`` set.
+
+A system acquire never holds the requests of other cores at a slice. Several
+acquires that wait at one slice are served by one epoch advance. A slice
+reaches the advance that serves an acquire within 520 cycles of taking the
+acquire into its lookup pipeline in the full build, plus one cycle for each
+fill, re-issued target, far-atomic result and maintenance operation taken in
+that time and each cycle in which its data stage stalls (Kaduna-L2
+Specification, section 5.9.3). Its answer follows within ``CORES`` cycles
+unless the slice's response queue is held.
 
 6 Memory Model
 ==============
@@ -537,8 +547,8 @@ CNTH    High word of a counter. A read returns in bits 15:0 the copy of bits 47:
 ----------------
 
 The following table lists the registers. ``s`` is the slice number, from 0 to
-``SLICES`` - 1. Every other address is unmapped, including offsets 0x18 and
-0x1C of each slice block and every slice block at or above ``SLICES``.
+``SLICES`` - 1. Every other address is unmapped, including every slice block
+at or above ``SLICES``.
 
 ==================  ==================  ===============================  ======  ===========
 Offset              Name                Description                      Access  Reset
@@ -564,6 +574,8 @@ Offset              Name                Description                      Access 
 0x10C + 0x20 s      MISSES_HI(s)                                         CNTH    0x00000000
 0x110 + 0x20 s      WRITEBACKS_LO(s)    Slice write-backs                CNT     0x00000000
 0x114 + 0x20 s      WRITEBACKS_HI(s)                                     CNTH    0x00000000
+0x118 + 0x20 s      ADVANCES_LO(s)      Slice epoch advances             CNT     0x00000000
+0x11C + 0x20 s      ADVANCES_HI(s)                                       CNTH    0x00000000
 ==================  ==================  ===============================  ======  ===========
 
 Each counter is 48 bits wide and occupies two words, the low word and 4 bytes
@@ -667,6 +679,7 @@ HITS(s)        A load, store or atomic from a core is performed in slice ``s`` o
 MISSES(s)      A load, store or atomic from a core in slice ``s`` needs a memory read, waits for
                one, or allocates its line (a system-scope atomic always counts here)
 WRITEBACKS(s)  A write burst of slice ``s`` receives its B response, with or without an error
+ADVANCES(s)    The epoch of slice ``s`` advances
 =============  ===================================================================================
 
 A load or atomic needs the line full and fresh (Kaduna-L2 Specification,
@@ -677,7 +690,10 @@ are not counted. A release latency above 2^32 - 1 cycles counts as 2^32 - 1.
 
 A counter includes an event no later than 4 cycles after the response that
 ends it, which is the core response for hits, misses and releases and the B
-response for write-backs. An event within 4 cycles of a clear may or may not be
+response for write-backs. An advance is included no later than 4 cycles after
+it is made, which is before the answer of any acquire that it serves reaches
+its core. A system acquire that finds no line of the slice filled since the
+slice's last advance is served without one and is not counted. An event within 4 cycles of a clear may or may not be
 counted.
 
 10 Errors

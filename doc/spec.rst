@@ -406,12 +406,14 @@ order.
 ========  ============================================  ====================================
 Priority  Source                                        Note
 ========  ============================================  ====================================
-1         Fills (from ``kd_axi`` or forwarded)
-2         Re-issued MSHR targets, far-atomic results
-3         Release drain and walk operations
-4         Core requests from the ingress FIFO
-5         Scrubber                                      Above core requests while an acquire
-                                                        waits on the floor (section 5.9)
+1         Delayed epoch advance (section 5.9.3)
+2         Fills (from ``kd_axi`` or forwarded)
+3         Re-issued MSHR targets, far-atomic results
+4         Release drain and walk operations             Held under the write-back hold
+5         Core requests from the ingress FIFO
+6         Scrubber                                      Above core requests while an acquire
+                                                        is parked on the closed guard
+                                                        (section 5.9.5)
 ========  ============================================  ====================================
 
 The following table lists the stages.
@@ -449,8 +451,9 @@ set bits. A partial store, or a fill with a nonzero merge mask, is a
 read-modify-write of two bank cycles. A bank conflict stalls the data stage.
 
 The slice holds a ``kd_credit`` counter for the write-back buffer and takes one
-credit at P3 for any op that may allocate a write-back. An op that finds no
-credit is replayed.
+credit at P3 for any op that may allocate a write-back. A core request that
+finds no credit is replayed. Under the write-back hold of section 5.9.3 a core
+request or re-issued target finds no credit even when one is left.
 
 5.3 Ingress and Replay
 ----------------------
@@ -459,8 +462,9 @@ Core requests wait in the ingress FIFO (``INGRESS_DEPTH``, 16 entries) and
 retire in arrival order. A core request that cannot complete at P3 is
 replayed. It and every younger core request in the pipeline are cancelled, and
 the ingress re-issues them from its head. The causes are MSHRs full, target
-list full, write-back credits short and every way of the set locked. Internal
-ops are never cancelled, so fills keep freeing MSHRs while core requests wait.
+list full, write-back credits short (or held, section 5.9.3) and every way of
+the set locked. A system acquire is never replayed. Internal ops are never
+cancelled, so fills keep freeing MSHRs while core requests wait.
 
 The ingress keeps an entry until its request passes P3, the last replay point,
 then frees it and returns its credit. The credit loop (grant, payload, output
@@ -532,10 +536,10 @@ next turn. A slice can therefore issue one read per cycle, while only one
 forward is outstanding at a time.
 
 Each entry has a current bit. It is set when the entry issues its read and is
-cleared by every slice epoch advance. A request joins plainly while the read is
+cleared by every current clear (section 5.9.6). A request joins plainly while the read is
 not yet issued or the bit is set, and otherwise joins with a refetch mark. A
 system-scope request joins plainly only if the entry's fill will be fresh for
-system scope. The read must have been issued since the last epoch advance or
+system scope. The read must have been issued since the last current clear or
 not be issued yet, and the fill must not come from a non-S or non-current
 write-back entry. Otherwise the request joins with a refetch mark, and a fill
 forwarded from a non-S entry is installed not full when the line has become S
@@ -549,7 +553,7 @@ slice epoch that the fill installs as E must be sampled no later than the
 current bit that decides F. If the epoch were sampled later, an advance
 between the two samples would install data read before the acquire as full and
 fresh under the new epoch (Kaduna-L2 Protocol Models, section 7.8).
-``kd_l2tag`` reads both at the P4 tag write, and the models read both in P1.
+``kd_l2tag`` reads both at the P4 tag write, and the models read both in P4.
 
 The targets from the first store or atomic on are re-issued in order as
 internal ops through the normal pipeline and ALU. A chain of atomics in one
@@ -578,8 +582,8 @@ All writes to memory pass through ``kd_evict``: evictions, release drains,
 flush and invalidate walks, and the write-back before a system atomic. It has
 ``WB_ENTRIES`` (32) entries. An entry holds the line address, 64 bytes of data,
 the strobes (the dirty mask) and the flags full, sys and current. The current
-bit is set at allocation, unless an epoch advance happens in the same cycle,
-and is cleared by every epoch advance. The entry index is the AXI write id,
+bit is set at allocation, unless a current clear (section 5.9.6) happens in
+the same cycle, and is cleared by every current clear. The entry index is the AXI write id,
 and the entry is freed by its write response. The data (32 x 512 bits) sits in
 a RAM wrapper. The following rules keep memory order, since AXI orders nothing
 between different ids.
@@ -597,7 +601,7 @@ between different ids.
    the entry can forward. A forward needs the entry to hold the line with all
    64 bytes valid, and either a non-S entry and a request below system scope,
    or an S entry with its current bit set. ``kd_evict`` checks this again when
-   the forward happens and refuses it otherwise, and an epoch advance in the
+   the forward happens and refuses it otherwise, and a current clear in the
    same cycle counts as earlier. A refused MSHR waits for the write response
    and reads memory. A victim reaches ``kd_evict`` only from D2, so a miss
    whose line is still being evicted in D0 to D2 is never forwarded and
@@ -740,7 +744,7 @@ they start.
 
 In the cycle of the ``inval_req_i`` pulse the slice clears the current bit of
 every MSHR and write-back entry, as an epoch advance does, without changing
-the epoch (section 5.9.3). The current bits that P4 reads are forced to zero
+the epoch (section 5.9.6). The current bits that P4 reads are forced to zero
 in the same cycle, so a fill installed then is not full either. A way held by
 an MSHR is left to its entry, which installs its fill not full. Its dirty
 bytes are still written back.
@@ -757,24 +761,73 @@ invalidate.
 5.9 Epoch and Scrubber
 ----------------------
 
-The slice epoch (``EPOCH_W`` bits) is held in ``kd_epoch``. A system acquire
-(``XOP_SYS_ACQ``) passes the ingress and P0 to P3 like a core request. In the
-cycle in which it passes P3, ``kd_epoch`` increments the epoch, which takes
-effect at the end of that cycle, and pulses ``clear_current_o``, which clears
-the current bits of the MSHRs and of the write-back entries. That one step
-makes every clean S line stale. The acquire then goes on through P4 and D0 to
-D2 as an op without a data access and is answered there with ``XRSP_FENCE``
-through the response queue, so its response always follows its advance. An
-acquire is never counted as a hit or a miss and logs no error.
+The slice epoch (``EPOCH_W`` bits) is held in ``kd_epoch``. A clean S line is
+fresh only while its E equals the slice epoch, so one increment of the epoch
+makes every clean S line stale at once. A system acquire (``XOP_SYS_ACQ``)
+passes the ingress and P0 to P3 like a core request and always passes P3. It
+is never replayed, so the requests behind it go on. At P3 ``kd_epoch`` serves
+it in one of the three ways that the following table gives, checked in
+order.
 
-An acquire also waits at P3, replayed without error, while a dirty victim
-that an older op took at P3 has not yet been allocated in ``kd_evict`` at D2.
-The victim's full flag is decided against the epoch at P3, and ``kd_evict``
-sets the entry's current bit at allocation, so an advance in between would
-leave data from before the acquire current and forwardable to a system-scope
-miss. ``kd_epoch`` counts these victims from the write-back credits taken at
-P3 and the allocations, and the wait lasts at most the four cycles from P4 to
-D2 plus data-stage stalls.
+==============================================  ==============================================
+Condition at P3                                 Action
+==============================================  ==============================================
+No acquire is parked and the stamp flag is      No-advance acquire. The current bits are
+clear                                           cleared, and the acquire is answered from D2
+No acquire is parked, the stamp flag is set,    The epoch advances, and the acquire is
+the guard is open and no victim is in flight    answered from D2
+Otherwise                                       The acquire is parked and answered after the
+                                                delayed advance (section 5.9.3)
+==============================================  ==============================================
+
+A current clear (``clear_current_o``) clears the current bits of every MSHR
+and every write-back entry. An advance increments the epoch, clears the stamp
+flag and gives a current clear. All three take effect at the end of the cycle
+in which the acquire is in P3. An acquire answered at once goes on through P4
+and D0 to D2 as an op without a data access and is answered there with
+``XRSP_FENCE`` through the response queue, so its response always follows its
+advance or clear. A parked acquire leaves the pipeline without a data op. An
+acquire is never counted as a hit or a miss and logs no error. No request of
+the acquiring core is in the pipeline, because ``kd_scope`` sends the message
+only after the core's reads have completed and accepts nothing more until
+every slice has answered.
+
+5.9.1 Stamp Flag
+~~~~~~~~~~~~~~~~
+
+Clean data read from memory before an acquire can be fresh for system scope
+after it only in an S line with F set and E equal to the slice epoch, or
+through an MSHR or write-back entry whose current bit is set. Only a fill sets
+F, and it writes E in the same tag write. The stamp flag of ``kd_epoch``
+records that such a line may exist. It is set by every fill op that passes P3
+(``stamp_o`` of ``kd_l2tag``), whether or not its F will be set, and it is
+cleared by every advance. An acquire and a fill are never in P3 together, so
+the set and the clear never meet.
+
+While the flag is clear, no S line with F set holds the slice epoch. The fills
+of every earlier advance cycle took E from an epoch that has since advanced,
+and the wrap guard keeps the epoch from returning to the E of a line that a
+scrub pass has not visited. A current clear without an advance is then enough:
+every clean S line is already stale, and the current bits are all that could
+make an older read look fresh. Stores, atomics, far results, scrub ops and
+misses that allocate write E from the slice epoch only together with F clear,
+so they do not set the flag. A victim is written back full and S only when its
+line is full and fresh (section 5.5), which needs a fill since the last
+advance, so a write-back entry never needs a flag of its own.
+
+The flag is set at P3 and not at P4, where the fill writes its tag, so that an
+acquire right behind a fill sees it. The fill that samples its current bit one
+cycle ahead of the acquire is the case to check. That fill is in P4 while the
+acquire is in P3. It passed P3 one cycle earlier and set the flag, so the
+acquire advances, and the fill installs E from the epoch before the advance,
+so the line is stale from the next cycle on. A flag set at P4 would reach the
+acquire one cycle late, and the acquire would clear the current bits without
+an advance after the fill had sampled its bit as set. The fill would then
+install data read before the acquire full and fresh. The rule of section
+5.9.2 closes that case a second time.
+
+5.9.2 Stage Ordering
+~~~~~~~~~~~~~~~~~~~~
 
 Every use of the epoch reads the register in its own stage. The following
 table gives the stage of each use.
@@ -787,34 +840,99 @@ E written by a store to a line that is not fresh, by a     P3
 miss that allocates, and by a system request that makes
 a line S
 Scrub compare, and E of a way that the scrubber keeps      P3
+Stamp flag set by a fill, and the flag read by an acquire  P3
 E of a fill, read with the MSHR current bit that decides   P4
 F
 =========================================================  =====
 
-An op that is older than the acquire (in P4 when it passes P3) sees the old
-epoch in every stage, and an op in P1 or P0 sees the new one. An op in P2 sees
-the old epoch in its freshness compare and writes E from the new one. This is
-safe because only a fill sets F, E decides nothing for a line with F clear,
-and the fill reads E and its current bit in the same cycle. A fill in P4 in
-the advance cycle installs full under the old epoch, so the line is stale from
-the next cycle on. A fill of a read issued before the advance that reaches P4
-later installs not full. No request of the
-acquiring core is in the pipeline, because ``kd_scope`` sends the message only
-after the core's reads have completed and accepts nothing more until every
-slice has answered.
+A current clear counts as earlier than every current bit sampled in the same
+cycle. ``kd_l2tag`` therefore reads every MSHR current bit as clear at P4 in
+the cycle of a clear pulse, whether it comes from an advance, a no-advance
+acquire or an invalidate walk, and ``kd_evict`` and ``kd_mshr`` already treat
+a forward check, a join and a read issue in the cycle of a clear as before
+it. A fill in P4 in the cycle of a clear therefore installs not full.
 
-5.9.1 Scrubber
+An op that is older than the acquire (in P4 when it passes P3) sees the old
+epoch in every stage, and an op in P1 or P0 sees the new one. An op in P2
+sees the old epoch in its freshness compare and writes E from the new one.
+This is safe because only a fill sets F, E decides nothing for a line with F
+clear, and the fill reads E and its current bit in the same cycle. A fill of
+a read issued before the clear that reaches P4 later installs not full.
+
+5.9.3 Parked Acquires
+~~~~~~~~~~~~~~~~~~~~~
+
+``kd_epoch`` holds one park bit and one source tag per core. A core has at most
+one acquire at a slice at a time, so the bits cannot overflow. An acquire is
+parked when it must advance and the guard of section 5.9.5 is closed or a
+victim is in flight, and also whenever another acquire is already parked, so
+that one advance answers them all. While any acquire is parked the stamp flag
+stays set, because only an advance clears it.
+
+Victims in flight are the dirty victims and way ops that took a write-back
+credit at P3 and have not yet been allocated in ``kd_evict`` at D2. A victim's
+full flag is decided against the epoch at P3, and ``kd_evict`` sets the
+entry's current bit at allocation, so an advance in between would leave data
+from before the acquire current and forwardable to a system-scope miss.
+``kd_epoch`` counts them from the write-back credits taken at P3 and the
+allocations (``flight_q``).
+
+While an acquire is parked and the guard is open, ``wb_hold_o`` is high.
+Under the hold a core request that would take a write-back credit at P3 is
+replayed as if no credit were left, a re-issued target that would take one
+returns to its entry (``MSHR_RETRY``), and no maintenance op is taken into P1.
+Other ops go on. Without the hold, a stream of evicting stores from other
+cores could keep a victim in flight in every cycle and the acquire would
+never be answered. The victims already past P0 drain within the four stages
+from P3 to D2.
+
+Once the hold is on and no victim is in flight, ``kd_epoch`` offers the
+delayed advance, an op of its own (``SOURCE_EPOCH``) with the first priority
+of the pipeline. It has no tag, data or MSHR effect. When it passes P3 and the
+guard is still open and no victim is in flight, the epoch advances there
+exactly as for an acquire, with the stamp flag cleared and a current clear,
+and every parked acquire moves to the answer queue. Otherwise it passes
+without effect and is offered again. The advance at P3 cannot meet a credit
+taken at P3 in the same cycle, because the delayed advance is the only op in
+P3.
+
+The answers leave ``kd_epoch`` one per cycle, lowest core first, as
+``XRSP_FENCE`` responses with the parked tag (``ack_valid_o``). They enter the
+response queue behind release acknowledgements of ``kd_journal`` and ahead of
+the data stage. Each answer is queued only after the advance that serves it,
+in the way ``kd_journal`` answers releases after their pass.
+
+The following table gives the longest wait of an acquire, from the cycle in
+which it passes P3 to the advance that serves it. The figures hold for a
+pipeline with no data-stage stall, and each stall cycle adds one. A parked
+acquire with the guard closed also waits one cycle for each op of a source
+above the scrubber (fills, targets, far results, maintenance ops) that is
+taken during the pass. Its answer then enters the response queue at most
+``CORES`` cycles after the advance, plus one cycle for each release
+acknowledgement sent first and each cycle in which the queue is full.
+
+=======================================================  ===================  =============
+Acquire at P3 to the advance that serves it              Cycles               Full build
+=======================================================  ===================  =============
+Answered at once (no-advance or advance)                 0                    0
+Parked with the guard open                               11                   11
+Parked with the guard closed                             ``L2_SETS`` + 8      520
+=======================================================  ===================  =============
+
+A reset drops every parked acquire together with the rest of the slice state.
+
+5.9.4 Scrubber
 ~~~~~~~~~~~~~~
 
 The scrubber walks the sets in passes of one op per set (``SOURCE_SCRUB``,
 with the set in the line address and a zero tag). A pass begins when no pass
 is running and the epoch differs from the floor, and it records the epoch of
 that cycle as its start. Scrub ops have the lowest priority of the pipeline
-unless an acquire waits (section 5.9.2), and they are never replayed. At P3 a
-scrub op compares the E of every valid S way of its set with the slice epoch,
-and at P4 it writes back the whole row. The following table gives the action
-for a valid S way whose E differs from the slice epoch. Other ways, non-S
-lines included, are left as they are.
+unless an acquire is parked on the closed guard (section 5.9.5), and they are
+never replayed. At P3 a scrub op compares the E of every valid S way of its
+set with the slice epoch, and at P4 it writes back the whole row. The
+following table gives the action for a valid S way whose E differs from the
+slice epoch. Other ways, non-S lines included, are left as they are.
 
 ===================================  ========================================
 Stale S way                          Action
@@ -829,42 +947,52 @@ after a wrap. The targets of its entry are still served as if the line were
 full and fresh (section 5.4). E is set when F is cleared, so the next pass
 leaves the way as it is.
 
-5.9.2 Wrap Guard
+5.9.5 Wrap Guard
 ~~~~~~~~~~~~~~~~
 
 The floor is the start epoch of the last complete pass. It is updated when
 the last scrub op of a pass leaves P4 (``scrub_done_o`` with the last set).
 Counted in advances, every S line with F set then has an E between the floor
 and the epoch, so E equals the epoch only for a line filled since the last
-advance. An acquire whose advance would make the epoch equal to the floor
-(modulo 2\ :sup:`EPOCH_W`) is replayed at P3 without error and waits at the
-ingress head. From its first replay until the guard opens, ``scrub_urgent_o``
-is high and scrub ops go above core requests. A pass that is running always
-began above the floor, so its end opens the guard.
+advance. The guard is closed when an advance would make the epoch equal to
+the floor (modulo 2\ :sup:`EPOCH_W`). An acquire that must advance while the
+guard is closed is parked. While an acquire is parked and the guard is
+closed, ``scrub_urgent_o`` is high and scrub ops go above core requests. A
+pass that is running always began above the floor, so its end opens the
+guard. A no-advance acquire does not look at the guard.
 
 After reset the epoch and the floor are both 0, so 2\ :sup:`EPOCH_W` - 1
-acquires (15 in the full build, 3 in the formal build) can advance back to
-back before the first pass ends. The following table gives the length of a
-pass and the longest wait of an acquire. The figures hold for a pipeline with
-no other op and no data-stage stall. Each op of a higher-priority source
-(fills, targets, far results, maintenance ops) and each stall cycle in the
-interval adds one cycle.
+advances (15 in the full build, 3 in the formal build) can be made back to
+back before the first pass ends. A pass takes ``L2_SETS`` + 5 cycles (517 in
+the full build) from its beginning to the floor update when no op of a higher
+source and no stall comes between its ops.
 
-=======================================================  ===================  =============
-Interval                                                 Cycles               Full build
-=======================================================  ===================  =============
-Pass begins to floor updated                             ``L2_SETS`` + 5      517
-First refusal of an acquire at P3 to its pass of P3      ``L2_SETS`` + 8      520
-=======================================================  ===================  =============
-
-5.9.3 Shared Clear
+5.9.6 Shared Clear
 ~~~~~~~~~~~~~~~~~~
 
 ``clear_current_o`` drives the ``epoch_adv_i`` inputs of ``kd_mshr`` and
-``kd_evict``. It pulses for every advance and for every ``clear_current_i``
-pulse, which ``mshr_clear_o`` of ``kd_journal`` gives for the invalidate walk
-of section 5.8. Such a pulse clears every MSHR and write-back current bit
-without changing the epoch or the floor.
+``kd_evict`` and masks the current bits that ``kd_l2tag`` reads at P4. It
+pulses for every advance, for every no-advance acquire and for every
+``clear_current_i`` pulse, which ``mshr_clear_o`` of ``kd_journal`` gives for
+the invalidate walk of section 5.8. Only an advance changes the epoch or the
+stamp flag, and none of them changes the floor. ``advance_o`` pulses once for
+every advance and drives the ``ADVANCES`` counter of the slice (Kaduna-L2
+Interface Specification, section 9.6).
+
+5.9.7 Epoch Width
+~~~~~~~~~~~~~~~~~
+
+``EPOCH_W`` stays at 4 bits in the full build. Widening it was allowed only if
+use case 4 still waited on the guard once acquires no longer replay and
+advance only after a stamp. With both changes, a burst of acquires from all
+eight cores at a kernel boundary costs at most one advance per slice, because
+the acquires that arrive after the first advance find the stamp flag clear
+unless a fill came between them, and acquires that meet a closed guard share
+one advance. A wait on the guard then holds only the acquiring cores and not
+the requests of other cores. The guard closes only when 15 advances, each
+after a fill since the one before, fall within one scrub pass of 517 cycles.
+Each added bit would cost 8,192 tag bits per slice in the full build and a
+wider E compare in P2, and the tag entry would no longer fit 32 bits.
 
 5.10 Atomics
 ------------
@@ -982,8 +1110,8 @@ invalidate-all, ``kd_csr`` then pulses ``inval_all_i`` of every L1 and clears
 done. ``INIT_BUSY`` is the inverse of the registered AND of the slices'
 ``init_done_o``.
 
-The counters take one-cycle pulses: ``stat_hit_o``, ``stat_miss_o`` and
-``stat_wb_o`` from each slice, and ``rel_done_o`` with ``rel_cycles_o`` from
+The counters take one-cycle pulses: ``stat_hit_o``, ``stat_miss_o``,
+``stat_wb_o`` and ``stat_advance_o`` from each slice, and ``rel_done_o`` with ``rel_cycles_o`` from
 each ``kd_scope``. Up to ``CORES`` releases can complete in one cycle, so the
 release sum is pipelined over at most 4 cycles. Each slice reports errors on
 ``err_valid_o``, ``err_kind_o`` and ``err_addr_o``, one per cycle. It keeps one
@@ -1164,7 +1292,8 @@ Port                                                      Dir      Description
 ``journal_limit_i``, ``journal_watermark_i``              in       ``journal_count_t`` from ``kd_csr``
 ``flush_req_i``, ``inval_req_i``                          in       Pulse, start a flush or invalidate walk
 ``walk_busy_o``                                           out      A walk or its write responses are pending
-``stat_hit_o``, ``stat_miss_o``, ``stat_wb_o``            out      Counter pulses, at most one each per cycle
+``stat_hit_o``, ``stat_miss_o``, ``stat_wb_o``,           out      Counter pulses, at most one each per cycle
+``stat_advance_o``
 ``err_valid_o``, ``err_kind_o``, ``err_addr_o``           out      Error event (``kd_err_e``, ``paddr_t``)
 ========================================================  =======  ==================================================
 
@@ -1195,6 +1324,9 @@ Port                Dir  Type              Description
 ``core_valid_i``    in   logic             The ingress holds an unissued request
 ``core_ready_o``    out  logic             Request taken into P1
 ``core_op_i``       in   ``kd_l2_op_t``    Request with its ingress slot
+``delayed_valid_i`` in   logic             The delayed advance is offered by ``kd_epoch``
+``delayed_ready_o`` out  logic             Delayed advance taken into P1
+``delayed_op_i``    in   ``kd_l2_op_t``    Delayed advance op (``SOURCE_EPOCH``)
 ==================  ===  ================  ==============================================
 
 The ingress in ``kd_l2slice`` is controlled by the ports in the following
@@ -1386,19 +1518,33 @@ The following table lists the ports of ``kd_epoch``.
 =====================  ===  ===============  ====================================================
 Port                   Dir  Type             Description
 =====================  ===  ===============  ====================================================
-``slice_id_i``         in   ``slice_id_t``   Constant per instance, for the scrub op address
+``slice_id_i``         in   ``slice_id_t``   Constant per instance, for op addresses and
+                                             answers
 ``acquire_valid_i``    in   logic            A system acquire is in P3 and the pipeline moves
-``acquire_ready_o``    out  logic            The advance stays off the floor and no victim is
-                                             between P3 and ``kd_evict``. When low, the
-                                             acquire is replayed
+``acquire_src_i``      in   ``core_id_t``    Core of that acquire
+``acquire_tag_i``      in   ``src_tag_t``    Source tag of that acquire
+``acquire_park_o``     out  logic            Combinational, the acquire is parked and gets no
+                                             data op
+``stamp_i``            in   logic            A fill op is in P3 and the pipeline moves
+``delayed_valid_o``    out  logic            The delayed advance is offered
+``delayed_ready_i``    in   logic            Delayed advance taken into P1
+``delayed_op_o``       out  ``kd_l2_op_t``   Delayed advance op
+``delayed_pass_i``     in   logic            The delayed advance is in P3 and the pipeline
+                                             moves
+``wb_hold_o``          out  logic            An acquire is parked and the guard is open, so
+                                             no new op may take a write-back credit
 ``writeback_take_i``   in   logic            A write-back credit was taken at P3
 ``writeback_alloc_i``  in   logic            ``kd_evict`` allocated a write-back
 ``clear_current_i``    in   logic            Pulse from ``kd_journal``, clear every current bit
                                              without an advance
 ``epoch_o``            out  ``epoch_t``      Slice epoch, registered
 ``clear_current_o``    out  logic            Pulse, clear every MSHR and write-back current bit
+``advance_o``          out  logic            Pulse, the epoch advances at the end of this cycle
+``ack_valid_o``        out  logic            An answer to a parked acquire is offered
+``ack_ready_i``        in   logic            The response queue takes it
+``ack_o``              out  ``kd_xrsp_t``    ``XRSP_FENCE`` to the parked core with its tag
 ``scrub_valid_o``      out  logic            A scrub op is offered
-``scrub_urgent_o``     out  logic            An acquire waits on the floor
+``scrub_urgent_o``     out  logic            An acquire is parked on the closed guard
 ``scrub_ready_i``      in   logic            Scrub op taken into P1
 ``scrub_op_o``         out  ``kd_l2_op_t``   Scrub op, set in the line address
 ``scrub_done_i``       in   logic            A scrub op left P4
@@ -1406,9 +1552,15 @@ Port                   Dir  Type             Description
 =====================  ===  ===============  ====================================================
 
 The matching ports of ``kd_l2tag`` are ``acquire_valid_o``,
-``acquire_ready_i``, ``scrub_valid_i``, ``scrub_urgent_i``, ``scrub_ready_o``,
-``scrub_op_i``, ``scrub_done_o`` and ``scrub_done_set_o``, and its
-``epoch_i`` takes ``epoch_o``.
+``acquire_src_o``, ``acquire_tag_o``, ``acquire_park_i``, ``stamp_o``,
+``delayed_valid_i``, ``delayed_ready_o``, ``delayed_op_i``,
+``delayed_pass_o``, ``wb_hold_i``, ``clear_current_i``, ``scrub_valid_i``,
+``scrub_urgent_i``, ``scrub_ready_o``, ``scrub_op_i``, ``scrub_done_o`` and
+``scrub_done_set_o``. Its ``epoch_i`` takes ``epoch_o``, and its
+``clear_current_i`` takes ``clear_current_o``, which reads every MSHR current
+bit as clear at P4 in that cycle (section 5.9.2). ``kd_l2action`` takes
+``acquire_park_i`` and ``wb_hold_i`` from ``kd_l2tag``. ``advance_o`` is the
+slice's ``stat_advance_o``.
 
 9.10 Atomic ALU
 ---------------
