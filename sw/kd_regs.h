@@ -45,6 +45,7 @@
 #define KD_REG_SLICE_HITS            0x000u
 #define KD_REG_SLICE_MISSES          0x008u
 #define KD_REG_SLICE_WRITEBACKS      0x010u
+#define KD_REG_SLICE_ADVANCES        0x018u
 
 #define KD_REG_SLICE(slice, counter) \
   (KD_REG_SLICE_BASE + (slice) * KD_REG_SLICE_STRIDE + (counter))
@@ -54,6 +55,8 @@
 #define KD_REG_MISSES_HI(slice)      (KD_REG_MISSES_LO(slice) + 4u)
 #define KD_REG_WRITEBACKS_LO(slice)  KD_REG_SLICE((slice), KD_REG_SLICE_WRITEBACKS)
 #define KD_REG_WRITEBACKS_HI(slice)  (KD_REG_WRITEBACKS_LO(slice) + 4u)
+#define KD_REG_ADVANCES_LO(slice)    KD_REG_SLICE((slice), KD_REG_SLICE_ADVANCES)
+#define KD_REG_ADVANCES_HI(slice)    (KD_REG_ADVANCES_LO(slice) + 4u)
 
 /* ----------------------------------------------------------------------------
  * Fields

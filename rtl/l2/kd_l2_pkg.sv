@@ -45,14 +45,15 @@ package kd_l2_pkg;
 
   // Sources in the priority order of the specification, section 5.2. Far
   // results come from kd_atomic, maintenance ops from kd_journal (release
-  // drains and walks) and scrub ops from kd_epoch.
+  // drains and walks), and scrub ops and the delayed advance from kd_epoch.
   typedef enum logic [2:0] {
     SOURCE_CORE   = 3'd0,
     SOURCE_FILL   = 3'd1,
     SOURCE_TARGET = 3'd2,
     SOURCE_FAR    = 3'd3,
     SOURCE_MAINT  = 3'd4,
-    SOURCE_SCRUB  = 3'd5
+    SOURCE_SCRUB  = 3'd5,
+    SOURCE_EPOCH  = 3'd6
   } kd_l2_source_e;
 
   // Maintenance op kinds. A way op names one set and way, from the journal or

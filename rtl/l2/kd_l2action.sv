@@ -21,7 +21,8 @@ module kd_l2action
   input  logic          alloc_found_i,
   input  mshr_id_t      alloc_id_i,
   input  logic          wb_credit_avail_i,
-  input  logic          acquire_ready_i,
+  input  logic          wb_hold_i,
+  input  logic          acquire_park_i,
   output kd_l2_action_t action_o
 );
 
@@ -37,6 +38,7 @@ module kd_l2action
   logic             be_none;
   kd_mshr_target_t  op_target;
   logic             victim_dirty;
+  logic             credit_ok;
   logic             fwd_fresh_plain;
   logic             fwd_fresh_sys;
   logic             fwd_allowed;
@@ -95,6 +97,9 @@ module kd_l2action
   assign op_target.refetch = 1'b0;
 
   assign victim_dirty      = lookup_i.victim_entry.valid && lookup_i.victim_entry.dirty;
+
+  // Under the hold of a parked acquire, requests and targets see no credit
+  assign credit_ok         = wb_credit_avail_i && !wb_hold_i;
   assign wb                = lookup_i.wb;
   assign fwd_allowed       = lookup_i.wb_hit && wb.full && !lookup_i.wb_pending;
   assign fwd_fresh_plain   = fwd_allowed && (!wb.sys || wb.current);
@@ -205,10 +210,9 @@ module kd_l2action
       // Core requests
       SOURCE_CORE: begin
         if (op.op == XOP_SYS_ACQ) begin
-          // The epoch advances as the acquire passes here, so its fence
-          // response leaves the data stage after the advance
-          need_replay  = !acquire_ready_i;
-          dop_valid    = 1'b1;
+          // An acquire never replays. Served at once, it is answered from
+          // D2 after its advance or clear, and parked, by kd_epoch.
+          dop_valid    = !acquire_park_i;
           dop.rsp_kind = XRSP_FENCE;
         end else if (op.op == XOP_SYS_REL) begin
           dop_valid = 1'b1;
@@ -228,7 +232,7 @@ module kd_l2action
           if (!alloc_found_i) begin
             need_replay = 1'b1;
           end else if (lookup_i.hit) begin
-            if (lookup_i.hit_entry.dirty && !wb_credit_avail_i) begin
+            if (lookup_i.hit_entry.dirty && !credit_ok) begin
               need_replay = 1'b1;
             end else begin
               tag_write        = 1'b1;
@@ -251,7 +255,7 @@ module kd_l2action
               evict_own        = 1'b1;
               count_miss       = 1'b1;
             end
-          end else if (!lookup_i.victim_found || (victim_dirty && !wb_credit_avail_i)) begin
+          end else if (!lookup_i.victim_found || (victim_dirty && !credit_ok)) begin
             need_replay = 1'b1;
           end else begin
             tag_write      = 1'b1;
@@ -315,7 +319,7 @@ module kd_l2action
             dop.mshr         = alloc_id_i;
             dop.rsp_count    = '0;
             count_miss       = 1'b1;
-          end else if (!lookup_i.victim_found || (victim_dirty && !wb_credit_avail_i)) begin
+          end else if (!lookup_i.victim_found || (victim_dirty && !credit_ok)) begin
             need_replay = 1'b1;
           end else begin
             tag_write      = 1'b1;
@@ -355,7 +359,7 @@ module kd_l2action
           dop.keep_mask = lookup_i.hit_entry.dirty;
           dop.rsp_kind  = XRSP_ACK;
           count_hit     = 1'b1;
-        end else if (!lookup_i.victim_found || (victim_dirty && !wb_credit_avail_i)) begin
+        end else if (!lookup_i.victim_found || (victim_dirty && !credit_ok)) begin
           need_replay = 1'b1;
         end else begin
           // Store without fetch, only the written bytes are valid
@@ -424,7 +428,7 @@ module kd_l2action
         end else if (amo_far) begin
           // Internal ops never replay, so a target short of a write-back
           // credit goes back to its entry and is re-issued later
-          if (lookup_i.hit_entry.dirty && !wb_credit_avail_i) begin
+          if (lookup_i.hit_entry.dirty && !credit_ok) begin
             cmd.cmd = MSHR_RETRY;
           end else begin
             cmd.cmd          = MSHR_FAR;

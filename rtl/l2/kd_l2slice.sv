@@ -54,6 +54,7 @@ module kd_l2slice
   output logic    stat_hit_o,
   output logic    stat_miss_o,
   output logic    stat_wb_o,
+  output logic    stat_advance_o,
   output logic    err_valid_o,
   output kd_err_e err_kind_o,
   output paddr_t  err_addr_o
@@ -204,7 +205,6 @@ module kd_l2slice
   way_vec_t      scan_ways;
   l2_set_t       scan_set;
   logic          walk_clear;
-  mshr_vec_t     tag_current;
   ops_ahead_t    ops_ahead;
   logic          scrub_valid;
   logic          scrub_urgent;
@@ -213,7 +213,15 @@ module kd_l2slice
   logic          scrub_done;
   l2_set_t       scrub_done_set;
   logic          acquire_valid;
-  logic          acquire_ready;
+  core_id_t      acquire_src;
+  src_tag_t      acquire_tag;
+  logic          acquire_park;
+  logic          stamp;
+  logic          delayed_valid;
+  logic          delayed_ready;
+  kd_l2_op_t     delayed_op;
+  logic          delayed_pass;
+  logic          wb_hold;
   epoch_t        epoch;
   logic          clear_current;
 
@@ -222,6 +230,7 @@ module kd_l2slice
     .rst_ni            (rst_ni),
     .slice_id_i        (slice_id_i),
     .epoch_i           (epoch),
+    .clear_current_i   (clear_current),
     .init_done_o       (tag_init_done),
     .fill_valid_i      (fill_valid),
     .fill_ready_o      (fill_ready),
@@ -244,8 +253,16 @@ module kd_l2slice
     .scrub_op_i        (scrub_op),
     .scrub_done_o      (scrub_done),
     .scrub_done_set_o  (scrub_done_set),
+    .delayed_valid_i   (delayed_valid),
+    .delayed_ready_o   (delayed_ready),
+    .delayed_op_i      (delayed_op),
+    .delayed_pass_o    (delayed_pass),
     .acquire_valid_o   (acquire_valid),
-    .acquire_ready_i   (acquire_ready),
+    .acquire_src_o     (acquire_src),
+    .acquire_tag_o     (acquire_tag),
+    .acquire_park_i    (acquire_park),
+    .stamp_o           (stamp),
+    .wb_hold_i         (wb_hold),
     .replay_o          (replay),
     .core_pass_o       (core_pass),
     .core_pass_slot_o  (core_pass_slot),
@@ -256,7 +273,7 @@ module kd_l2slice
     .mshr_info_id_o    (mshr_info_id),
     .mshr_info_i       (mshr_info),
     .mshr_free_i       (mshr_free),
-    .mshr_current_i    (tag_current),
+    .mshr_current_i    (mshr_current),
     .mshr_cmd_valid_o  (mshr_cmd_valid),
     .mshr_cmd_o        (mshr_cmd),
     .wb_lookup_addr_o  (wb_lookup_addr),
@@ -281,10 +298,6 @@ module kd_l2slice
     .ops_ahead_o       (ops_ahead)
   );
 
-  // A fill at P4 in the cycle of an invalidate must already see its current
-  // bit cleared, or it would install data read before the command as full
-  assign tag_current = walk_clear ? '0 : mshr_current;
-
   // --------------------------------------------------------------------------
   // Data stage and response queue
   // --------------------------------------------------------------------------
@@ -305,6 +318,9 @@ module kd_l2slice
   logic                                  ack_valid;
   logic                                  ack_ready;
   kd_xrsp_t                              ack;
+  logic                                  acq_ack_valid;
+  logic                                  acq_ack_ready;
+  kd_xrsp_t                              acq_ack;
   logic                                  queue_ready;
 
   kd_l2data u_data (
@@ -330,9 +346,11 @@ module kd_l2slice
     .rel_tag_o   (release_tag)
   );
 
-  // Release acknowledgements go ahead of the data stage, which simply stalls
+  // Release and parked acquire answers go ahead of the data stage, which
+  // simply stalls
   assign ack_ready      = queue_ready;
-  assign data_rsp_ready = queue_ready && !ack_valid;
+  assign acq_ack_ready  = queue_ready && !ack_valid;
+  assign data_rsp_ready = queue_ready && !ack_valid && !acq_ack_valid;
 
   kd_fifo #(
     .T    (kd_xrsp_t),
@@ -340,9 +358,9 @@ module kd_l2slice
   ) u_rsp_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (ack_valid || data_rsp_valid),
+    .in_valid_i (ack_valid || acq_ack_valid || data_rsp_valid),
     .in_ready_o (queue_ready),
-    .in_data_i  (ack_valid ? ack : data_rsp),
+    .in_data_i  (ack_valid ? ack : (acq_ack_valid ? acq_ack : data_rsp)),
     .out_valid_o(rsp_valid_o),
     .out_ready_i(rsp_ready_i),
     .out_data_o (rsp_o),
@@ -358,12 +376,24 @@ module kd_l2slice
     .rst_ni           (rst_ni),
     .slice_id_i       (slice_id_i),
     .acquire_valid_i  (acquire_valid),
-    .acquire_ready_o  (acquire_ready),
+    .acquire_src_i    (acquire_src),
+    .acquire_tag_i    (acquire_tag),
+    .acquire_park_o   (acquire_park),
+    .stamp_i          (stamp),
+    .delayed_valid_o  (delayed_valid),
+    .delayed_ready_i  (delayed_ready),
+    .delayed_op_o     (delayed_op),
+    .delayed_pass_i   (delayed_pass),
+    .wb_hold_o        (wb_hold),
     .writeback_take_i (wb_credit_take),
     .writeback_alloc_i(wb_alloc_valid),
     .clear_current_i  (walk_clear),
     .epoch_o          (epoch),
     .clear_current_o  (clear_current),
+    .advance_o        (stat_advance_o),
+    .ack_valid_o      (acq_ack_valid),
+    .ack_ready_i      (acq_ack_ready),
+    .ack_o            (acq_ack),
     .scrub_valid_o    (scrub_valid),
     .scrub_urgent_o   (scrub_urgent),
     .scrub_ready_i    (scrub_ready),

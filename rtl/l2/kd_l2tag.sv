@@ -13,6 +13,7 @@ module kd_l2tag
   input  logic      rst_ni,
   input  slice_id_t slice_id_i,
   input  epoch_t    epoch_i,
+  input  logic      clear_current_i,
   output logic      init_done_o,
 
   input  logic      fill_valid_i,
@@ -36,9 +37,17 @@ module kd_l2tag
   input  kd_l2_op_t scrub_op_i,
   output logic      scrub_done_o,
   output l2_set_t   scrub_done_set_o,
+  input  logic      delayed_valid_i,
+  output logic      delayed_ready_o,
+  input  kd_l2_op_t delayed_op_i,
+  output logic      delayed_pass_o,
 
-  output logic acquire_valid_o,
-  input  logic acquire_ready_i,
+  output logic     acquire_valid_o,
+  output core_id_t acquire_src_o,
+  output src_tag_t acquire_tag_o,
+  input  logic     acquire_park_i,
+  output logic     stamp_o,
+  input  logic     wb_hold_i,
 
   output logic  replay_o,
   output logic  core_pass_o,
@@ -127,6 +136,7 @@ module kd_l2tag
   plru_t         p3_plru_q;
 
   logic          p4_valid_q;
+  logic          p4_epoch_q;
   l2_set_t       p4_set_q;
   line_addr_t    p4_addr_q;
   tag_row_t      p4_row_q;
@@ -148,6 +158,11 @@ module kd_l2tag
   l2_set_t   p1_set;
   l2_set_t   p2_set;
   l2_set_t   p3_set;
+  logic      p1_busy;
+  logic      p2_busy;
+  logic      p3_busy;
+  logic      p4_busy;
+  logic      delayed_go;
   logic      fill_go;
   logic      target_go;
   logic      far_go;
@@ -164,14 +179,20 @@ module kd_l2tag
   logic      accept;
   kd_l2_op_t p0_op;
 
-  assign p1_set = set_of(p1_op_q.addr);
-  assign p2_set = set_of(p2_op_q.addr);
-  assign p3_set = set_of(p3_op_q.addr);
+  assign p1_set  = set_of(p1_op_q.addr);
+  assign p2_set  = set_of(p2_op_q.addr);
+  assign p3_set  = set_of(p3_op_q.addr);
+
+  // The delayed advance writes no set, so it neither waits for nor holds one
+  assign p1_busy = p1_valid_q && (p1_op_q.source != SOURCE_EPOCH);
+  assign p2_busy = p2_valid_q && (p2_op_q.source != SOURCE_EPOCH);
+  assign p3_busy = p3_valid_q && (p3_op_q.source != SOURCE_EPOCH);
+  assign p4_busy = p4_valid_q && !p4_epoch_q;
 
   // An older op in P1 to P4 may still write the set
   function automatic logic set_busy(l2_set_t set);
-    return (p1_valid_q && p1_set == set) || (p2_valid_q && p2_set == set)
-        || (p3_valid_q && p3_set == set) || (p4_valid_q && p4_set_q == set);
+    return (p1_busy && p1_set == set) || (p2_busy && p2_set == set)
+        || (p3_busy && p3_set == set) || (p4_busy && p4_set_q == set);
   endfunction
 
   always_comb begin
@@ -183,25 +204,30 @@ module kd_l2tag
     scrub_clear  = !set_busy(set_of(scrub_op_i.addr));
   end
 
-  // Internal ops first, then the ingress head, then the scrubber unless it
-  // is urgent. An op held by the set-conflict check lets a lower source go.
+  // The delayed advance and internal ops first, then the ingress head, then
+  // the scrubber unless it is urgent. An op held by the set-conflict check
+  // lets a lower source go. Way ops wait while a parked acquire holds the
+  // write-back credits.
   assign core_offer = core_valid_i && core_clear && !replay;
 
   always_comb begin
-    fill_go   = 1'b0;
-    target_go = 1'b0;
-    far_go    = 1'b0;
-    maint_go  = 1'b0;
-    core_go   = 1'b0;
-    scrub_go  = 1'b0;
+    delayed_go = 1'b0;
+    fill_go    = 1'b0;
+    target_go  = 1'b0;
+    far_go     = 1'b0;
+    maint_go   = 1'b0;
+    core_go    = 1'b0;
+    scrub_go   = 1'b0;
     if (advance && init_done_o) begin
-      if (fill_valid_i && fill_clear) begin
+      if (delayed_valid_i) begin
+        delayed_go = 1'b1;
+      end else if (fill_valid_i && fill_clear) begin
         fill_go = 1'b1;
       end else if (target_valid_i && target_clear) begin
         target_go = 1'b1;
       end else if (far_valid_i && far_clear) begin
         far_go = 1'b1;
-      end else if (maint_valid_i && maint_clear) begin
+      end else if (maint_valid_i && maint_clear && !wb_hold_i) begin
         maint_go = 1'b1;
       end else if (scrub_valid_i && scrub_clear && scrub_urgent_i) begin
         scrub_go = 1'b1;
@@ -213,22 +239,24 @@ module kd_l2tag
     end
   end
 
-  assign fill_ready_o   = fill_go;
+  assign delayed_ready_o = delayed_go;
+  assign fill_ready_o = fill_go;
   assign target_ready_o = target_go;
-  assign far_ready_o    = far_go;
-  assign maint_ready_o  = maint_go;
-  assign core_ready_o   = core_go;
-  assign scrub_ready_o  = scrub_go;
-  assign accept         = fill_go || target_go || far_go || maint_go || core_go || scrub_go;
+  assign far_ready_o = far_go;
+  assign maint_ready_o = maint_go;
+  assign core_ready_o = core_go;
+  assign scrub_ready_o = scrub_go;
+  assign accept = delayed_go || fill_go || target_go || far_go || maint_go || core_go || scrub_go;
 
   always_comb begin
     unique case (1'b1)
-      fill_go:   p0_op = fill_op_i;
-      target_go: p0_op = target_op_i;
-      far_go:    p0_op = far_op_i;
-      maint_go:  p0_op = maint_op_i;
-      scrub_go:  p0_op = scrub_op_i;
-      default:   p0_op = core_op_i;
+      delayed_go: p0_op = delayed_op_i;
+      fill_go:    p0_op = fill_op_i;
+      target_go:  p0_op = target_op_i;
+      far_go:     p0_op = far_op_i;
+      maint_go:   p0_op = maint_op_i;
+      scrub_go:   p0_op = scrub_op_i;
+      default:    p0_op = core_op_i;
     endcase
   end
 
@@ -421,7 +449,8 @@ module kd_l2tag
     .alloc_found_i    (alloc_found),
     .alloc_id_i       (alloc_id),
     .wb_credit_avail_i(wb_credit_avail_i),
-    .acquire_ready_i  (acquire_ready_i),
+    .wb_hold_i        (wb_hold_i),
+    .acquire_park_i   (acquire_park_i),
     .row_i            (p3_row_q),
     .action_o         (action)
   );
@@ -451,8 +480,16 @@ module kd_l2tag
   assign core_pass_slot_o = p3_op_q.slot;
   assign wb_credit_take_o = p3_valid_q && !action.replay && action.take_wb && advance;
 
-  // An acquire that passes here advances the epoch at the end of this cycle
+  // An acquire is served or parked here, and the epoch or the current bits
+  // change at the end of this cycle
   assign acquire_valid_o  = p3_core && (p3_op_q.op == XOP_SYS_ACQ);
+  assign acquire_src_o    = p3_op_q.src;
+  assign acquire_tag_o    = p3_op_q.tag;
+  assign delayed_pass_o   = p3_valid_q && (p3_op_q.source == SOURCE_EPOCH) && advance;
+
+  // Every fill stamps at P3, one stage ahead of its tag write, so that an
+  // acquire right behind it already sees the flag
+  assign stamp_o          = p3_valid_q && (p3_op_q.source == SOURCE_FILL) && advance;
 
   // --------------------------------------------------------------------------
   // P4 tag, PLRU and MSHR update
@@ -461,6 +498,7 @@ module kd_l2tag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p4_valid_q  <= 1'b0;
+      p4_epoch_q  <= 1'b0;
       p4_set_q    <= '0;
       p4_addr_q   <= '0;
       p4_row_q    <= '0;
@@ -468,6 +506,7 @@ module kd_l2tag
       p4_action_q <= '0;
     end else if (advance) begin
       p4_valid_q  <= p3_valid_q && !action.replay;
+      p4_epoch_q  <= (p3_op_q.source == SOURCE_EPOCH);
       p4_set_q    <= p3_set;
       p4_addr_q   <= p3_op_q.addr;
       p4_row_q    <= next_row;
@@ -483,8 +522,9 @@ module kd_l2tag
 
   // A fill takes E and the current bit that decides F in the same cycle. An
   // epoch read any later than the bit could install data read before an
-  // acquire as full and fresh under the new epoch.
-  assign fill_current = mshr_current_i[p4_action_q.cmd.id];
+  // acquire as full and fresh under the new epoch. A current clear in this
+  // cycle counts as earlier than the bit.
+  assign fill_current = mshr_current_i[p4_action_q.cmd.id] && !clear_current_i;
 
   always_comb begin
     tag_wdata = p4_row_q;
@@ -551,14 +591,15 @@ module kd_l2tag
   assign p3_maint = p3_valid_q && p3_op_q.source == SOURCE_MAINT;
   assign own_way = (p3_lookup_q.hit_way == p3_info_q.way);
 
-  assign sets_apart = !(p1_valid_q && p2_valid_q && p1_set == p2_set)
-      && !(p1_valid_q && p3_valid_q && p1_set == p3_set)
-      && !(p1_valid_q && p4_valid_q && p1_set == p4_set_q)
-      && !(p2_valid_q && p3_valid_q && p2_set == p3_set)
-      && !(p2_valid_q && p4_valid_q && p2_set == p4_set_q)
-      && !(p3_valid_q && p4_valid_q && p3_set == p4_set_q);
+  assign sets_apart = !(p1_busy && p2_busy && p1_set == p2_set)
+      && !(p1_busy && p3_busy && p1_set == p3_set)
+      && !(p1_busy && p4_busy && p1_set == p4_set_q)
+      && !(p2_busy && p3_busy && p2_set == p3_set)
+      && !(p2_busy && p4_busy && p2_set == p4_set_q)
+      && !(p3_busy && p4_busy && p3_set == p4_set_q);
 
-  `KD_ASSERT(OneSource_A, $onehot0({fill_go, target_go, far_go, maint_go, core_go, scrub_go}))
+  `KD_ASSERT(OneSource_A, $onehot0({delayed_go, fill_go, target_go, far_go, maint_go, core_go,
+                                    scrub_go}))
   `KD_ASSERT(SetsApart_A, sets_apart)
   `KD_ASSERT(NoneBeforeInit_A, init_busy_q |-> !accept)
   `KD_ASSERT(InitOnce_A, init_done_o |=> init_done_o)
@@ -576,5 +617,12 @@ module kd_l2tag
       MaintKeepsMshrWay_A,
       p3_maint && action.tag_write && !action.entry.valid |-> !p3_lookup_q.locked[action.way])
   `KD_ASSERT(MaintNoAppend_A, p3_maint |-> !action.journal)
+  `KD_ASSERT(AcquireNoReplay_A, acquire_valid_o |-> !action.replay)
+  `KD_ASSERT(
+      HoldTakesNoCredit_A,
+      wb_hold_i && p3_valid_q && p3_op_q.source inside {SOURCE_CORE, SOURCE_TARGET} |-> !action.take_wb)
+  `KD_ASSERT(
+      DelayedAlone_A,
+      p3_valid_q && p3_op_q.source == SOURCE_EPOCH |-> !action.tag_write && !action.cmd_valid && !action.dop_valid && !action.take_wb)
 
 endmodule

@@ -26,12 +26,13 @@ module kd_csr
   output logic           inval_all_o,
 
   // Slice events
-  input logic    stat_hit_i [SLICES],
-  input logic    stat_miss_i[SLICES],
-  input logic    stat_wb_i  [SLICES],
-  input logic    err_valid_i[SLICES],
-  input kd_err_e err_kind_i [SLICES],
-  input paddr_t  err_addr_i [SLICES],
+  input logic    stat_hit_i    [SLICES],
+  input logic    stat_miss_i   [SLICES],
+  input logic    stat_wb_i     [SLICES],
+  input logic    stat_advance_i[SLICES],
+  input logic    err_valid_i   [SLICES],
+  input kd_err_e err_kind_i    [SLICES],
+  input paddr_t  err_addr_i    [SLICES],
 
   // System release latency from the scopes
   input logic        rel_done_i  [CORES],
@@ -50,16 +51,19 @@ module kd_csr
   localparam int unsigned HighWidth = COUNTER_W - APB_DATA_W;
   localparam apb_addr_t HighWordOffset = apb_addr_t'(APB_DATA_W / 8);
 
-  // Counter numbering: the three release counters, then three per slice
+  // Counter numbering: the three release counters, then four per slice
   localparam int unsigned RelCount = 0;
   localparam int unsigned RelTotal = 1;
   localparam int unsigned RelMax = 2;
   localparam int unsigned SliceFirst = 3;
-  localparam int unsigned PerSlice = 3;
+  localparam int unsigned PerSlice = 4;
   localparam int unsigned Counters = SliceFirst + PerSlice * SLICES;
   localparam int unsigned SliceHits = 0;
   localparam int unsigned SliceMisses = 1;
   localparam int unsigned SliceWbs = 2;
+  localparam int unsigned SliceAdvances = 3;
+
+  localparam apb_addr_t SliceAdvancesOffset = apb_addr_t'('h018);
 
   // Field positions
   localparam int unsigned CtrlFlush = 0;
@@ -102,7 +106,8 @@ module kd_csr
       case ((index - SliceFirst) % PerSlice)
         SliceHits:   address = address + CSR_SLICE_HITS;
         SliceMisses: address = address + CSR_SLICE_MISSES;
-        default:     address = address + CSR_SLICE_WBS;
+        SliceWbs:    address = address + CSR_SLICE_WBS;
+        default:     address = address + SliceAdvancesOffset;
       endcase
     end
     return address;
@@ -153,6 +158,7 @@ module kd_csr
   logic                                         stat_hit_q          [   SLICES];
   logic                                         stat_miss_q         [   SLICES];
   logic                                         stat_wb_q           [   SLICES];
+  logic                                         stat_advance_q      [   SLICES];
   logic                                         err_valid_q         [   SLICES];
   kd_err_e                                      err_kind_q          [   SLICES];
   line_addr_t                                   err_line_q          [   SLICES];
@@ -347,17 +353,19 @@ module kd_csr
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stat_hit_q[slice]  <= 1'b0;
-        stat_miss_q[slice] <= 1'b0;
-        stat_wb_q[slice]   <= 1'b0;
-        err_valid_q[slice] <= 1'b0;
-        err_kind_q[slice]  <= ERR_RRESP;
-        err_line_q[slice]  <= '0;
+        stat_hit_q[slice]     <= 1'b0;
+        stat_miss_q[slice]    <= 1'b0;
+        stat_wb_q[slice]      <= 1'b0;
+        stat_advance_q[slice] <= 1'b0;
+        err_valid_q[slice]    <= 1'b0;
+        err_kind_q[slice]     <= ERR_RRESP;
+        err_line_q[slice]     <= '0;
       end else begin
-        stat_hit_q[slice]  <= stat_hit_i[slice];
-        stat_miss_q[slice] <= stat_miss_i[slice];
-        stat_wb_q[slice]   <= stat_wb_i[slice];
-        err_valid_q[slice] <= err_valid_i[slice];
+        stat_hit_q[slice]     <= stat_hit_i[slice];
+        stat_miss_q[slice]    <= stat_miss_i[slice];
+        stat_wb_q[slice]      <= stat_wb_i[slice];
+        stat_advance_q[slice] <= stat_advance_i[slice];
+        err_valid_q[slice]    <= err_valid_i[slice];
         if (err_valid_i[slice]) begin
           err_kind_q[slice] <= err_kind_i[slice];
           err_line_q[slice] <= err_addr_i[slice][PADDR_W-1:OFFSET_W];
@@ -489,6 +497,8 @@ module kd_csr
           counter_q[SliceFirst+PerSlice*slice+SliceMisses] + counter_t'(stat_miss_q[slice]);
       counter_next[SliceFirst+PerSlice*slice+SliceWbs] =
           counter_q[SliceFirst+PerSlice*slice+SliceWbs] + counter_t'(stat_wb_q[slice]);
+      counter_next[SliceFirst+PerSlice*slice+SliceAdvances] =
+          counter_q[SliceFirst+PerSlice*slice+SliceAdvances] + counter_t'(stat_advance_q[slice]);
     end
   end
 

@@ -77,6 +77,7 @@ module kd_top
   logic                  stat_hit          [SLICES];
   logic                  stat_miss         [SLICES];
   logic                  stat_wb           [SLICES];
+  logic                  stat_advance      [SLICES];
   logic                  err_valid         [SLICES];
   kd_err_e               err_kind          [SLICES];
   paddr_t                err_addr          [SLICES];
@@ -205,6 +206,7 @@ module kd_top
       .stat_hit_o         (stat_hit[slice]),
       .stat_miss_o        (stat_miss[slice]),
       .stat_wb_o          (stat_wb[slice]),
+      .stat_advance_o     (stat_advance[slice]),
       .err_valid_o        (err_valid[slice]),
       .err_kind_o         (err_kind[slice]),
       .err_addr_o         (err_addr[slice])
@@ -231,6 +233,7 @@ module kd_top
     .stat_hit_i         (stat_hit),
     .stat_miss_i        (stat_miss),
     .stat_wb_i          (stat_wb),
+    .stat_advance_i     (stat_advance),
     .err_valid_i        (err_valid),
     .err_kind_i         (err_kind),
     .err_addr_i         (err_addr),

@@ -27,7 +27,8 @@ module tb_kd_csr;
   localparam int unsigned HistoryDepth = 64;
   localparam int unsigned FailPrintLimit = 40;
   localparam int unsigned FieldW = JOURNAL_W + 1;
-  localparam int unsigned Counters = 3 + 3 * SLICES;
+  localparam int unsigned PerSlice = 4;
+  localparam int unsigned Counters = 3 + PerSlice * SLICES;
   localparam int unsigned RelCount = 0;
   localparam int unsigned RelTotal = 1;
   localparam int unsigned RelMax = 2;
@@ -53,6 +54,7 @@ module tb_kd_csr;
   localparam logic [APB_ADDR_W-1:0] SliceHits = 12'h000;
   localparam logic [APB_ADDR_W-1:0] SliceMisses = 12'h008;
   localparam logic [APB_ADDR_W-1:0] SliceWritebacks = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] SliceAdvances = 12'h018;
 
   // --------------------------------------------------------------------------
   // Design under test
@@ -73,6 +75,7 @@ module tb_kd_csr;
   logic                  stat_hit          [SLICES];
   logic                  stat_miss         [SLICES];
   logic                  stat_wb           [SLICES];
+  logic                  stat_advance      [SLICES];
   logic                  err_valid         [SLICES];
   kd_err_e               err_kind          [SLICES];
   paddr_t                err_addr          [SLICES];
@@ -95,6 +98,7 @@ module tb_kd_csr;
     .stat_hit_i         (stat_hit),
     .stat_miss_i        (stat_miss),
     .stat_wb_i          (stat_wb),
+    .stat_advance_i     (stat_advance),
     .err_valid_i        (err_valid),
     .err_kind_i         (err_kind),
     .err_addr_i         (err_addr),
@@ -152,11 +156,12 @@ module tb_kd_csr;
     if (index < 3) begin
       return RegRelCount + APB_ADDR_W'(8 * index);
     end
-    slice_block = RegSliceBase + APB_ADDR_W'((index - 3) / 3) * SliceStride;
-    case ((index - 3) % 3)
+    slice_block = RegSliceBase + APB_ADDR_W'((index - 3) / PerSlice) * SliceStride;
+    case ((index - 3) % PerSlice)
       0:       return slice_block + SliceHits;
       1:       return slice_block + SliceMisses;
-      default: return slice_block + SliceWritebacks;
+      2:       return slice_block + SliceWritebacks;
+      default: return slice_block + SliceAdvances;
     endcase
   endfunction
 
@@ -167,10 +172,11 @@ module tb_kd_csr;
       RelTotal: return "REL_TOTAL";
       RelMax:   return "REL_MAX";
       default: begin
-        case ((index - 3) % 3)
-          0:       return $sformatf("HITS(%0d)", (index - 3) / 3);
-          1:       return $sformatf("MISSES(%0d)", (index - 3) / 3);
-          default: return $sformatf("WRITEBACKS(%0d)", (index - 3) / 3);
+        case ((index - 3) % PerSlice)
+          0:       return $sformatf("HITS(%0d)", (index - 3) / PerSlice);
+          1:       return $sformatf("MISSES(%0d)", (index - 3) / PerSlice);
+          2:       return $sformatf("WRITEBACKS(%0d)", (index - 3) / PerSlice);
+          default: return $sformatf("ADVANCES(%0d)", (index - 3) / PerSlice);
         endcase
       end
     endcase
@@ -210,8 +216,8 @@ module tb_kd_csr;
     if (addr >= RegRelCount && addr < RegRelCount + 24) return int'((addr - RegRelCount) >> 3);
     if (addr < RegSliceBase || addr >= RegSliceBase + APB_ADDR_W'(SLICES) * SliceStride) return -1;
     offset = (addr - RegSliceBase) & (SliceStride - 1);
-    if (offset >= SliceWritebacks + 8) return -1;
-    return 3 + 3 * int'((addr - RegSliceBase) >> $clog2(SliceStride)) + int'(offset >> 3);
+    if (offset >= SliceAdvances + 8) return -1;
+    return 3 + PerSlice * int'((addr - RegSliceBase) >> $clog2(SliceStride)) + int'(offset >> 3);
   endfunction
 
   function automatic string reg_name(logic [APB_ADDR_W-1:0] addr);
@@ -650,9 +656,10 @@ module tb_kd_csr;
     for (int unsigned index = 0; index < Counters; index++) cycle_step[index] = 0;
     if (!rst_n) begin
       for (int unsigned s = 0; s < SLICES; s++) begin
-        stat_hit[s]  = 1'b0;
-        stat_miss[s] = 1'b0;
-        stat_wb[s]   = 1'b0;
+        stat_hit[s]     = 1'b0;
+        stat_miss[s]    = 1'b0;
+        stat_wb[s]      = 1'b0;
+        stat_advance[s] = 1'b0;
       end
       for (int unsigned c = 0; c < CORES; c++) begin
         rel_done[c]   = 1'b0;
@@ -660,12 +667,14 @@ module tb_kd_csr;
       end
     end else begin
       for (int unsigned s = 0; s < SLICES; s++) begin
-        stat_hit[s]         = $urandom_range(99) < stat_rate;
-        stat_miss[s]        = $urandom_range(99) < stat_rate;
-        stat_wb[s]          = $urandom_range(99) < stat_rate;
-        cycle_step[3+3*s]   = longint'(stat_hit[s]);
-        cycle_step[3+3*s+1] = longint'(stat_miss[s]);
-        cycle_step[3+3*s+2] = longint'(stat_wb[s]);
+        stat_hit[s]                = $urandom_range(99) < stat_rate;
+        stat_miss[s]               = $urandom_range(99) < stat_rate;
+        stat_wb[s]                 = $urandom_range(99) < stat_rate;
+        stat_advance[s]            = $urandom_range(99) < stat_rate;
+        cycle_step[3+PerSlice*s]   = longint'(stat_hit[s]);
+        cycle_step[3+PerSlice*s+1] = longint'(stat_miss[s]);
+        cycle_step[3+PerSlice*s+2] = longint'(stat_wb[s]);
+        cycle_step[3+PerSlice*s+3] = longint'(stat_advance[s]);
       end
       if (rel_plan.size() > 0) begin
         plan = rel_plan.pop_front();

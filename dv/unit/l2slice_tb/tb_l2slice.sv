@@ -122,6 +122,7 @@ module tb_l2slice;
   logic        stat_hit;
   logic        stat_miss;
   logic        stat_wb;
+  logic        stat_advance;
   logic        err_valid;
   kd_err_e     err_kind;
   paddr_t      err_addr;
@@ -166,6 +167,7 @@ module tb_l2slice;
     .stat_hit_o         (stat_hit),
     .stat_miss_o        (stat_miss),
     .stat_wb_o          (stat_wb),
+    .stat_advance_o     (stat_advance),
     .err_valid_o        (err_valid),
     .err_kind_o         (err_kind),
     .err_addr_o         (err_addr)
@@ -701,6 +703,8 @@ module tb_l2slice;
       if (stat_hit) stat_hits++;
       if (stat_miss) stat_misses++;
       if (stat_wb) stat_wbs++;
+      // No system acquire is sent, so the epoch never advances
+      if (stat_advance) model.fail("epoch advance without a system acquire");
       if (err_valid) begin
         line_addr_t line;
         line = err_addr[PADDR_W-1:OFFSET_W];
