@@ -50,7 +50,18 @@ module kd_epoch_fv
   logic         scrub_done;
   l2_set_t      scrub_done_set;
   logic         acquire_valid;
-  logic         acquire_ready;
+  core_id_t     acquire_src;
+  src_tag_t     acquire_tag;
+  logic         acquire_park;
+  logic         stamp;
+  logic         delayed_valid;
+  logic         delayed_ready;
+  kd_l2_op_t    delayed_op;
+  logic         delayed_pass;
+  logic         wb_hold;
+  logic         epoch_advance;
+  logic         ack_valid;
+  kd_xrsp_t     ack;
   epoch_t       epoch;
   logic         clear_current;
   logic         init_done;
@@ -103,6 +114,7 @@ module kd_epoch_fv
     .rst_ni            (rst_ni),
     .slice_id_i        (SliceId),
     .epoch_i           (epoch),
+    .clear_current_i   (clear_current),
     .init_done_o       (init_done),
     .fill_valid_i      (fill_valid_i),
     .fill_ready_o      (fill_ready),
@@ -125,8 +137,16 @@ module kd_epoch_fv
     .scrub_op_i        (scrub_op),
     .scrub_done_o      (scrub_done),
     .scrub_done_set_o  (scrub_done_set),
+    .delayed_valid_i   (delayed_valid),
+    .delayed_ready_o   (delayed_ready),
+    .delayed_op_i      (delayed_op),
+    .delayed_pass_o    (delayed_pass),
     .acquire_valid_o   (acquire_valid),
-    .acquire_ready_i   (acquire_ready),
+    .acquire_src_o     (acquire_src),
+    .acquire_tag_o     (acquire_tag),
+    .acquire_park_i    (acquire_park),
+    .stamp_o           (stamp),
+    .wb_hold_i         (wb_hold),
     .replay_o          (replay),
     .core_pass_o       (core_pass),
     .core_pass_slot_o  (core_pass_slot),
@@ -163,12 +183,24 @@ module kd_epoch_fv
     .rst_ni           (rst_ni),
     .slice_id_i       (SliceId),
     .acquire_valid_i  (acquire_valid),
-    .acquire_ready_o  (acquire_ready),
+    .acquire_src_i    (acquire_src),
+    .acquire_tag_i    (acquire_tag),
+    .acquire_park_o   (acquire_park),
+    .stamp_i          (stamp),
+    .delayed_valid_o  (delayed_valid),
+    .delayed_ready_i  (delayed_ready),
+    .delayed_op_o     (delayed_op),
+    .delayed_pass_i   (delayed_pass),
+    .wb_hold_o        (wb_hold),
     .writeback_take_i (wb_credit_take),
     .writeback_alloc_i(wb_alloc_i),
     .clear_current_i  (1'b0),
     .epoch_o          (epoch),
     .clear_current_o  (clear_current),
+    .advance_o        (epoch_advance),
+    .ack_valid_o      (ack_valid),
+    .ack_ready_i      (1'b1),
+    .ack_o            (ack),
     .scrub_valid_o    (scrub_valid),
     .scrub_urgent_o   (scrub_urgent),
     .scrub_ready_i    (scrub_ready),
@@ -206,19 +238,20 @@ module kd_epoch_fv
   // --------------------------------------------------------------------------
 
   // A way is new when a fill installed it from a read whose current bit was
-  // still set at the tag write, and no advance has happened since. A way
-  // written with another tag or left invalid is not new.
-  logic     [L2_WAYS-1:0] new_q      [L2_SETS];
-  tag_row_t               shadow_q   [L2_SETS];
-  logic                   advance;
+  // still set at the tag write, and no acquire has cleared the current bits
+  // since, with or without an advance. A way written with another tag or left
+  // invalid is not new.
+  logic     [L2_WAYS-1:0] new_q         [L2_SETS];
+  tag_row_t               shadow_q      [L2_SETS];
+  logic                   acquire_clear;
   logic                   fill_write;
   l2_way_t                fill_way;
   logic                   fill_new;
 
-  assign advance    = acquire_valid && acquire_ready;
-  assign fill_write = u_tag.tag_we && u_tag.p4_valid_q && u_tag.p4_action_q.fill;
-  assign fill_way   = u_tag.p4_action_q.way;
-  assign fill_new   = mshr_current_i[u_tag.p4_action_q.cmd.id];
+  assign acquire_clear = clear_current;
+  assign fill_write    = u_tag.tag_we && u_tag.p4_valid_q && u_tag.p4_action_q.fill;
+  assign fill_way      = u_tag.p4_action_q.way;
+  assign fill_new      = mshr_current_i[u_tag.p4_action_q.cmd.id];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -232,13 +265,13 @@ module kd_epoch_fv
           shadow_q[set] <= u_tag.tag_wdata;
           for (int unsigned way = 0; way < L2_WAYS; way++) begin
             if (fill_write && fill_way == l2_way_t'(way)) begin
-              new_q[set][way] <= fill_new && !advance;
+              new_q[set][way] <= fill_new && !acquire_clear;
             end else begin
-              new_q[set][way] <= new_q[set][way] && !advance && u_tag.tag_wdata[way].valid
+              new_q[set][way] <= new_q[set][way] && !acquire_clear && u_tag.tag_wdata[way].valid
                   && u_tag.tag_wdata[way].tag == shadow_q[set][way].tag;
             end
           end
-        end else if (advance) begin
+        end else if (acquire_clear) begin
           new_q[set] <= '0;
         end
       end
@@ -250,7 +283,7 @@ module kd_epoch_fv
   // --------------------------------------------------------------------------
 
   // A full S line whose E equals the epoch holds data read since the last
-  // advance, whatever the number of advances since it was filled
+  // acquire, whatever the number of advances since it was filled
   logic fresh_is_new;
 
   always_comb begin
