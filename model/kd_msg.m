@@ -145,6 +145,8 @@ var
   overflow    : boolean;
   epoch       : Epoch;
   floor       : Epoch;
+  -- a fill since the last advance
+  stamp       : boolean;
   scrub_pos   : 0..LINES-1;
   scrub_start : Epoch;
   rel_pending : array [CoreId] of boolean;
@@ -713,6 +715,7 @@ begin
   overflow     := false;
   epoch        := 0;
   floor        := 0;
+  stamp        := false;
   scrub_pos    := 0;
   undefine scrub_start;
   drain_busy   := false;
@@ -947,8 +950,10 @@ ruleset c: CoreId do
   rule "slice takes request"
     core[c].req_n > 0 &
     (core[c].req[0].kind = RELEASE |
-     -- an acquire waits at the head while the next epoch is the floor
-     (core[c].req[0].kind = ACQUIRE & (epoch + 1) % EPOCHS != floor & RespSpace(c)) |
+     -- an acquire that must advance waits at the head while the next
+     -- epoch is the floor
+     (core[c].req[0].kind = ACQUIRE & (!stamp | (epoch + 1) % EPOCHS != floor) &
+      RespSpace(c)) |
      (core[c].req[0].kind != RELEASE & core[c].req[0].kind != ACQUIRE &
       CanAccept(core[c].req[0])))
   ==>
@@ -960,7 +965,12 @@ ruleset c: CoreId do
       rel_pending[c] := true;
       PopRequest(c);
     elsif r.kind = ACQUIRE then
-      epoch := (epoch + 1) % EPOCHS;
+      -- Without a fill since the last advance no S line with F set holds
+      -- the epoch, and clearing the current bits is enough
+      if stamp then
+        epoch := (epoch + 1) % EPOCHS;
+        stamp := false;
+      endif;
       for l: LineId do
         if mshr[l].state = M_READ | mshr[l].state = M_FILL | mshr[l].state = M_REPLAY then
           mshr[l].current := false;
@@ -1020,6 +1030,7 @@ ruleset l: LineId do
     endif;
     line[l].F := fresh;
     line[l].E := epoch;
+    stamp := true;
     undefine mshr[l].fill;
     undefine mshr[l].merge;
 
@@ -1236,7 +1247,7 @@ rule "scrub line"
   exists c: CoreId do
     core[c].req_n > 0 & core[c].req[0].kind = ACQUIRE
   endexists &
-  (epoch + 1) % EPOCHS = floor
+  stamp & (epoch + 1) % EPOCHS = floor
 ==>
 var l: LineId;
 begin

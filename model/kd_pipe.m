@@ -14,14 +14,20 @@ const
   INGRESS     : 2;
   CORE_OPS    : 3;
   ACQUIRES    : 2;
+  OTHER_LOADS : 1;
   HOST_WRITES : 1;
   EPOCHS      : 4;
   SEQS        : 4;
   MAX_VALUE   : CORE_OPS + HOST_WRITES;
 
+  GUARD_CLOSES : 1;
+
   -- Corrected rules (true) or the earlier rules that fail (false).
-  FIX_LOAD_HOLDS_SET  : true;
-  FIX_FILL_EPOCH_P1   : true;
+  FIX_LOAD_HOLDS_SET       : true;
+  FIX_FILL_SAMPLES_P4      : true;
+  FIX_STAMP_AT_P3          : true;
+  FIX_CLEAR_AT_P4          : true;
+  FIX_ANSWER_AFTER_ADVANCE : true;
 
   P0 : 0;
   P1 : 1;
@@ -38,8 +44,9 @@ type
   Epoch    : 0..EPOCHS-1;
   Seq      : 0..SEQS-1;
   Scope    : enum { DEV, SYS };
-  OpKind   : enum { LOAD, STORE, FILL, WRITEBACK };
-  Action   : enum { A_NONE, A_HIT, A_STORE, A_ALLOC, A_JOIN, A_FILL, A_WB, A_REPLAY };
+  OpKind   : enum { LOAD, STORE, FILL, WRITEBACK, ACQ, ADV };
+  Action   : enum { A_NONE, A_HIT, A_STORE, A_ALLOC, A_JOIN, A_FILL, A_WB, A_REPLAY,
+                    A_CLEAR, A_ADVANCE, A_PARK };
   Data     : array [ByteId] of Value;
   Mask     : array [ByteId] of boolean;
 
@@ -49,12 +56,17 @@ type
     byte    : ByteId;
     seq     : Seq;
     core    : boolean;
+    -- a system load of another core, which never acquires
+    other   : boolean;
+    -- joined a list whose read was issued before the last clear
+    refetch : boolean;
+    -- acquire floor of a system load, or for an acquire the values
+    -- published when it was accepted
     floor   : Data;
     -- sampled in P1
     tag_hit : boolean;
     busy    : boolean;
     current : boolean;
-    epoch   : Epoch;
     wb_hit  : boolean;
     -- decided in P3
     action  : Action;
@@ -84,6 +96,7 @@ var
   -- MSHR
   m_busy    : boolean;
   m_issued  : boolean;
+  m_read    : boolean;
   m_ready   : boolean;
   m_current : boolean;
   m_merge   : Mask;
@@ -101,6 +114,15 @@ var
   epoch     : Epoch;
   mem       : Data;
 
+  -- kd_epoch: stamp flag, parked acquire, delayed advance and a guard that
+  -- may close at any time and opens when a scrub pass ends
+  stamp        : boolean;
+  parked       : boolean;
+  parked_floor : Data;
+  adv_busy     : boolean;
+  guard_closed : boolean;
+  closes_left  : 0..GUARD_CLOSES;
+
   -- ghost state
   ver        : Data;
   dirty_ver  : Data;
@@ -112,6 +134,9 @@ var
   done_seq   : Seq;
   core_left  : 0..CORE_OPS;
   acq_left   : 0..ACQUIRES;
+  acq_out    : boolean;
+  loads_out  : 0..CORE_OPS;
+  other_left : 0..OTHER_LOADS;
   host_left  : 0..HOST_WRITES;
 
 -- ----------------------------------------------------------------------------
@@ -124,9 +149,13 @@ begin
 end;
 
 -- A load before P4 has not yet decided whether it misses, so it may write.
+-- Acquires and the delayed advance write no set.
 function WritesSet(st: StageId): boolean;
 begin
   if !pipe[st].valid then
+    return false;
+  endif;
+  if pipe[st].op.kind = ACQ | pipe[st].op.kind = ADV then
     return false;
   endif;
   if pipe[st].op.kind != LOAD then
@@ -143,12 +172,28 @@ end;
 
 procedure Perform(o: Op);
 begin
-  assert o.seq = (done_seq + 1) % SEQS "same-address order per source";
-  done_seq := o.seq;
+  if !o.other then
+    assert o.seq = (done_seq + 1) % SEQS "same-address order per source";
+    done_seq := o.seq;
+    if o.kind = LOAD then
+      loads_out := loads_out - 1;
+    endif;
+  endif;
+end;
+
+-- The acquire's answer reaches the core, whose system loads from then on
+-- must see every value published before the acquire was accepted
+procedure Answer(floor: Data);
+begin
+  acq_floor := floor;
+  acq_out   := false;
 end;
 
 procedure CheckLoad(o: Op; d: Data);
 begin
+  if o.other then
+    return;
+  endif;
   for b: ByteId do
     assert d[b] >= own_floor[b] "load older than its own store";
     if o.scope = SYS then
@@ -215,6 +260,7 @@ procedure FreeMshr();
 begin
   m_busy := false;
   undefine m_issued;
+  undefine m_read;
   undefine m_ready;
   undefine m_current;
   undefine m_merge;
@@ -252,6 +298,12 @@ begin
   journal_n := 0;
   overflow  := false;
   epoch     := 0;
+  stamp        := false;
+  parked       := false;
+  undefine parked_floor;
+  adv_busy     := false;
+  guard_closed := false;
+  closes_left  := GUARD_CLOSES;
   for b: ByteId do
     mem[b]       := 0;
     ver[b]       := 0;
@@ -265,6 +317,9 @@ begin
   done_seq   := 0;
   core_left  := CORE_OPS;
   acq_left   := ACQUIRES;
+  acq_out    := false;
+  loads_out  := 0;
+  other_left := OTHER_LOADS;
   host_left  := HOST_WRITES;
 end;
 
@@ -275,7 +330,7 @@ end;
 ruleset k: OpKind; s: Scope; b: ByteId do
   rule "core request"
     (k = LOAD | k = STORE) & (k = LOAD -> b = 0) &
-    core_left > 0 & ingress_n < INGRESS
+    core_left > 0 & ingress_n < INGRESS & !acq_out
   ==>
   var o: Op;
   begin
@@ -284,8 +339,11 @@ ruleset k: OpKind; s: Scope; b: ByteId do
     o.scope := s;
     o.byte  := b;
     o.core  := true;
+    o.other := false;
     if k = STORE then
       stored[b] := true;
+    else
+      loads_out := loads_out + 1;
     endif;
     if s = SYS then
       o.floor := acq_floor;
@@ -298,15 +356,55 @@ ruleset k: OpKind; s: Scope; b: ByteId do
   end;
 endruleset;
 
+-- A system load of a second core, one of the core operations, keeps a fill
+-- in flight while the first core acquires. The global freshness property
+-- covers it.
+rule "other core system load"
+  other_left > 0 & core_left > 0 & ingress_n < INGRESS
+==>
+var o: Op;
+begin
+  undefine o;
+  o.kind  := LOAD;
+  o.scope := SYS;
+  o.byte  := 0;
+  o.core  := true;
+  o.other := true;
+  ingress[ingress_n] := o;
+  ingress_n  := ingress_n + 1;
+  other_left := other_left - 1;
+  core_left  := core_left - 1;
+end;
+
 -- ----------------------------------------------------------------------------
 -- Events outside the pipeline
 -- ----------------------------------------------------------------------------
 
-rule "memory returns fill data"
-  m_busy & m_issued & !m_ready
+rule "memory reads the line"
+  m_busy & m_issued & !m_read
 ==>
 begin
-  m_fill  := mem;
+  m_fill := mem;
+  m_read := true;
+end;
+
+-- An entry reads the line again only when no write-back of it is pending,
+-- and takes the line's valid bytes as its merge mask then.
+rule "entry issues its read"
+  m_busy & !m_issued & !wb_busy
+==>
+begin
+  m_issued  := true;
+  m_current := true;
+  m_merge   := mask;
+end;
+
+-- The data reaches the slice later, so a host write and an acquire may come
+-- between the memory read and the fill.
+rule "fill data arrives"
+  m_busy & m_issued & m_read & !m_ready
+==>
+begin
   m_ready := true;
 end;
 
@@ -341,17 +439,40 @@ ruleset b: ByteId do
   end;
 endruleset;
 
--- The acquire reaches kd_epoch between clock edges of the pipeline.
+-- kd_scope sends the acquire once the core's loads are performed and takes
+-- no request until it is answered.
 rule "system acquire"
-  acq_left > 0
+  acq_left > 0 & !acq_out & loads_out = 0 & ingress_n < INGRESS
+==>
+var o: Op;
+begin
+  undefine o;
+  o.kind  := ACQ;
+  o.scope := SYS;
+  o.core  := true;
+  o.other := false;
+  o.floor := pub_sys;
+  ingress[ingress_n] := o;
+  ingress_n := ingress_n + 1;
+  acq_left  := acq_left - 1;
+  acq_out   := true;
+end;
+
+-- The wrap guard closes after an advance that brings the epoch next to the
+-- floor, and a scrub pass opens it. Both are free here.
+rule "guard closes"
+  !guard_closed & closes_left > 0
 ==>
 begin
-  acq_left  := acq_left - 1;
-  epoch     := (epoch + 1) % EPOCHS;
-  if m_busy & m_issued then
-    m_current := false;
-  endif;
-  acq_floor := pub_sys;
+  guard_closed := true;
+  closes_left  := closes_left - 1;
+end;
+
+rule "scrub pass ends"
+  guard_closed
+==>
+begin
+  guard_closed := false;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -360,10 +481,17 @@ end;
 
 rule "clock"
   exists st: StageId do pipe[st].valid endexists |
-  ingress_n > head_sent | (m_busy & m_ready & !m_served)
+  ingress_n > head_sent | (m_busy & m_ready & !m_served) |
+  (parked & !guard_closed & !adv_busy)
 ==>
-var o: Op; held: boolean; replay: boolean;
+var o: Op; held: boolean; replay: boolean; clear_now: boolean; advance_now: boolean;
+    answer_now: boolean; answer_floor: Data; cur: boolean;
 begin
+  clear_now   := false;
+  advance_now := false;
+  answer_now  := false;
+  undefine answer_floor;
+
   -- P1: tag, MSHR and write-back buffer read at the start of the cycle
   if pipe[P1].valid then
     o := pipe[P1].op;
@@ -374,7 +502,6 @@ begin
     endif;
     o.busy    := m_busy & !m_served;
     o.current := m_busy & m_issued & m_current;
-    o.epoch   := epoch;
     o.wb_hit  := wb_busy;
     pipe[P1].op := o;
   endif;
@@ -383,8 +510,40 @@ begin
   replay := false;
   if pipe[P3].valid then
     o := pipe[P3].op;
-    if o.kind = FILL then
+    if o.kind = ACQ then
+      -- Served at once with a clear or an advance, or parked
+      if !parked & !stamp then
+        o.action  := A_CLEAR;
+        clear_now := true;
+      elsif !parked & !guard_closed then
+        o.action    := A_ADVANCE;
+        advance_now := true;
+      else
+        o.action     := A_PARK;
+        parked       := true;
+        parked_floor := o.floor;
+        if !FIX_ANSWER_AFTER_ADVANCE then
+          answer_now   := true;
+          answer_floor := o.floor;
+        endif;
+      endif;
+    elsif o.kind = ADV then
+      o.action := A_NONE;
+      if !guard_closed then
+        advance_now := true;
+        if FIX_ANSWER_AFTER_ADVANCE then
+          answer_now   := true;
+          answer_floor := parked_floor;
+        endif;
+        parked := false;
+        undefine parked_floor;
+      endif;
+      adv_busy := false;
+    elsif o.kind = FILL then
       o.action := A_FILL;
+      if FIX_STAMP_AT_P3 then
+        stamp := true;
+      endif;
     elsif o.kind = WRITEBACK then
       if o.tag_hit & !wb_busy then
         o.action := A_WB;
@@ -430,23 +589,39 @@ begin
       endif;
       m_busy    := true;
       m_issued  := true;
+      m_read    := false;
       m_ready   := false;
       m_current := true;
       m_merge   := mask;
       m_tgt[0]  := o;
+      m_tgt[0].refetch := false;
       m_count   := 1;
     elsif o.action = A_JOIN then
+      -- A read issued before a clear, one in this cycle included, cannot
+      -- serve the new target, which then waits for a read of its own
       assert m_busy & !m_served "join to a closed target list";
       m_tgt[m_count] := o;
+      m_tgt[m_count].refetch := m_issued & !(m_current & !clear_now & !advance_now);
       m_count := m_count + 1;
     elsif o.action = A_FILL then
-      -- The list closes here, in the stage that decides joins.
+      -- The list closes here, in the stage that decides joins, unless a
+      -- refetch-marked target keeps the entry. E and the current bit are
+      -- read here, and a clear in this cycle counts as earlier than the bit.
       m_served := true;
-      F := o.current;
-      if FIX_FILL_EPOCH_P1 then
-        E := o.epoch;
+      for i: TargetId do
+        if i < m_count & m_tgt[i].refetch then
+          m_served := false;
+        endif;
+      endfor;
+      if FIX_FILL_SAMPLES_P4 then
+        cur := m_busy & m_issued & m_current & !(FIX_CLEAR_AT_P4 & (clear_now | advance_now));
       else
-        E := epoch;
+        cur := o.current;
+      endif;
+      F := cur;
+      E := epoch;
+      if !FIX_STAMP_AT_P3 then
+        stamp := true;
       endif;
     elsif o.action = A_STORE then
       StoreTags(o);
@@ -463,10 +638,26 @@ begin
     endif;
   endif;
 
+  -- Clear and advance at the end of the cycle of the acquire in P3
+  if clear_now | advance_now then
+    if m_busy & m_issued then
+      m_current := false;
+    endif;
+  endif;
+  if advance_now then
+    epoch := (epoch + 1) % EPOCHS;
+    stamp := false;
+  endif;
+  if answer_now then
+    Answer(answer_floor);
+  endif;
+
   -- D0: data and mask access
   if pipe[D0].valid then
     o := pipe[D0].op;
-    if o.action = A_HIT then
+    if o.kind = ACQ & (o.action = A_CLEAR | o.action = A_ADVANCE) then
+      Answer(o.floor);
+    elsif o.action = A_HIT then
       Perform(o);
       CheckLoad(o, data);
     elsif o.action = A_STORE then
@@ -489,7 +680,7 @@ begin
           data[b] := m_fill[b];
         endif;
       endfor;
-      while m_count > 0 do
+      while m_count > 0 & !m_tgt[0].refetch do
         if m_tgt[0].kind = LOAD then
           Perform(m_tgt[0]);
           CheckLoad(m_tgt[0], data);
@@ -500,7 +691,17 @@ begin
         endif;
         PopTarget();
       end;
-      FreeMshr();
+      if m_count = 0 then
+        FreeMshr();
+      else
+        -- The entry reads the line again for the refetch-marked head
+        m_tgt[0].refetch := false;
+        m_issued  := false;
+        m_read    := false;
+        m_ready   := false;
+        m_current := false;
+        m_served  := false;
+      endif;
     endif;
   endif;
 
@@ -526,21 +727,35 @@ begin
   undefine pipe[P1].op;
   pipe[P1].valid := false;
 
-  -- P0: set-conflict hold
+  -- P0: set-conflict hold. An acquire reads and writes no line, and in the
+  -- RTL its set is another line's, so it is let through here.
   held := exists st: StageId do st >= P1 & st <= P4 & WritesSet(st) endexists;
+  if pipe[P0].valid & (pipe[P0].op.kind = ADV | pipe[P0].op.kind = ACQ) then
+    held := false;
+  endif;
   if pipe[P0].valid & !held then
     pipe[P1] := pipe[P0];
     undefine pipe[P0].op;
     pipe[P0].valid := false;
   endif;
 
-  -- Arbitration: fill first, then core requests
+  -- Arbitration: the delayed advance first, then the fill, then core requests
   if !pipe[P0].valid then
-    if m_busy & m_ready & !m_served &
+    if parked & !guard_closed & !adv_busy then
+      undefine o;
+      o.kind  := ADV;
+      o.scope := SYS;
+      o.core  := false;
+      o.other := false;
+      pipe[P0].valid := true;
+      pipe[P0].op    := o;
+      adv_busy := true;
+    elsif m_busy & m_ready & !m_served &
        !(exists st: StageId do pipe[st].valid & pipe[st].op.kind = FILL endexists) then
       undefine o;
       o.kind := FILL;
       o.core := false;
+      o.other := false;
       pipe[P0].valid := true;
       pipe[P0].op    := o;
     elsif ingress_n > head_sent then
@@ -561,15 +776,17 @@ begin
   endif;
 end;
 
--- The release engine sends a write-back op for the journaled line.
+-- The release engine sends a write-back op for the journaled line, but not
+-- under the hold of a parked acquire.
 rule "release write-back op"
-  !pipe[P0].valid & (journal_n = 1 | overflow)
+  !pipe[P0].valid & (journal_n = 1 | overflow) & !(parked & !guard_closed)
 ==>
 var o: Op;
 begin
   undefine o;
   o.kind := WRITEBACK;
   o.core := false;
+  o.other := false;
   pipe[P0].valid := true;
   pipe[P0].op    := o;
   journal_n := 0;
@@ -592,4 +809,4 @@ invariant "fresh system line newer than last acquire"
     forall b: ByteId do mask[b] | data[b] >= acq_floor[b] endforall;
 
 liveness "pipeline drains"
-  !(exists st: StageId do pipe[st].valid endexists) & ingress_n = 0 & !m_busy;
+  !(exists st: StageId do pipe[st].valid endexists) & ingress_n = 0 & !m_busy & !acq_out;

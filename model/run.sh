@@ -104,6 +104,9 @@ printf '%-20s %6s %12s %6s  %s\n' "model" "depth" "states" "time" "result"
 # ----------------------------------------------------------------------------
 
 check kd_pipe            "${pipe}" 0  pass
+# Either half of the fix of review row 21 closes the case alone
+check pipe_stamp_p4_only "${pipe}" 0  pass "$(fault FIX_STAMP_AT_P3)"
+check pipe_no_p4_clear   "${pipe}" 0  pass "$(fault FIX_CLEAR_AT_P4)"
 check kd_msg_one_core    "${msg}"  17 pass "${one_core}"
 check kd_msg_two_core    "${msg}"  9  pass
 check kd_msg_directed    "${msg}"  18 pass "${roles}"
@@ -115,7 +118,11 @@ check kd_msg_directed    "${msg}"  18 pass "${roles}"
 check pipe_load_no_hold  "${pipe}" 0  "same-address order per source" \
   "$(fault FIX_LOAD_HOLDS_SET)"
 check pipe_fill_epoch_p4 "${pipe}" 0  "fresh system line newer than last acquire" \
-  "$(fault FIX_FILL_EPOCH_P1)"
+  "$(fault FIX_FILL_SAMPLES_P4)"
+check pipe_stamp_at_p4   "${pipe}" 0  "fresh system line newer than last acquire" \
+  "$(fault FIX_STAMP_AT_P3)" "$(fault FIX_CLEAR_AT_P4)"
+check pipe_answer_early  "${pipe}" 0  "fresh system line newer than last acquire" \
+  "$(fault FIX_ANSWER_AFTER_ADVANCE)"
 check msg_l1_hit_scoped  "${msg}"  0  "load returned a value older than allowed" \
   "$(fault FIX_L1_SCOPED_LOADS)" "${one_core}"
 check msg_journal_dirty  "${msg}"  0  "journaled or walked" \
