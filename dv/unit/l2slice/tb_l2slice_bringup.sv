@@ -29,7 +29,9 @@ module tb_l2slice_bringup;
   int unsigned    random_extra;
   int unsigned    acquire_pct;
   int unsigned    need_passes;
-  int unsigned    need_refusals;
+  int unsigned    need_floor_parks;
+  int unsigned    need_victim_parks;
+  int unsigned    need_clears;
   int unsigned    wait_limit;
   int             sweep_first;
   int             sweep_last;
@@ -77,6 +79,7 @@ module tb_l2slice_bringup;
   logic           stat_hit;
   logic           stat_miss;
   logic           stat_wb;
+  logic           stat_advance;
   logic           err_valid;
   kd_err_e        err_kind;
   paddr_t         err_addr;
@@ -121,6 +124,7 @@ module tb_l2slice_bringup;
     .stat_hit_o         (stat_hit),
     .stat_miss_o        (stat_miss),
     .stat_wb_o          (stat_wb),
+    .stat_advance_o     (stat_advance),
     .err_valid_o        (err_valid),
     .err_kind_o         (err_kind),
     .err_addr_o         (err_addr)
@@ -209,6 +213,7 @@ module tb_l2slice_bringup;
   int unsigned host_number      [line_addr_t];
   int unsigned host_writes;
   int unsigned acquires_done;
+  logic        acquire_open     [      CORES];
 
   function automatic line_data_t initial_line(line_addr_t line);
     line_data_t value;
@@ -390,8 +395,9 @@ module tb_l2slice_bringup;
         end
       end
       XOP_SYS_ACQ: begin
-        entry.kind    = XRSP_FENCE;
-        entry.acquire = 1'b1;
+        entry.kind                = XRSP_FENCE;
+        entry.acquire             = 1'b1;
+        acquire_open[request.src] = 1'b1;
       end
       XOP_ATOMIC: begin
         entry.kind = XRSP_DATA;
@@ -457,7 +463,18 @@ module tb_l2slice_bringup;
     send(XOP_WRITE, scope, line, be, data);
   endtask
 
+  // A core has one acquire at a slice at a time, as kd_scope sends them. The
+  // source follows the tag, so tags are skipped up to a free core.
   task automatic acquire();
+    int found;
+    found = -1;
+    while (found < 0) begin
+      for (int unsigned skip = 0; skip < CORES && found < 0; skip++) begin
+        if (!acquire_open[(next_tag+skip+1)%CORES]) found = int'(skip);
+      end
+      if (found < 0) @(posedge clk);
+    end
+    next_tag += found;
     send(XOP_SYS_ACQ, SCOPE_SYS, line_addr_t'(SliceId), '0, '0);
   endtask
 
@@ -706,6 +723,7 @@ module tb_l2slice_bringup;
         if (expected[rsp.tag].acquire) begin
           line_addr_t covered[$];
           acquires_done++;
+          acquire_open[rsp.dst] = 1'b0;
           foreach (host_number[line]) begin
             if (host_number[line] <= expected[rsp.tag].host_seen) begin
               covered.push_back(line);
@@ -793,17 +811,27 @@ module tb_l2slice_bringup;
   // Epoch monitor
   // --------------------------------------------------------------------------
 
-  // Stage of the watched fill at each advance: 0 not in P1 to P4, 1 to 4 the
-  // stage. The watched fill is the one of watch_mshr while watch_fill is set.
+  // Stage of the watched fill at each advance or clear without one: 0 not in
+  // P1 to P4, 1 to 4 the stage. The watched fill is the one of watch_mshr
+  // while watch_fill is set.
   logic        watch_fill;
   mshr_id_t    watch_mshr;
-  int unsigned fill_stage_seen[5];
+  int unsigned fill_stage_seen  [5];
+  int unsigned clear_stage_seen [5];
   int unsigned advances;
-  int unsigned refusals;
-  int unsigned floor_waits;
+  int unsigned advance_pulses;
+  int unsigned acquire_advances;
+  int unsigned delayed_advances;
+  int unsigned clears;
+  int unsigned parks;
+  int unsigned floor_parks;
+  int unsigned victim_parks;
+  int unsigned answered_parked;
   longint      wait_started;
   longint      longest_wait;
   int unsigned urgent_cycles;
+  int unsigned hold_cycles;
+  int unsigned held_takes;
   int unsigned passes;
   longint      pass_started;
   longint      longest_pass;
@@ -813,30 +841,66 @@ module tb_l2slice_bringup;
     return valid && op.source == kd_l2_pkg::SOURCE_FILL && op.mshr == watch_mshr;
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.u_epoch.advance) begin
-        int unsigned stage;
-        advances++;
-        stage = 0;
-        if (watched(dut.u_tag.p1_valid_q, dut.u_tag.p1_op_q)) stage = 1;
-        if (watched(dut.u_tag.p2_valid_q, dut.u_tag.p2_op_q)) stage = 2;
-        if (watched(dut.u_tag.p3_valid_q, dut.u_tag.p3_op_q)) stage = 3;
-        if (dut.u_tag.p4_valid_q && dut.u_tag.p4_action_q.fill
-            && dut.u_tag.p4_action_q.cmd.id == watch_mshr)
-          stage = 4;
-        if (watch_fill) fill_stage_seen[stage]++;
-        if (wait_started >= 0) begin
-          if (cycle - wait_started > longest_wait) longest_wait = cycle - wait_started;
-          wait_started = -1;
+  function automatic int unsigned watched_stage();
+    int unsigned stage;
+    stage = 0;
+    if (watched(dut.u_tag.p1_valid_q, dut.u_tag.p1_op_q)) stage = 1;
+    if (watched(dut.u_tag.p2_valid_q, dut.u_tag.p2_op_q)) stage = 2;
+    if (watched(dut.u_tag.p3_valid_q, dut.u_tag.p3_op_q)) stage = 3;
+    if (dut.u_tag.p4_valid_q && dut.u_tag.p4_action_q.fill
+        && dut.u_tag.p4_action_q.cmd.id == watch_mshr)
+      stage = 4;
+    return stage;
+  endfunction
+
+  // Without a stamp no S line with F set may hold the epoch, counting the
+  // tag written at P4 in this cycle
+  task automatic check_no_fresh_line();
+    kd_l2_pkg::tag_row_t row;
+    for (int unsigned set = 0; set < L2_SETS; set++) begin
+      row = tag_row(set);
+      if (dut.u_tag.tag_we && dut.u_tag.tag_waddr == l2_set_t'(set)) row = dut.u_tag.tag_wdata;
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        if (row[way].valid && row[way].sys && row[way].full
+            && row[way].epoch == dut.u_epoch.epoch_q) begin
+          fail($sformatf("clear without an advance beside fresh S line, set %0d way %0d", set, way
+               ));
         end
       end
-      if (dut.acquire_valid && !dut.acquire_ready) begin
-        refusals++;
-        floor_waits += 32'(!dut.u_epoch.guard_open);
-        if (wait_started < 0) wait_started = cycle;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      advance_pulses += 32'(stat_advance);
+      if (dut.u_epoch.advance) begin
+        advances++;
+        acquire_advances += 32'(dut.u_epoch.acquire_advance);
+        delayed_advances += 32'(dut.u_epoch.delayed_advance);
+        if (watch_fill) fill_stage_seen[watched_stage()]++;
+        if (dut.u_epoch.delayed_advance) begin
+          answered_parked += $countones(dut.u_epoch.parked_q);
+          if (cycle - wait_started > longest_wait) longest_wait = cycle - wait_started;
+        end
+        if (dut.u_epoch.flight_q != '0 || dut.wb_credit_take) begin
+          fail("advance with a victim in flight or a credit taken at P3");
+        end
+      end
+      if (dut.u_epoch.acquire_clear) begin
+        clears++;
+        if (watch_fill) clear_stage_seen[watched_stage()]++;
+        check_no_fresh_line();
+      end
+      if (dut.acquire_valid && dut.acquire_park) begin
+        if (dut.u_epoch.parked_q == '0) wait_started = cycle;
+        parks++;
+        floor_parks += 32'(!dut.u_epoch.guard_open);
+        victim_parks += 32'(dut.u_epoch.guard_open && dut.u_epoch.flight_q != '0);
       end
       urgent_cycles += 32'(dut.scrub_urgent);
+      hold_cycles += 32'(dut.wb_hold);
+      held_takes += 32'(dut.wb_hold && dut.wb_credit_take
+          && dut.u_tag.p3_op_q.source inside {kd_l2_pkg::SOURCE_CORE, kd_l2_pkg::SOURCE_TARGET});
       if (dut.u_epoch.pass_begin) pass_started = cycle;
       // The floor takes the pass's start epoch one cycle after its end
       if (dut.u_epoch.pass_end) begin
@@ -1452,9 +1516,10 @@ module tb_l2slice_bringup;
     end
   endtask
 
-  // Acquires back to back, faster than the scrubber. The one that would bring
-  // the epoch back to the floor waits for a pass, and a line filled before
-  // the first acquire is not fresh when the epoch returns to its value.
+  // Acquires back to back, each after a fill, faster than the scrubber. The
+  // one that would bring the epoch back to the floor is parked until a pass
+  // ends, and a line filled before the first acquire is not fresh when the
+  // epoch returns to its value.
   task automatic test_wrap();
     for (int unsigned round = 0; round < op_count; round++) begin
       line_addr_t line;
@@ -1472,11 +1537,210 @@ module tb_l2slice_bringup;
       wait_pass_done();
       host_write(line, '1, random_line());
       for (int unsigned count = 0; count < (1 << EPOCH_W); count++) begin
+        stamp_fill(1200 + 32 * round + count);
         acquire();
       end
       wait_responses();
       load(line, SCOPE_SYS);
       wait_idle();
+    end
+  endtask
+
+  // A system load of a new line, answered, so its fill has passed P3 and
+  // the next acquire must advance
+  task automatic stamp_fill(int unsigned tag);
+    load(line_in_set(tag % L2_SETS, tag), SCOPE_SYS);
+    wait_responses();
+  endtask
+
+  // Every core acquires at once with the guard closed. All are parked, one
+  // delayed advance answers them, and loads sent behind them are answered
+  // first.
+  task automatic test_acquire_park();
+    for (int unsigned round = 0; round < op_count; round++) begin
+      line_addr_t  resident;
+      int unsigned advances_before;
+      int unsigned answered;
+      resident = line_in_set(round % L2_SETS, 1400 + round);
+      load(resident, SCOPE_DEV);
+      wait_idle();
+      wait_pass_done();
+      for (int unsigned count = 0; count + 1 < (1 << EPOCH_W); count++) begin
+        stamp_fill(1500 + 32 * round + count);
+        acquire();
+      end
+      stamp_fill(1500 + 32 * round + 31);
+      if (dut.u_epoch.guard_open) fail("guard still open after a burst of advances");
+      advances_before = advances;
+      answered        = acquires_done;
+      for (int unsigned core = 0; core < CORES; core++) begin
+        acquire();
+      end
+      for (int unsigned count = 0; count < 8; count++) begin
+        load(resident, SCOPE_DEV);
+      end
+      while (expected.size() > CORES) @(posedge clk);
+      if (acquires_done != answered) begin
+        fail("a parked acquire was answered before the loads behind it");
+      end
+      wait_responses();
+      if (advances != advances_before + 1) begin
+        fail($sformatf("%0d advances for %0d parked acquires", advances - advances_before, CORES));
+      end
+      wait_idle();
+    end
+  endtask
+
+  // Acquires with no fill between them clear the current bits without an
+  // advance. A read held across such an acquire installs its line not full,
+  // and the acquire is answered while the read is still held.
+  task automatic test_acquire_no_advance();
+    for (int unsigned round = 0; round < op_count; round++) begin
+      line_addr_t  line;
+      line_addr_t  held;
+      int unsigned advances_before;
+      int unsigned answered;
+      int unsigned waited;
+      line = line_in_set(round % L2_SETS, 1600 + 2 * round);
+      held = line_in_set((round + 1) % L2_SETS, 1601 + 2 * round);
+      load(line, SCOPE_SYS);
+      wait_idle();
+      acquire();
+      wait_responses();
+      advances_before = advances;
+      host_write(line, random_be(), random_line());
+      acquire();
+      acquire();
+      wait_responses();
+      if (advances != advances_before) fail("acquire advanced with no fill since the last advance");
+      load(line, SCOPE_SYS);
+      wait_idle();
+      acquire();
+      wait_responses();
+      read_hold = 1'b1;
+      load(held, SCOPE_SYS);
+      while (reads.size() == 0) @(posedge clk);
+      host_write(held, '1, random_line(), 1'b1);
+      advances_before = advances;
+      answered        = acquires_done;
+      acquire();
+      waited = 0;
+      while (acquires_done == answered && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (acquires_done == answered) fail("acquire not answered while a read was held");
+      if (advances != advances_before) fail("acquire advanced with the only fill held");
+      read_hold = 1'b0;
+      wait_idle();
+      load(held, SCOPE_SYS);
+      wait_idle();
+    end
+  endtask
+
+  // Review row 19. A dirty, full and fresh S line is the victim of a store,
+  // and an acquire follows the store at a swept distance, so it is parked
+  // while the victim is between P3 and kd_evict or meets it just before. The
+  // write response is slow, so a system load after the acquire finds the
+  // entry and must not be forwarded its clean bytes.
+  task automatic test_delayed_advance_victim();
+    int unsigned index;
+    index = 0;
+    for (int offset = sweep_first; offset <= sweep_last; offset++) begin
+      for (int unsigned repeat_count = 0; repeat_count < op_count; repeat_count++) begin
+        int unsigned set;
+        line_addr_t  victim;
+        byte_mask_t  stored;
+        set    = index % L2_SETS;
+        victim = line_in_set(set, 1700 + 64 * index);
+        stored = byte_mask_t'(64'hff) << (8 * $urandom_range(7));
+        load(victim, SCOPE_SYS);
+        wait_idle();
+        store(victim, stored, SCOPE_SYS);
+        for (int unsigned way = 1; way < L2_WAYS; way++) begin
+          load(line_in_set(set, 1700 + 64 * index + way), SCOPE_DEV);
+        end
+        wait_idle();
+        host_write(victim, ~stored, random_line());
+        store(line_in_set(set, 1700 + 64 * index + L2_WAYS), '1);
+        repeat (offset) @(posedge clk);
+        acquire();
+        wait_responses();
+        load(victim, SCOPE_SYS);
+        wait_idle();
+        index++;
+      end
+    end
+  endtask
+
+  // Review row 20. Stores that each evict a dirty line stream through the
+  // slice while a stamped acquire is parked beside their victims. The hold
+  // drains the victims, so the acquire is answered within the limit.
+  task automatic test_parked_acquire_stream();
+    for (int unsigned set = 0; set < random_sets; set++) begin
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        store(line_in_set(set, 1800 + way), random_be());
+      end
+    end
+    wait_idle();
+    for (int unsigned round = 0; round < 4; round++) begin
+      stamp_fill(1900 + round);
+      for (int unsigned count = 0; count < op_count; count++) begin
+        store(line_in_set(count % random_sets, 2000 + 1000 * round + count), random_be());
+        if (count == op_count / 2) acquire();
+      end
+      wait_idle();
+    end
+  endtask
+
+  // Review row 21. As the advance sweep, but the stamp flag is clear when the
+  // acquire passes P3, so the acquire clears the current bits without an
+  // advance at each distance from the fill. A fill that passed P3 before the
+  // acquire has stamped, and the acquire then advances.
+  task automatic test_noadvance_fill_sweep();
+    int unsigned index;
+    index = 0;
+    for (int offset = sweep_first; offset <= sweep_last; offset++) begin
+      for (int unsigned repeat_count = 0; repeat_count < op_count; repeat_count++) begin
+        line_addr_t  line;
+        int unsigned answered;
+        line = line_in_set(index % L2_SETS, 2600 + index);
+        index++;
+        acquire();
+        wait_responses();
+        if (dut.u_epoch.stamp_q) fail("stamp flag set after an acquire");
+        answered  = acquires_done;
+        read_hold = 1'b1;
+        load(line, SCOPE_SYS);
+        while (reads.size() == 0) @(posedge clk);
+        watch_mshr = mshr_id_t'(reads[0].id);
+        watch_fill = 1'b1;
+        host_write(line, '1, random_line(), 1'b1);
+        if (offset < 0) begin
+          acquire();
+          repeat (-offset) @(posedge clk);
+          read_hold = 1'b0;
+        end else begin
+          read_hold = 1'b0;
+          repeat (offset) @(posedge clk);
+          acquire();
+        end
+        while (acquires_done == answered) @(posedge clk);
+        load(line, SCOPE_SYS);
+        wait_idle();
+        watch_fill = 1'b0;
+        load(line, SCOPE_SYS);
+        wait_idle();
+      end
+    end
+    $display("fill stage at a clear without an advance: none %0d, P1 %0d, P2 %0d, P3 %0d, P4 %0d",
+             clear_stage_seen[0], clear_stage_seen[1], clear_stage_seen[2], clear_stage_seen[3],
+             clear_stage_seen[4]);
+    $display("fill stage at an advance: none %0d, P1 %0d, P2 %0d, P3 %0d, P4 %0d",
+             fill_stage_seen[0], fill_stage_seen[1], fill_stage_seen[2], fill_stage_seen[3],
+             fill_stage_seen[4]);
+    if (clear_stage_seen[1] == 0 || clear_stage_seen[2] == 0 || fill_stage_seen[4] == 0) begin
+      fail("clear not seen with the fill in P1 and P2, or advance not with the fill in P4");
     end
   endtask
 
@@ -1685,7 +1949,9 @@ module tb_l2slice_bringup;
     if (!$value$plusargs("extra_lines=%d", random_extra)) random_extra = 8;
     if (!$value$plusargs("acquire_pct=%d", acquire_pct)) acquire_pct = 0;
     if (!$value$plusargs("need_passes=%d", need_passes)) need_passes = 0;
-    if (!$value$plusargs("need_refusals=%d", need_refusals)) need_refusals = 0;
+    if (!$value$plusargs("need_floor_parks=%d", need_floor_parks)) need_floor_parks = 0;
+    if (!$value$plusargs("need_victim_parks=%d", need_victim_parks)) need_victim_parks = 0;
+    if (!$value$plusargs("need_clears=%d", need_clears)) need_clears = 0;
     if (!$value$plusargs("wait_limit=%d", wait_limit)) wait_limit = L2_SETS + 8;
     if (!$value$plusargs("sweep_first=%d", sweep_first)) sweep_first = -8;
     if (!$value$plusargs("sweep_last=%d", sweep_last)) sweep_last = 14;
@@ -1725,12 +1991,21 @@ module tb_l2slice_bringup;
     watch_fill       = 1'b0;
     watch_mshr       = '0;
     fill_stage_seen  = '{default: 0};
+    clear_stage_seen = '{default: 0};
     advances         = 0;
-    refusals         = 0;
-    floor_waits      = 0;
-    wait_started     = -1;
+    advance_pulses   = 0;
+    acquire_advances = 0;
+    delayed_advances = 0;
+    clears           = 0;
+    parks            = 0;
+    floor_parks      = 0;
+    victim_parks     = 0;
+    answered_parked  = 0;
+    wait_started     = 0;
     longest_wait     = 0;
     urgent_cycles    = 0;
+    hold_cycles      = 0;
+    held_takes       = 0;
     passes           = 0;
     pass_started     = 0;
     longest_pass     = 0;
@@ -1744,34 +2019,40 @@ module tb_l2slice_bringup;
     walk_writes      = 0;
     walks            = 0;
     foreach (release_open[core]) release_open[core] = 1'b0;
+    foreach (acquire_open[core]) acquire_open[core] = 1'b0;
     foreach (error_since[core]) error_since[core] = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
     check_reset();
     case (test_name)
-      "first_access":         test_first_access();
-      "mix":                  test_mix();
-      "evict":                test_evict();
-      "read_behind_write":    test_read_behind_write();
-      "mshr_full":            test_mshr_full();
-      "random":               test_random();
-      "stream":               test_stream();
-      "read_error":           test_read_error();
-      "forward_behind_evict": test_forward_behind_evict();
-      "atomic":               test_atomic();
-      "acquire":              test_acquire();
-      "scrub":                test_scrub();
-      "wrap":                 test_wrap();
-      "acquire_fill_sweep":   test_acquire_fill_sweep();
-      "release_drain":        test_release_drain();
-      "release_overflow":     test_release_overflow();
-      "release_watermark":    test_release_watermark();
-      "release_locked":       test_release_locked();
-      "flush":                test_walk(1'b0);
-      "inval":                test_walk(1'b1);
-      "release_random":       test_release_random();
-      default:                fail($sformatf("unknown test %s", test_name));
+      "first_access":           test_first_access();
+      "mix":                    test_mix();
+      "evict":                  test_evict();
+      "read_behind_write":      test_read_behind_write();
+      "mshr_full":              test_mshr_full();
+      "random":                 test_random();
+      "stream":                 test_stream();
+      "read_error":             test_read_error();
+      "forward_behind_evict":   test_forward_behind_evict();
+      "atomic":                 test_atomic();
+      "acquire":                test_acquire();
+      "scrub":                  test_scrub();
+      "wrap":                   test_wrap();
+      "acquire_fill_sweep":     test_acquire_fill_sweep();
+      "acquire_park":           test_acquire_park();
+      "acquire_no_advance":     test_acquire_no_advance();
+      "delayed_advance_victim": test_delayed_advance_victim();
+      "parked_acquire_stream":  test_parked_acquire_stream();
+      "noadvance_fill_sweep":   test_noadvance_fill_sweep();
+      "release_drain":          test_release_drain();
+      "release_overflow":       test_release_overflow();
+      "release_watermark":      test_release_watermark();
+      "release_locked":         test_release_locked();
+      "flush":                  test_walk(1'b0);
+      "inval":                  test_walk(1'b1);
+      "release_random":         test_release_random();
+      default:                  fail($sformatf("unknown test %s", test_name));
     endcase
     sweep();
 
@@ -1788,26 +2069,46 @@ module tb_l2slice_bringup;
     if (refused_lines.size() != 0 && request_errors == 0) begin
       fail("no request error reported");
     end
-    $display("%0d acquires, %0d advances, %0d refused at P3 (%0d on the floor), longest wait %0d",
-             acquires_done, advances, refusals, floor_waits, longest_wait);
-    $display("%0d scrub passes, longest %0d cycles, %0d urgent cycles", passes, longest_pass,
-             urgent_cycles);
-    if (advances != acquires_done) begin
-      fail($sformatf("%0d advances for %0d acquires answered", advances, acquires_done));
-    end
-    if (passes < need_passes || floor_waits < need_refusals) begin
+    $display("%0d acquires: %0d advanced, %0d cleared without an advance, %0d parked",
+             acquires_done, acquire_advances, clears, parks);
+    $display("%0d parked on the floor, %0d beside victims, %0d delayed advances, longest wait %0d",
+             floor_parks, victim_parks, delayed_advances, longest_wait);
+    $display("%0d scrub passes, longest %0d cycles, %0d urgent cycles, %0d hold cycles", passes,
+             longest_pass, urgent_cycles, hold_cycles);
+    if (acquires_done != acquire_advances + clears + parks || answered_parked != parks) begin
       fail($sformatf(
-           "%0d passes and %0d floor waits, %0d and %0d needed",
+           "%0d acquires answered for %0d advanced, %0d cleared and %0d parked (%0d served)",
+           acquires_done,
+           acquire_advances,
+           clears,
+           parks,
+           answered_parked
+           ));
+    end
+    if (advances != acquire_advances + delayed_advances || advance_pulses != advances) begin
+      fail($sformatf("%0d advances, %0d counter pulses", advances, advance_pulses));
+    end
+    if (held_takes != 0) begin
+      fail($sformatf("%0d credits taken under the hold", held_takes));
+    end
+    if (passes < need_passes || floor_parks < need_floor_parks || victim_parks < need_victim_parks
+        || clears < need_clears) begin
+      fail($sformatf(
+           "%0d passes, %0d floor parks, %0d victim parks, %0d clears; %0d, %0d, %0d, %0d needed",
            passes,
-           floor_waits,
+           floor_parks,
+           victim_parks,
+           clears,
            need_passes,
-           need_refusals
+           need_floor_parks,
+           need_victim_parks,
+           need_clears
            ));
     end
     if (longest_wait > longint'(wait_limit)) begin
       fail($sformatf("acquire waited %0d cycles, limit %0d", longest_wait, wait_limit));
     end
-    if (floor_waits != 0 && urgent_cycles == 0) begin
+    if (floor_parks != 0 && urgent_cycles == 0) begin
       fail("scrubber never urgent while an acquire waited");
     end
     if (errors == 0 && expected.size() == 0) begin
