@@ -295,13 +295,14 @@ Acquire    system            As device, then every slice makes its clean system-
 any part completes the fence with ``err`` set.
 
 A system acquire never holds the requests of other cores at a slice. Several
-acquires that wait at one slice are served by one epoch advance. A slice
-reaches the advance that serves an acquire within 520 cycles of taking the
-acquire into its lookup pipeline in the full build, plus one cycle for each
-fill, re-issued target, far-atomic result and maintenance operation taken in
-that time and each cycle in which its data stage stalls (Kaduna-L2
-Specification, section 5.9.3). Its answer follows within ``CORES`` cycles
-unless the slice's response queue is held.
+acquires that wait at one slice are served by one epoch advance. In the full
+build a slice makes the advance that serves an acquire at most 520 cycles
+after the acquire has passed the last stage of its lookup pipeline at which
+requests are replayed, plus one cycle for each fill, re-issued target,
+far-atomic result and maintenance operation taken in that time and each
+cycle in which its data stage stalls (Kaduna-L2 Specification, section
+5.9.3). The answer follows within ``CORES`` cycles unless the slice's
+response queue is held.
 
 6 Memory Model
 ==============

@@ -36,8 +36,10 @@ per-source order into the slice holds as in the crossbar.
 The slice holds each line's V, F, S, J and E bits with the dirty mask and
 data, one MSHR per line with its ordered target list, current bit, merge mask
 and forward flag, the write-back buffer with full, S and current bits, the
-journal with its overflow flag, the release drain, the slice epoch and the
-scrubber floor. Memory serves reads, write-backs and far atomics as separate
+journal with its overflow flag, the release drain, the slice epoch, the stamp
+flag and the scrubber floor. An acquire advances the epoch only when a fill has
+set the stamp flag since the last advance, and otherwise only clears the
+current bits of the MSHRs and write-back entries. Memory serves reads, write-backs and far atomics as separate
 steps, so a read, a write and a far atomic of one line can be reordered as on
 AXI and the far-atomic channel. The host writes memory and publishes the value
 at once, which stands for a host release followed by a flag.
@@ -104,10 +106,26 @@ set-conflict check holds P0 while an older op that writes the set is in P1 to
 P4. A core request that cannot complete at P3 is cancelled with every younger
 core request, and the ingress issues them again from its head. Fills take
 priority over core requests, and joins and the close of a target list are
-decided in P4. A fill serves its whole target list in D0 in order. The release
-engine sends a write-back op when the line is journaled. A system acquire, a
-memory read, a write response and a host write are events between clock
-edges.
+decided in P4. A fill serves its target list in D0 in order up to the first
+target that joined with a refetch mark, and the entry then reads the line
+again once no write-back of it is pending. The release engine sends a
+write-back op when the line is journaled. A memory read, the arrival of its
+data, a write response and a host write are events between clock edges, so a
+host write and an acquire can fall between the read and its fill.
+
+A system acquire is a core op. It enters the ingress once the core's loads
+are performed, the core sends nothing until it is answered, and at P3 it
+clears the current bits (stamp flag clear), advances the epoch (flag set,
+guard open) or is parked. A parked acquire is answered by a delayed advance op,
+which has the first priority and passes the set-conflict check. The stamp flag
+is set by a fill at P3, the fill reads E and its current bit at P4, and a
+clear or advance in the same cycle counts as earlier than that bit. The wrap
+guard closes at most once at a free moment and opens when a free scrub-pass
+event fires, which covers every timing of the scrubber. A second core sends
+one system load, which keeps a fill in flight while the first core acquires,
+and never acquires itself. Acquires write no line, so they pass the
+set-conflict check, as they do in the RTL when their set differs from the
+line's.
 
 The following table gives the sizes of the pipeline model.
 
@@ -118,14 +136,20 @@ Stages                       6          P0 to P4 and D0
 Ingress                      2          entries
 MSHR targets                 2
 Write-back entries           1
-Core operations              3          loads and stores, one source
-System acquires              2
+Core operations              3          loads and stores, of which at most one
+                                        is the second core's system load
+System acquires              2          first core
+Guard closures               1
 Host writes                  1
 ===========================  =========  ======================================
 
-The pipeline model leaves out atomics, more than one source, the bank
-conflicts of the data stage and the re-issue of targets as internal ops,
-which the message model covers.
+The pipeline model leaves out atomics, acquires of more than one core, the
+bank conflicts of the data stage and the re-issue of targets as internal ops,
+which the message model covers. It also leaves out write-back forwarding and
+the count of victims in flight, so parking beside a victim and the write-back
+hold appear only as the hold of maintenance ops. Review rows 19 and 20 are
+covered by the slice bring-up bench instead. Without the second core's load,
+the single source would have no fill in flight while it acquires.
 
 4 Properties
 ============
@@ -157,7 +181,7 @@ L1 installs nothing older than an acquire   message          L1 fill against the
 Every S and dirty line is journaled         message          J set, or the line is in the running walk
 Same-address order per source               both             perform order per core and line equals issue order
 No join to a closed list                    pipeline         assertion in P4
-Pipeline drains                             pipeline         liveness
+Pipeline drains, every acquire answered      pipeline         liveness
 ==========================================  ===============  ===================================================================
 
 5 Results
@@ -287,13 +311,20 @@ in every passing run of section 5.
 8. The scrubber clears F on a stale S line whose way is locked by an MSHR,
    and invalidates a stale clean S line only when no MSHR holds its way.
 9. A fill op samples the MSHR current bit and the slice epoch in the same
-   cycle (P1) and installs E from that sample.
+   cycle (P4, where the RTL reads them) and installs E from that sample.
 10. The set-conflict check counts a load as a writer of its set until P4 has
     decided that it hit. This holds a second op to the set for up to three
     cycles behind a load. Its cost to use case 1 has not been measured.
 11. A release walk clears J on every way it visits.
 12. After a system atomic, the entry re-arms its way as an S line with no
     valid bytes and issues the read with an empty merge mask.
+13. An acquire advances the epoch only when a fill has passed P3 since the
+    last advance. Otherwise it clears the current bits and nothing else. The
+    stamp flag is set at P3, one stage ahead of the fill's tag write.
+14. A current clear, with or without an advance, counts as earlier than
+    every current bit sampled in its cycle, the fill's at P4 included. Rules
+    13 and 14 each close the case of section 7.9 alone, and both are kept.
+15. A parked acquire is answered only after the advance that serves it.
 
 The L1 epoch compare cannot fail through fences alone, because an acquire
 waits for every earlier read before it clears the L1. It is kept for
@@ -406,10 +437,32 @@ byte. Fix: rule 10.
 7.8 Fill Installed Under the New Epoch
 --------------------------------------
 
-With E taken from the live epoch in P4 (pipe_fill_epoch_p4), the fill reads a
-set current bit in P1, a system acquire advances the epoch before the fill
-reaches P4, and the fill installs its pre-acquire data full with the new
-epoch. Fix: rule 9.
+With the current bit read in P1 and E taken from the live epoch in P4
+(pipe_fill_epoch_p4), a second core's system load reads memory, the host
+writes the line and the first core acquires. The fill reads a set current
+bit in P1, the acquire clears it or advances the epoch before the fill
+reaches P4, and the fill installs its pre-acquire data full and fresh. Fix:
+rule 9.
+
+7.9 Fill Beside an Acquire Without an Advance
+---------------------------------------------
+
+With the stamp flag set where the fill writes its tag (P4) and no clear of
+the current bit read at P4 (pipe_stamp_at_p4), a second core's system load
+reads memory, the host writes the line and the first core acquires right
+behind the fill. The acquire is in P3 while the fill is in P4. The flag is
+still clear, so the acquire only clears the current bits, but the fill has
+already read its bit as set and installs the line full and fresh under the
+unchanged epoch. Fix: rules 13 and 14 (review row 21).
+
+7.10 Parked Acquire Answered Before Its Advance
+-----------------------------------------------
+
+With a parked acquire answered as it parks (pipe_answer_early), the guard
+closes after a fill has set the stamp flag, the host writes the line and the
+first core acquires. The acquire is parked and answered at once, and the
+fresh line from before the host write still holds the epoch until the
+delayed advance. Fix: rule 15.
 
 8 Tests From Counterexamples
 ============================
@@ -449,3 +502,9 @@ model's legal-value check enabled.
    * - 7.8
      - Core 0 loads A at system scope with the read data held. The host writes A. Core 1 makes a system acquire timed so that the epoch advances while the fill is in P2 or P3. Core 0 then loads A at system scope again.
      - The second load misses and returns the host's value.
+   * - 7.9
+     - With no fill at the slice since its last advance, core 0 loads A at system scope with the read data held. The host writes A. Core 1 makes a system acquire timed so that it passes P3 while the fill is in each of P1 to P4. Core 1 then loads A at system scope.
+     - No advance is made while the fill is in P1 or P2, one is made while it is in P4, and core 1's load returns the host's value. At slice level: ``l2slice_noadvance_fill_sweep``.
+   * - 7.10
+     - A fill stamps the slice, then 15 advances close the guard. The host writes A, which is full and fresh in the slice, and core 1 makes a system acquire, which is parked. Core 1 then loads A at system scope.
+     - The acquire is answered only after the scrub pass and the delayed advance, and the load returns the host's value. At slice level: ``l2slice_acquire_park``.

@@ -716,8 +716,10 @@ of them have retired (``done_valid_o``). The releases that the pass serves are
 then acknowledged with ``XRSP_FENCE``, one per cycle. The acknowledgements
 enter the response queue ahead of the data stage, which stalls for the cycle.
 
-A maintenance op has priority 3 (section 5.2) and passes the set-conflict
-check like any op. It is never replayed, so a way op is offered only when the
+A maintenance op has priority 4 (section 5.2) and passes the set-conflict
+check like any op. It is not taken while the write-back hold of a parked
+acquire is on (section 5.9.3), which delays a pass by at most the 11 cycles
+of that hold for each delayed advance. It is never replayed, so a way op is offered only when the
 write-back credit count is larger than the number of ops in P1 to P3
 (``ops_ahead_o``), each of which may take one credit before it. Scan ops need
 no credit. In the cycle after ``kd_l2tag`` takes a maintenance op,
