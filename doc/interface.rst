@@ -294,11 +294,14 @@ Acquire    system            As device, then every slice makes its clean system-
 ``FENCE_ACQREL`` does the release part and then the acquire part. An error in
 any part completes the fence with ``err`` set.
 
-A system acquire never holds the requests of other cores at a slice. Several
-acquires that wait at one slice are served by one epoch advance. In the full
-build a slice makes the advance that serves an acquire at most 520 cycles
-after the acquire has passed the last stage of its lookup pipeline at which
-requests are replayed, plus one cycle for each fill, re-issued target,
+A system acquire that waits at a slice does not stop the requests of other
+cores there, which keep at least every other slot of the slice's lookup
+pipeline. Several acquires that wait at one slice are served by one epoch
+advance. In the full
+build a slice makes the advance that serves an acquire at most 1,035 cycles
+(520 when no other request waits at the slice) after the acquire has passed
+the last stage of its lookup pipeline at which requests are replayed, plus
+one cycle for each fill, re-issued target,
 far-atomic result and maintenance operation taken in that time and each
 cycle in which its data stage stalls (Kaduna-L2 Specification, section
 5.9.3). The answer follows within ``CORES`` cycles unless the slice's

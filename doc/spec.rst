@@ -411,9 +411,9 @@ Priority  Source                                        Note
 3         Re-issued MSHR targets, far-atomic results
 4         Release drain and walk operations             Held under the write-back hold
 5         Core requests from the ingress FIFO
-6         Scrubber                                      Above core requests while an acquire
-                                                        is parked on the closed guard
-                                                        (section 5.9.5)
+6         Scrubber                                      Takes turns with core requests while
+                                                        an acquire is parked on the closed
+                                                        guard (section 5.9.5)
 ========  ============================================  ====================================
 
 The following table lists the stages.
@@ -913,13 +913,14 @@ taken during the pass. Its answer then enters the response queue at most
 ``CORES`` cycles after the advance, plus one cycle for each release
 acknowledgement sent first and each cycle in which the queue is full.
 
-=======================================================  ===================  =============
-Acquire at P3 to the advance that serves it              Cycles               Full build
-=======================================================  ===================  =============
-Answered at once (no-advance or advance)                 0                    0
-Parked with the guard open                               11                   11
-Parked with the guard closed                             ``L2_SETS`` + 8      520
-=======================================================  ===================  =============
+=======================================================  =======================  =============
+Acquire at P3 to the advance that serves it              Cycles                   Full build
+=======================================================  =======================  =============
+Answered at once (no-advance or advance)                 0                        0
+Parked with the guard open                               11                       11
+Parked with the guard closed, no core request waiting    ``L2_SETS`` + 8          520
+Parked with the guard closed, core requests waiting      2 x ``L2_SETS`` + 11     1,035
+=======================================================  =======================  =============
 
 A reset drops every parked acquire together with the rest of the slice state.
 
@@ -959,9 +960,12 @@ and the epoch, so E equals the epoch only for a line filled since the last
 advance. The guard is closed when an advance would make the epoch equal to
 the floor (modulo 2\ :sup:`EPOCH_W`). An acquire that must advance while the
 guard is closed is parked. While an acquire is parked and the guard is
-closed, ``scrub_urgent_o`` is high and scrub ops go above core requests. A
-pass that is running always began above the floor, so its end opens the
-guard. A no-advance acquire does not look at the guard.
+closed, ``scrub_urgent_o`` is high, and a scrub op goes above core requests
+in every cycle after one in which no scrub op was taken. Scrub ops and core
+requests then take turns, so the requests behind a parked acquire keep at
+least every other pipeline slot and the pass still ends. A pass that is
+running always began above the floor, so its end opens the guard. A
+no-advance acquire does not look at the guard.
 
 After reset the epoch and the floor are both 0, so 2\ :sup:`EPOCH_W` - 1
 advances (15 in the full build, 3 in the formal build) can be made back to

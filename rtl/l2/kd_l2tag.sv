@@ -205,10 +205,21 @@ module kd_l2tag
   end
 
   // The delayed advance and internal ops first, then the ingress head, then
-  // the scrubber unless it is urgent. An op held by the set-conflict check
-  // lets a lower source go. Way ops wait while a parked acquire holds the
-  // write-back credits.
+  // the scrubber. An urgent scrubber takes turns with the ingress head, so
+  // requests behind a parked acquire keep every other slot. An op held by
+  // the set-conflict check lets a lower source go. Way ops wait while a
+  // parked acquire holds the write-back credits.
+  logic scrub_last_q;
+
   assign core_offer = core_valid_i && core_clear && !replay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_last_q <= 1'b0;
+    end else if (advance) begin
+      scrub_last_q <= scrub_go;
+    end
+  end
 
   always_comb begin
     delayed_go = 1'b0;
@@ -229,7 +240,7 @@ module kd_l2tag
         far_go = 1'b1;
       end else if (maint_valid_i && maint_clear && !wb_hold_i) begin
         maint_go = 1'b1;
-      end else if (scrub_valid_i && scrub_clear && scrub_urgent_i) begin
+      end else if (scrub_valid_i && scrub_clear && scrub_urgent_i && !scrub_last_q) begin
         scrub_go = 1'b1;
       end else if (core_offer) begin
         core_go = 1'b1;
