@@ -802,8 +802,10 @@ after it only in an S line with F set and E equal to the slice epoch, or
 through an MSHR or write-back entry whose current bit is set. Only a fill sets
 F, and it writes E in the same tag write. The stamp flag of ``kd_epoch``
 records that such a line may exist. It is set by every fill op that passes P3
-(``stamp_o`` of ``kd_l2tag``), whether or not its F will be set, and it is
-cleared by every advance. An acquire and a fill are never in P3 together, so
+and installs an S line that may be full (``stamp_o`` of ``kd_l2tag``), which
+is a fill without ``err`` for an entry that is S and whose fill is fresh for
+system scope (section 5.4). The current bit that finally decides F is read
+only at P4 and is not waited for. The flag is cleared by every advance. An acquire and a fill are never in P3 together, so
 the set and the clear never meet.
 
 While the flag is clear, no S line with F set holds the slice epoch. The fills
@@ -813,7 +815,10 @@ scrub pass has not visited. A current clear without an advance is then enough:
 every clean S line is already stale, and the current bits are all that could
 make an older read look fresh. Stores, atomics, far results, scrub ops and
 misses that allocate write E from the slice epoch only together with F clear,
-so they do not set the flag. A victim is written back full and S only when its
+so they do not set the flag. A fill of a non-S line does not set it either,
+because a non-S line becomes S only through a system request, which clears F
+(section 5.1) or joins the entry first, and the set-conflict check keeps such
+a request and the fill of its line apart. A victim is written back full and S only when its
 line is full and fresh (section 5.5), which needs a fill since the last
 advance, so a write-back entry never needs a flag of its own.
 

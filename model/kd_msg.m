@@ -1030,7 +1030,9 @@ ruleset l: LineId do
     endif;
     line[l].F := fresh;
     line[l].E := epoch;
-    stamp := true;
+    if line[l].S & fresh then
+      stamp := true;
+    endif;
     undefine mshr[l].fill;
     undefine mshr[l].merge;
 

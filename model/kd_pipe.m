@@ -540,8 +540,9 @@ begin
       endif;
       adv_busy := false;
     elsif o.kind = FILL then
+      -- Only a fill of an S line may leave a fresh S line
       o.action := A_FILL;
-      if FIX_STAMP_AT_P3 then
+      if FIX_STAMP_AT_P3 & S then
         stamp := true;
       endif;
     elsif o.kind = WRITEBACK then
@@ -620,7 +621,7 @@ begin
       endif;
       F := cur;
       E := epoch;
-      if !FIX_STAMP_AT_P3 then
+      if !FIX_STAMP_AT_P3 & S then
         stamp := true;
       endif;
     elsif o.action = A_STORE then

@@ -484,23 +484,24 @@ module kd_l2tag
     end
   end
 
-  assign p3_core          = p3_valid_q && (p3_op_q.source == SOURCE_CORE) && advance;
-  assign replay           = p3_core && action.replay;
-  assign replay_o         = replay;
-  assign core_pass_o      = p3_core && !action.replay;
+  assign p3_core = p3_valid_q && (p3_op_q.source == SOURCE_CORE) && advance;
+  assign replay = p3_core && action.replay;
+  assign replay_o = replay;
+  assign core_pass_o = p3_core && !action.replay;
   assign core_pass_slot_o = p3_op_q.slot;
   assign wb_credit_take_o = p3_valid_q && !action.replay && action.take_wb && advance;
 
   // An acquire is served or parked here, and the epoch or the current bits
   // change at the end of this cycle
-  assign acquire_valid_o  = p3_core && (p3_op_q.op == XOP_SYS_ACQ);
-  assign acquire_src_o    = p3_op_q.src;
-  assign acquire_tag_o    = p3_op_q.tag;
-  assign delayed_pass_o   = p3_valid_q && (p3_op_q.source == SOURCE_EPOCH) && advance;
+  assign acquire_valid_o = p3_core && (p3_op_q.op == XOP_SYS_ACQ);
+  assign acquire_src_o = p3_op_q.src;
+  assign acquire_tag_o = p3_op_q.tag;
+  assign delayed_pass_o = p3_valid_q && (p3_op_q.source == SOURCE_EPOCH) && advance;
 
-  // Every fill stamps at P3, one stage ahead of its tag write, so that an
-  // acquire right behind it already sees the flag
-  assign stamp_o          = p3_valid_q && (p3_op_q.source == SOURCE_FILL) && advance;
+  // A fill that may install an S line with F set stamps at P3, one stage
+  // ahead of its tag write, so that an acquire right behind it already sees
+  // the flag. Its current bit is not known yet and is not waited for.
+  assign stamp_o = p3_valid_q && action.fill && action.fill_full && action.entry.sys && advance;
 
   // --------------------------------------------------------------------------
   // P4 tag, PLRU and MSHR update
