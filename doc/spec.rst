@@ -805,8 +805,9 @@ records that such a line may exist. It is set by every fill op that passes P3
 and installs an S line that may be full (``stamp_o`` of ``kd_l2tag``), which
 is a fill without ``err`` for an entry that is S and whose fill is fresh for
 system scope (section 5.4). The current bit that finally decides F is read
-only at P4 and is not waited for. The flag is cleared by every advance. An acquire and a fill are never in P3 together, so
-the set and the clear never meet.
+only at P4 and is not waited for. The flag is cleared by every advance. An
+acquire and a fill are never in P3 together, so the set and the clear never
+meet.
 
 While the flag is clear, no S line with F set holds the slice epoch. The fills
 of every earlier advance cycle took E from an epoch that has since advanced,
@@ -818,9 +819,9 @@ misses that allocate write E from the slice epoch only together with F clear,
 so they do not set the flag. A fill of a non-S line does not set it either,
 because a non-S line becomes S only through a system request, which clears F
 (section 5.1) or joins the entry first, and the set-conflict check keeps such
-a request and the fill of its line apart. A victim is written back full and S only when its
-line is full and fresh (section 5.5), which needs a fill since the last
-advance, so a write-back entry never needs a flag of its own.
+a request and the fill of its line apart. A victim is written back full and S
+only when its line is full and fresh (section 5.5), which needs a fill since
+the last advance, so a write-back entry never needs a flag of its own.
 
 The flag is set at P3 and not at P4, where the fill writes its tag, so that an
 acquire right behind a fill sees it. The fill that samples its current bit one
