@@ -485,6 +485,18 @@ begin
   endif;
 end;
 
+-- A join or refetch of a system request makes the line S here, where the
+-- RTL leaves it to the fill. F is cleared with it, so, as in the RTL, only a
+-- fill leaves an S line full.
+procedure MakeSys(l: LineId);
+begin
+  if !line[l].S then
+    line[l].F := false;
+    line[l].E := epoch;
+  endif;
+  line[l].S := true;
+end;
+
 procedure Join(r: Request);
 var l: LineId; plain: boolean; t: Request;
 begin
@@ -502,7 +514,7 @@ begin
   mshr[l].tgt[mshr[l].count] := t;
   mshr[l].count := mshr[l].count + 1;
   if r.scope = SYS & line[l].V then
-    line[l].S := true;
+    MakeSys(l);
     JournalCheck(l, Dirty(l), false);
   endif;
 end;
@@ -529,7 +541,7 @@ begin
       line[l].data[b] := 0;
     endfor;
   elsif s = SYS then
-    line[l].S := true;
+    MakeSys(l);
   endif;
 end;
 
