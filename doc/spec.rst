@@ -441,7 +441,9 @@ that it hit, because a load that misses allocates its MSHR only in P4. A store
 to the line that followed it closely would otherwise find no MSHR, be applied
 before the fill and be answered before the load (Kaduna-L2 Protocol Models,
 section 7.7). ``kd_l2tag`` counts every op in P1 to P4 as a writer, which
-meets this rule.
+meets this rule. A system acquire and the delayed advance of section 5.9.3
+read and write no set, so they neither wait on the check nor count as
+writers.
 
 The victim is the first invalid way, or else the tree-PLRU choice among the
 unlocked ways. A way is locked while an MSHR holds it or a write-back read of
@@ -766,7 +768,8 @@ invalidate.
 The slice epoch (``EPOCH_W`` bits) is held in ``kd_epoch``. A clean S line is
 fresh only while its E equals the slice epoch, so one increment of the epoch
 makes every clean S line stale at once. A system acquire (``XOP_SYS_ACQ``)
-passes the ingress and P0 to P3 like a core request and always passes P3. It
+passes the ingress and P0 to P3 like a core request, without the
+set-conflict check, and always passes P3. It
 is never replayed, so the requests behind it go on. At P3 ``kd_epoch`` serves
 it in one of the three ways that the following table gives, checked in
 order.

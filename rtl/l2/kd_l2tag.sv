@@ -136,7 +136,7 @@ module kd_l2tag
   plru_t         p3_plru_q;
 
   logic          p4_valid_q;
-  logic          p4_epoch_q;
+  logic          p4_setless_q;
   l2_set_t       p4_set_q;
   line_addr_t    p4_addr_q;
   tag_row_t      p4_row_q;
@@ -179,15 +179,20 @@ module kd_l2tag
   logic      accept;
   kd_l2_op_t p0_op;
 
-  assign p1_set  = set_of(p1_op_q.addr);
-  assign p2_set  = set_of(p2_op_q.addr);
-  assign p3_set  = set_of(p3_op_q.addr);
+  assign p1_set = set_of(p1_op_q.addr);
+  assign p2_set = set_of(p2_op_q.addr);
+  assign p3_set = set_of(p3_op_q.addr);
 
-  // The delayed advance writes no set, so it neither waits for nor holds one
-  assign p1_busy = p1_valid_q && (p1_op_q.source != SOURCE_EPOCH);
-  assign p2_busy = p2_valid_q && (p2_op_q.source != SOURCE_EPOCH);
-  assign p3_busy = p3_valid_q && (p3_op_q.source != SOURCE_EPOCH);
-  assign p4_busy = p4_valid_q && !p4_epoch_q;
+  // A system acquire and the delayed advance read and write no set, so they
+  // neither wait for nor hold one
+  function automatic logic setless(kd_l2_source_e source, kd_xop_e op);
+    return (source == SOURCE_EPOCH) || (source == SOURCE_CORE && op == XOP_SYS_ACQ);
+  endfunction
+
+  assign p1_busy = p1_valid_q && !setless(p1_op_q.source, p1_op_q.op);
+  assign p2_busy = p2_valid_q && !setless(p2_op_q.source, p2_op_q.op);
+  assign p3_busy = p3_valid_q && !setless(p3_op_q.source, p3_op_q.op);
+  assign p4_busy = p4_valid_q && !p4_setless_q;
 
   // An older op in P1 to P4 may still write the set
   function automatic logic set_busy(l2_set_t set);
@@ -200,7 +205,7 @@ module kd_l2tag
     target_clear = !set_busy(set_of(target_op_i.addr));
     far_clear    = !set_busy(set_of(far_op_i.addr));
     maint_clear  = !set_busy(set_of(maint_op_i.addr));
-    core_clear   = !set_busy(set_of(core_op_i.addr));
+    core_clear   = !set_busy(set_of(core_op_i.addr)) || setless(core_op_i.source, core_op_i.op);
     scrub_clear  = !set_busy(set_of(scrub_op_i.addr));
   end
 
@@ -509,21 +514,21 @@ module kd_l2tag
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p4_valid_q  <= 1'b0;
-      p4_epoch_q  <= 1'b0;
-      p4_set_q    <= '0;
-      p4_addr_q   <= '0;
-      p4_row_q    <= '0;
-      p4_plru_q   <= '0;
-      p4_action_q <= '0;
+      p4_valid_q   <= 1'b0;
+      p4_setless_q <= 1'b0;
+      p4_set_q     <= '0;
+      p4_addr_q    <= '0;
+      p4_row_q     <= '0;
+      p4_plru_q    <= '0;
+      p4_action_q  <= '0;
     end else if (advance) begin
-      p4_valid_q  <= p3_valid_q && !action.replay;
-      p4_epoch_q  <= (p3_op_q.source == SOURCE_EPOCH);
-      p4_set_q    <= p3_set;
-      p4_addr_q   <= p3_op_q.addr;
-      p4_row_q    <= next_row;
-      p4_plru_q   <= action.plru_touch ? plru_touch(p3_plru_q, action.way) : p3_plru_q;
-      p4_action_q <= action;
+      p4_valid_q   <= p3_valid_q && !action.replay;
+      p4_setless_q <= setless(p3_op_q.source, p3_op_q.op);
+      p4_set_q     <= p3_set;
+      p4_addr_q    <= p3_op_q.addr;
+      p4_row_q     <= next_row;
+      p4_plru_q    <= action.plru_touch ? plru_touch(p3_plru_q, action.way) : p3_plru_q;
+      p4_action_q  <= action;
     end
   end
 
