@@ -412,8 +412,7 @@ Priority  Source                                        Note
 4         Release drain and walk operations             Held under the write-back hold
 5         Core requests from the ingress FIFO
 6         Scrubber                                      Takes turns with core requests while
-                                                        an acquire is parked on the closed
-                                                        guard (section 5.9.5)
+                                                        urgent (section 5.9.5)
 ========  ============================================  ====================================
 
 The following table lists the stages.
@@ -940,8 +939,7 @@ The scrubber walks the sets in passes of one op per set (``SOURCE_SCRUB``,
 with the set in the line address and a zero tag). A pass begins when no pass
 is running and the epoch differs from the floor, and it records the epoch of
 that cycle as its start. Scrub ops have the lowest priority of the pipeline
-unless an acquire is parked on the closed guard (section 5.9.5), and they are
-never replayed. At P3 a scrub op compares the E of every valid S way of its
+unless the scrubber is urgent (section 5.9.5), and they are never replayed. At P3 a scrub op compares the E of every valid S way of its
 set with the slice epoch, and at P4 it writes back the whole row. The
 following table gives the action for a valid S way whose E differs from the
 slice epoch. Other ways, non-S lines included, are left as they are.
@@ -968,9 +966,12 @@ Counted in advances, every S line with F set then has an E between the floor
 and the epoch, so E equals the epoch only for a line filled since the last
 advance. The guard is closed when an advance would make the epoch equal to
 the floor (modulo 2\ :sup:`EPOCH_W`). An acquire that must advance while the
-guard is closed is parked. While an acquire is parked and the guard is
-closed, ``scrub_urgent_o`` is high, and a scrub op goes above core requests
-in every cycle after one in which no scrub op was taken. Scrub ops and core
+guard is closed is parked. The scrubber is urgent (``scrub_urgent_o``) while
+an acquire is parked and the guard is closed, and also while a pass runs and
+the epoch is at least 2\ :sup:`EPOCH_W - 1` advances (8 in the full build)
+ahead of the floor, so passes keep up with frequent advances and the guard
+seldom closes. While the scrubber is urgent, a scrub op goes above core
+requests in every cycle after one in which no scrub op was taken. Scrub ops and core
 requests then take turns, so the requests behind a parked acquire keep at
 least every other pipeline slot and the pass still ends. A pass that is
 running always began above the floor, so its end opens the guard. A
@@ -1559,7 +1560,8 @@ Port                   Dir  Type             Description
 ``ack_ready_i``        in   logic            The response queue takes it
 ``ack_o``              out  ``kd_xrsp_t``    ``XRSP_FENCE`` to the parked core with its tag
 ``scrub_valid_o``      out  logic            A scrub op is offered
-``scrub_urgent_o``     out  logic            An acquire is parked on the closed guard
+``scrub_urgent_o``     out  logic            An acquire is parked on the closed guard, or a
+                                             running pass is half the epoch span behind
 ``scrub_ready_i``      in   logic            Scrub op taken into P1
 ``scrub_op_o``         out  ``kd_l2_op_t``   Scrub op, set in the line address
 ``scrub_done_i``       in   logic            A scrub op left P4

@@ -45,6 +45,7 @@ module kd_epoch
 );
 
   localparam l2_set_t LastSet = l2_set_t'(L2_SETS - 1);
+  localparam epoch_t HalfSpan = epoch_t'(1) << (EPOCH_W - 1);
 
   typedef logic [WB_W:0] flight_t;
   typedef logic [CORES-1:0] core_vec_t;
@@ -235,8 +236,13 @@ module kd_epoch
     scrub_op_o.addr   = line_of(slice_id_i, pass_set_q, '0);
   end
 
+  // A pass that has fallen half the epoch span behind is pressed as well, so
+  // passes keep up with frequent advances and the guard seldom closes
+  logic behind;
+
+  assign behind         = (epoch_t'(epoch_q - floor_q) >= HalfSpan);
   assign scrub_valid_o  = pass_active_q && !pass_issued_q;
-  assign scrub_urgent_o = parked_any && !guard_open;
+  assign scrub_urgent_o = (parked_any && !guard_open) || (pass_active_q && behind);
 
   // --------------------------------------------------------------------------
   // Assertions
