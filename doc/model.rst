@@ -39,7 +39,10 @@ and forward flag, the write-back buffer with full, S and current bits, the
 journal with its overflow flag, the release drain, the slice epoch, the stamp
 flag and the scrubber floor. An acquire advances the epoch only when a fill has
 set the stamp flag since the last advance, and otherwise only clears the
-current bits of the MSHRs and write-back entries. Memory serves reads, write-backs and far atomics as separate
+current bits of the MSHRs and write-back entries. Only a fill that leaves an S
+line full sets the flag. A system request that joins an entry, or refetches
+for one, makes the line S at once with F clear. The RTL leaves such a line
+non-S until the fill, so in both only a fill leaves an S line full. Memory serves reads, write-backs and far atomics as separate
 steps, so a read, a write and a far atomic of one line can be reordered as on
 AXI and the far-atomic channel. The host writes memory and publishes the value
 at once, which stands for a host release followed by a flag.
@@ -207,75 +210,104 @@ failing run may report a different trace of the same fault.
    * - kd_pipe
      - all rules
      - 0
-     - 2,833,564
-     - 31
+     - 9,688,427
+     - 186
+     - every property held
+   * - pipe_stamp_p4_only
+     - rule 13 off
+     - 0
+     - 9,546,214
+     - 185
+     - every property held
+   * - pipe_no_p4_clear
+     - rule 14 off
+     - 0
+     - 9,610,878
+     - 219
      - every property held
    * - kd_msg_one_core
      - one core
      - 17
-     - 9,227,131
-     - 77
+     - 8,205,469
+     - 139
      - every property held
    * - kd_msg_two_core
      - two cores
      - 9
-     - 11,414,254
-     - 96
+     - 10,382,768
+     - 152
      - every property held
    * - kd_msg_directed
      - two cores, roles
      - 18
-     - 3,240,500
-     - 38
+     - 2,945,400
+     - 43
      - every property held
    * - pipe_load_no_hold
      - rule 10 off
      - 0
-     - 1,534
-     - 0
+     - 23,479
+     - 1
      - same-address order per source fails
    * - pipe_fill_epoch_p4
      - rule 9 off
      - 0
-     - 31,832
+     - 216,848
+     - 2
+     - fresh system line newer than last acquire fails
+   * - pipe_stamp_at_p4
+     - rules 13 and 14 off
      - 0
+     - 322,899
+     - 1
+     - fresh system line newer than last acquire fails
+   * - pipe_answer_early
+     - rule 15 off
+     - 0
+     - 211,524
+     - 1
      - fresh system line newer than last acquire fails
    * - msg_l1_hit_scoped
      - rule 1 off, one core
      - 0
-     - 153,451
-     - 1
+     - 3,473,135
+     - 38
      - load returned a value older than allowed
    * - msg_journal_dirty
      - rule 2 off
      - 0
-     - 2,873
+     - 1,815
      - 0
      - every S and dirty line is journaled fails
    * - msg_far_overtakes
      - rule 3 off, one core
      - 0
-     - 23,953
+     - 22,108
      - 0
      - atomic returned a value older than allowed
    * - msg_target_rejoin
      - rule 4 off, roles
      - 0
-     - 292,063
-     - 4
+     - 108,914
+     - 1
      - same-address order per source fails
    * - msg_store_keeps_f
      - rule 5 off, one core
      - 0
-     - 7,705,662
-     - 71
+     - 831,718
+     - 8
      - fresh system line newer than last acquire fails
    * - msg_forward_join
      - rule 6 off, roles
      - 0
-     - 4,143,144
-     - 49
+     - 2,642,185
+     - 36
      - fresh system line newer than last acquire fails
+
+
+The full pipeline runs take from 185 to 250 seconds with other jobs on the
+machine, close to the five-minute limit of ``model/run.sh``. The message model
+runs were not cut down further for this change.
 
 The liveness properties of the message model have not been checked, because
 their check did not complete within the limit on any configuration that
