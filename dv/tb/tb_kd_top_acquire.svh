@@ -385,6 +385,8 @@ function automatic int unsigned report_acquires(string what, int unsigned first)
   if (count != 0) begin
     $display("%s: %0d system acquires, mean %0d cycles, longest %0d, %0d longer than %0d", what,
              count, total / count, longest, waited, L2_SETS);
+    $display("acquire latency: average %0.1f cycles, worst %0d cycles, %0d acquires",
+             real'(total) / real'(count), longest, count);
   end
   return waited;
 endfunction
@@ -1230,6 +1232,827 @@ task automatic test_reset_mid_acquire(int unsigned rounds);
 endtask
 
 // --------------------------------------------------------------------------
+// Advances, parked acquires and the wrap guard
+// --------------------------------------------------------------------------
+
+localparam logic [APB_ADDR_W-1:0] AdvancesOffset = 12'h018;
+localparam int unsigned ParkedLatency = (L2_SETS >= 64) ? L2_SETS / 2 : 64;
+localparam int unsigned ParkRoundLimit = 12 * EpochSpan;
+localparam longint unsigned EvictorTagBase = 64'h5_0000;
+
+// Random loads over a list of lines until stopped. A kernel boundary, when
+// set, puts one system acquire into the stream at that cycle.
+class kd_tb_list_stream extends kd_tb_stream;
+
+  kd_tb_random random;
+  line_addr_t  lines    [$];
+  kd_scope_e   scope;
+  int          boundary;
+  bit          fenced;
+  bit          stop;
+
+  function new(kd_tb_random random, line_addr_t lines[$], kd_scope_e scope, int boundary = -1);
+    this.random   = random;
+    this.lines    = lines;
+    this.scope    = scope;
+    this.boundary = boundary;
+    this.fenced   = boundary < 0;
+    this.stop     = 1'b0;
+  endfunction
+
+  virtual function bit next(output kd_tb_op_t op);
+    if (queue.size() != 0) begin
+      return super.next(op);
+    end
+    if (!fenced && env.cycle >= boundary) begin
+      fenced = 1'b1;
+      op     = fence_op(FENCE_ACQ, SCOPE_SYS);
+      return 1'b1;
+    end
+    if (stop) begin
+      return 1'b0;
+    end
+    op = load_op(lines[random.below(lines.size())], scope);
+    return 1'b1;
+  endfunction
+
+  virtual function bit done();
+    return stop && fenced && queue.size() == 0;
+  endfunction
+
+endclass
+
+// Full-line device stores to new tags in the given sets, from a start cycle
+// on and one every gap cycles, until stopped. Once a set is full every
+// store evicts a dirty line.
+class kd_tb_evictor_stream extends kd_tb_stream;
+
+  kd_tb_random     random;
+  int unsigned     slices [$];
+  int unsigned     sets   [$];
+  longint unsigned tag;
+  int unsigned     count;
+  int              start;
+  int unsigned     gap;
+  int              next_at;
+  bit              stop;
+
+  function new(kd_tb_random random, longint unsigned tag, int start, int unsigned gap);
+    this.random  = random;
+    this.tag     = tag;
+    this.count   = 0;
+    this.start   = start;
+    this.gap     = gap;
+    this.next_at = start;
+    this.stop    = 1'b0;
+  endfunction
+
+  function void add_set(int unsigned slice, int unsigned set);
+    slices.push_back(slice);
+    sets.push_back(set);
+  endfunction
+
+  virtual function bit next(output kd_tb_op_t op);
+    int unsigned position;
+    if (stop || env.cycle < next_at) begin
+      return 1'b0;
+    end
+    position = count % sets.size();
+    op = store_op(line_in_set(slices[position], sets[position], tag + count), SCOPE_DEV, '1,
+                  random.line_data());
+    count++;
+    next_at = env.cycle + int'(gap);
+    return 1'b1;
+  endfunction
+
+  virtual function bit done();
+    return stop;
+  endfunction
+
+endclass
+
+// One system acquire from acceptance to response, with the responses that
+// every other core received in that time, the longest gap between them and
+// the most fills that one slice took meanwhile
+typedef struct {
+  int unsigned core;
+  int          accepted;
+  int          latency;
+  longint      others;
+  int          gap;
+  longint      fills;
+} kd_tb_acquire_t;
+
+kd_tb_acquire_t acquire_log           [$];
+longint         acquire_core_responses[CORES];
+longint         acquire_fills         [SLICES];
+longint         acquire_others_at     [CORES] [req_id_t];
+int             acquire_accepted_at   [CORES] [req_id_t];
+longint         acquire_fills_at      [CORES] [req_id_t] [SLICES];
+int             acquire_quiet_since   [CORES];
+int             acquire_quiet_longest [CORES];
+
+function automatic longint responses_except(int unsigned core);
+  longint total;
+  total = 0;
+  foreach (acquire_core_responses[other]) begin
+    if (other != core) begin
+      total += acquire_core_responses[other];
+    end
+  end
+  return total;
+endfunction
+
+always @(posedge clk_i or negedge rst_ni) begin
+  kd_tb_acquire_t entry;
+  bit             answered [CORES];
+  if (!rst_ni) begin
+    foreach (acquire_others_at[core]) begin
+      acquire_others_at[core].delete();
+      acquire_accepted_at[core].delete();
+      acquire_fills_at[core].delete();
+    end
+  end else begin
+    for (int core = 0; core < CORES; core++) begin
+      answered[core] = core_rsp_valid[core];
+      if (core_rsp_valid[core]) begin
+        acquire_core_responses[core]++;
+      end
+    end
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (r_valid[slice] && r_ready[slice] && r[slice].last) begin
+        acquire_fills[slice]++;
+      end
+    end
+    for (int core = 0; core < CORES; core++) begin
+      if (acquire_accepted_at[core].num() != 0) begin
+        for (int other = 0; other < CORES; other++) begin
+          if (other != core && answered[other]) begin
+            if (env.cycle - acquire_quiet_since[core] > acquire_quiet_longest[core]) begin
+              acquire_quiet_longest[core] = env.cycle - acquire_quiet_since[core];
+            end
+            acquire_quiet_since[core] = env.cycle;
+          end
+        end
+      end
+      if (core_rsp_valid[core] && core_rsp[core].kind == RSP_FENCE
+          && acquire_others_at[core].exists(core_rsp[core].id)) begin
+        entry.core     = core;
+        entry.accepted = acquire_accepted_at[core][core_rsp[core].id];
+        entry.latency  = env.cycle - entry.accepted;
+        entry.others   = responses_except(core) - acquire_others_at[core][core_rsp[core].id];
+        entry.gap      = acquire_quiet_longest[core];
+        if (env.cycle - acquire_quiet_since[core] > entry.gap) begin
+          entry.gap = env.cycle - acquire_quiet_since[core];
+        end
+        entry.fills = 0;
+        for (int slice = 0; slice < SLICES; slice++) begin
+          if (acquire_fills[slice] - acquire_fills_at[core][core_rsp[core].id][slice] > entry.fills)
+              begin
+            entry.fills = acquire_fills[slice] - acquire_fills_at[core][core_rsp[core].id][slice];
+          end
+        end
+        acquire_log.push_back(entry);
+        acquire_others_at[core].delete(core_rsp[core].id);
+        acquire_accepted_at[core].delete(core_rsp[core].id);
+        acquire_fills_at[core].delete(core_rsp[core].id);
+      end
+      if (core_req_valid[core] && core_req_ready[core] && core_req[core].op == OP_FENCE
+          && core_req[core].scope == SCOPE_SYS
+          && core_req[core].fence inside {FENCE_ACQ, FENCE_ACQREL}) begin
+        acquire_others_at[core][core_req[core].id]   = responses_except(core);
+        acquire_accepted_at[core][core_req[core].id] = env.cycle;
+        for (int slice = 0; slice < SLICES; slice++) begin
+          acquire_fills_at[core][core_req[core].id][slice] = acquire_fills[slice];
+        end
+        acquire_quiet_since[core]   = env.cycle;
+        acquire_quiet_longest[core] = 0;
+      end
+    end
+  end
+end
+
+// Longest acceptance-to-answer time of a system acquire at the top level.
+// The slice reaches the serving advance within L2_SETS + 8 cycles of taking
+// the acquire into P1, plus one per fill and stall, and answers within CORES
+// cycles. The margin covers the acquiring core, the crossbar both ways and
+// the requests ahead of the acquire in the ingress, which no rule bounds.
+localparam int unsigned AcquirePathMargin = 256;
+
+function automatic int acquire_bound(kd_tb_acquire_t entry);
+  return int'(L2_SETS) + 8 + int'(CORES) + int'(AcquirePathMargin) + int'(entry.fills);
+endfunction
+
+// Longest time in which the other cores may see no response while an
+// acquire is parked. Only the urgent scrub pass (L2_SETS ops above core
+// requests) and the write-back hold (11 cycles) may hold their requests.
+localparam int unsigned QuietMargin = 96;
+
+function automatic int quiet_bound(kd_tb_acquire_t entry);
+  return int'(L2_SETS) + 8 + 11 + int'(QuietMargin) + int'(entry.fills);
+endfunction
+
+// Age of the oldest system acquire still open, zero when none is
+function automatic int oldest_open_acquire();
+  int oldest;
+  oldest = 0;
+  foreach (acquire_accepted_at[core]) begin
+    foreach (acquire_accepted_at[core][id]) begin
+      if (env.cycle - acquire_accepted_at[core][id] > oldest) begin
+        oldest = env.cycle - acquire_accepted_at[core][id];
+      end
+    end
+  end
+  return oldest;
+endfunction
+
+function automatic kd_tb_acquire_t last_acquire_of(int unsigned core);
+  for (int position = acquire_log.size() - 1; position >= 0; position--) begin
+    if (acquire_log[position].core == core) begin
+      return acquire_log[position];
+    end
+  end
+  env.fail($sformatf("no system acquire of core %0d was answered", core));
+  return acquire_log[0];
+endfunction
+
+task automatic read_advances(output longint unsigned counts[SLICES]);
+  for (int unsigned slice = 0; slice < SLICES; slice++) begin
+    counter_read(CSR_SLICE_BASE + APB_ADDR_W'(slice) * CSR_SLICE_STRIDE + AdvancesOffset,
+                 counts[slice]);
+  end
+endtask
+
+// A system load of a new line in every slice. Each miss brings a fill
+// through P3, which sets the stamp flag, so the next acquire must advance.
+task automatic stamp_slices(int unsigned core, int unsigned number);
+  kd_tb_record_stream record;
+  kd_tb_op_t          ops   [$];
+  for (int unsigned slice = 0; slice < SLICES; slice++) begin
+    ops.push_back(load_op(acquire_line(number * SLICES + slice), SCOPE_SYS));
+  end
+  run_on(core, ops, record);
+endtask
+
+// One line in each of the first sets of every slice, so that no two share
+// a set and none is evicted while they are loaded in turn
+function automatic void resident_lines(int unsigned per_slice, longint unsigned tag,
+                                       ref line_addr_t lines[$]);
+  for (int unsigned slice = 0; slice < SLICES; slice++) begin
+    for (int unsigned set = 0; set < per_slice; set++) begin
+      lines.push_back(line_in_set(slice, set, tag));
+    end
+  end
+endfunction
+
+// Eight cores load resident lines at device scope and all acquire at one
+// kernel boundary. Nothing is stamped between the first acquire and the
+// last, so each slice must advance exactly once.
+task automatic test_acq_burst(int unsigned rounds);
+  kd_tb_random       random;
+  kd_tb_list_stream  kernels   [CORES];
+  kd_tb_keyed_stream keyed;
+  line_addr_t        pool      [$];
+  line_addr_t        stamped   [$];
+  byte_mask_t        host_masks[$];
+  line_data_t        host_data [$];
+  kd_tb_op_t         ops       [CORES] [$];
+  longint unsigned   opening    [SLICES];
+  longint unsigned   closing     [SLICES];
+  int unsigned       answered;
+  int                boundary;
+  int                waited;
+  int unsigned       first;
+  int                longest;
+
+  random = random_for(50);
+  resident_lines((L2_SETS < 64) ? L2_SETS / 2 : 64, 64'h6_1000, pool);
+  first = acquire_log.size();
+  for (int unsigned round = 0; round < rounds; round++) begin
+    stamped.delete();
+    host_masks.delete();
+    host_data.delete();
+
+    // A system line in every slice, rewritten by the host
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      stamped.push_back(acquire_line(5000 + round * SLICES + slice));
+      host_masks.push_back(random.store_mask() | byte_mask_t'(1));
+      host_data.push_back(random.line_data());
+      ops[0].push_back(load_op(stamped[slice], SCOPE_SYS));
+    end
+    set_queue(0, ops[0]);
+    ops[0].delete();
+    wait_idle("system lines");
+    foreach (stamped[position]) begin
+      host_write(stamped[position], host_masks[position], host_data[position]);
+    end
+
+    // The pool is loaded last, so every line of it hits during the burst
+    foreach (pool[position]) begin
+      ops[position%CORES].push_back(load_op(pool[position], SCOPE_DEV));
+    end
+    for (int unsigned core = 0; core < CORES; core++) begin
+      set_queue(core, ops[core]);
+      ops[core].delete();
+    end
+    wait_idle("resident pool");
+    read_advances(opening);
+
+    boundary = env.cycle + 300;
+    answered = acquire_log.size();
+    for (int unsigned core = 0; core < CORES; core++) begin
+      kernels[core]     = new(random_for(5100 + round * CORES + core), pool, SCOPE_DEV, boundary);
+      env.streams[core] = kernels[core];
+    end
+    waited = 0;
+    while (acquire_log.size() < answered + CORES) begin
+      @(negedge clk_i);
+      if (++waited > 20000) begin
+        env.fail($sformatf("%0d of %0d acquires of the burst answered", acquire_log.size() - answered,
+                           CORES));
+      end
+    end
+    repeat (100) @(negedge clk_i);
+    foreach (kernels[core]) begin
+      kernels[core].stop = 1'b1;
+    end
+    wait_idle($sformatf("burst %0d", round));
+    read_advances(closing);
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      $display("[%0d] burst %0d: slice %0d advanced %0d times", env.cycle, round, slice,
+               closing[slice] - opening[slice]);
+      expect_count($sformatf("advances of slice %0d in burst %0d", slice, round),
+                   int'(closing[slice] - opening[slice]), 1);
+    end
+
+    // Every core acquired after the host write
+    for (int unsigned core = 0; core < CORES; core++) begin
+      ops[core].delete();
+      foreach (stamped[position]) begin
+        ops[core].push_back(load_op(stamped[position], SCOPE_SYS));
+      end
+      run_keyed(core, ops[core], keyed);
+      ops[core].delete();
+      foreach (stamped[position]) begin
+        expect_line($sformatf("core %0d system load after burst %0d", core, round),
+                    stamped[position], keyed.answer(stamped[position], SCOPE_SYS), merged(
+                    kd_ref_memory::pattern(stamped[position]), host_masks[position],
+                    host_data[position]));
+      end
+    end
+  end
+
+  longest = 0;
+  for (int unsigned position = first; position < acquire_log.size(); position++) begin
+    longest = (acquire_log[position].latency > longest) ? acquire_log[position].latency : longest;
+  end
+  $display("burst acquires: %0d answered, longest %0d cycles", acquire_log.size() - first, longest);
+  require("directed checks", longint'(directed_checks),
+          longint'(rounds * (SLICES + CORES * SLICES)));
+endtask
+
+// Core 0 stamps every slice and acquires, round after round, while the other
+// cores load resident lines. Acquires that the wrap guard holds back must
+// not stop the other cores.
+task automatic test_acq_parked_stream(int unsigned wanted);
+  kd_tb_random      random;
+  kd_tb_pool_stream pools  [CORES];
+  kd_tb_acquire_t   entry;
+  int unsigned      parked;
+  int unsigned      rounds;
+  real              rate;
+  real              lowest;
+  int               longest;
+  int               widest;
+
+  if (CORES < 2) begin
+    env.fail("acq_parked_stream needs two cores");
+  end
+  random  = random_for(51);
+  parked  = 0;
+  rounds  = 0;
+  lowest  = 1.0e9;
+  longest = 0;
+  widest  = 0;
+  start_pressure(1, pools);
+  while (parked < wanted) begin
+    stamp_slices(0, 5200 + rounds);
+    system_acquire(0);
+    entry = last_acquire_of(0);
+    rounds++;
+    if (entry.latency > int'(ParkedLatency)) begin
+      parked++;
+      rate = real'(entry.others) / real'(entry.latency);
+      $display("[%0d] acquire held %0d cycles in round %0d: other cores completed %0d (%0.2f per cycle), longest gap %0d cycles, %0d fills",
+               env.cycle, entry.latency, rounds, entry.others, rate, entry.gap, entry.fills);
+      lowest  = (rate < lowest) ? rate : lowest;
+      longest = (entry.latency > longest) ? entry.latency : longest;
+      widest  = (entry.gap > widest) ? entry.gap : widest;
+      if (entry.gap > quiet_bound(entry)) begin
+        env.fail($sformatf("other cores saw no response for %0d cycles while an acquire was held, above %0d",
+                           entry.gap, quiet_bound(entry)));
+      end
+      if (entry.latency > acquire_bound(entry)) begin
+        env.fail($sformatf("held acquire answered after %0d cycles, above %0d", entry.latency,
+                           acquire_bound(entry)));
+      end
+    end
+    if (rounds > ParkRoundLimit) begin
+      env.fail($sformatf("only %0d of %0d acquires held by the guard in %0d rounds", parked, wanted,
+                         rounds));
+    end
+  end
+  stop_pressure(1, pools);
+  $display("held acquires: %0d in %0d rounds, longest %0d cycles, lowest rate of the other cores %0.2f per cycle, longest gap %0d cycles",
+           parked, rounds, longest, lowest, widest);
+endtask
+
+// Core 0 stamps and acquires until an acquire stays open past the parked
+// latency, and fails when the guard never closes.
+task automatic park_an_acquire(int unsigned number);
+  kd_tb_stream stream;
+  int          waited;
+  stream = new();
+  for (int unsigned round = 0; round < ParkRoundLimit; round++) begin
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      stream.queue.push_back(load_op(acquire_line((number + round) * SLICES + slice), SCOPE_SYS));
+    end
+    stream.queue.push_back(fence_op(FENCE_ACQ, SCOPE_SYS));
+  end
+  env.streams[0] = stream;
+  waited = 0;
+  while (oldest_open_acquire() <= int'(ParkedLatency)) begin
+    @(negedge clk_i);
+    if (core_quiet(0)) begin
+      env.fail($sformatf("no acquire held by the guard in %0d rounds", ParkRoundLimit));
+    end
+  end
+  stream.queue.delete();
+endtask
+
+// Reset while acquires of several cores are held by the wrap guard. Every
+// core has a load, an acquire and a load waiting, taken in the first cycle
+// of ready after reset.
+task automatic test_acq_reset_parked(int unsigned rounds);
+  kd_tb_random      random;
+  kd_tb_pool_stream pools  [CORES];
+  line_addr_t       lines  [$];
+  longint unsigned  counts [SLICES];
+  int unsigned      open_at_reset;
+  int unsigned      pressure_core;
+
+  random        = random_for(52);
+  pressure_core = (CORES > 4) ? 4 : 1;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    lines.delete();
+    for (int unsigned line = 0; line < 4; line++) begin
+      lines.push_back(acquire_line(5400 + round * 100 + line));
+    end
+    if (pressure_core < CORES) begin
+      start_pressure(pressure_core, pools);
+    end
+    park_an_acquire(5500 + round * 400);
+
+    // More cores acquire behind the held one
+    for (int unsigned core = 1; core < pressure_core; core++) begin
+      set_queue(core, '{fence_op(FENCE_ACQ, SCOPE_SYS)});
+    end
+    repeat (8 + random.below(ParkedLatency / 4)) @(negedge clk_i);
+    open_at_reset = acquires_open();
+    $display("[%0d] reset with %0d system acquires open, the oldest for %0d cycles", env.cycle,
+             open_at_reset, oldest_open_acquire());
+    if (open_at_reset == 0) begin
+      env.fail("the held acquires were answered before the reset");
+    end
+    env.hold_in_reset = 1'b1;
+    present_through_reset(lines);
+    apply_reset();
+    env.hold_in_reset = 1'b0;
+    settle();
+
+    // Counters restart at reset. Each core has made one acquire since.
+    read_advances(counts);
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      $display("[%0d] slice %0d advanced %0d times since the reset", env.cycle, slice,
+               counts[slice]);
+      if (counts[slice] > CORES) begin
+        env.fail($sformatf("slice %0d counts %0d advances after %0d acquires since reset", slice,
+                           counts[slice], CORES));
+      end
+    end
+    epoch_rounds(EpochSpan + 2, 5400 + round * 100 + 50);
+  end
+  require("directed checks", longint'(directed_checks), longint'(rounds * (EpochSpan + 2)));
+endtask
+
+// Evicting stores from the given cores over the sets of the given lines
+function automatic void start_evictors(int unsigned first_core, int unsigned last_core,
+                                       line_addr_t lines[$], int start, int unsigned gap,
+                                       ref kd_tb_evictor_stream evictors[CORES]);
+  bit listed[int unsigned];
+  for (int unsigned core = first_core; core <= last_core; core++) begin
+    evictors[core] = new(random_for(5600 + core), EvictorTagBase + 64'(core) * 64'h1_0000, start,
+                         gap);
+    listed.delete();
+    foreach (lines[position]) begin
+      if (!listed.exists(slice_of_line(lines[position]) * L2_SETS + set_of_line(lines[position])))
+          begin
+        listed[slice_of_line(lines[position])*L2_SETS+set_of_line(lines[position])] = 1'b1;
+        evictors[core].add_set(slice_of_line(lines[position]), set_of_line(lines[position]));
+      end
+    end
+    env.streams[core] = evictors[core];
+  end
+endfunction
+
+task automatic stop_evictors(int unsigned first_core, int unsigned last_core,
+                             ref kd_tb_evictor_stream evictors[CORES]);
+  for (int unsigned core = first_core; core <= last_core; core++) begin
+    evictors[core].stop = 1'b1;
+  end
+endtask
+
+// Review row 19. The host rewrites bytes of fresh, full, dirty S lines
+// while the guard holds an acquire back, and the other cores evict those
+// lines as the guard opens. A victim whose write-back entry stayed current
+// across the advance would be forwarded to the system loads that follow.
+task automatic test_acq_guard_victims(int unsigned wanted);
+  kd_tb_random         random;
+  kd_tb_pool_stream    pools     [CORES];
+  kd_tb_evictor_stream evictors  [CORES];
+  kd_tb_keyed_stream   keyed;
+  kd_tb_record_stream  record;
+  kd_tb_acquire_t      entry;
+  line_addr_t          lines     [$];
+  line_data_t          gpu_data  [$];
+  line_data_t          host_data [$];
+  kd_tb_op_t           ops       [$];
+  longint unsigned     counts    [SLICES];
+  byte_mask_t          host_mask;
+  int unsigned         parked;
+  int unsigned         rounds;
+  int unsigned         near;
+  int unsigned         gaps      [4] = '{0, 2, 6, 12};
+
+  if (CORES < 8) begin
+    env.fail("acq_guard_victims needs eight cores");
+  end
+  random    = random_for(53);
+  host_mask = byte_mask_t'(1) << 8;
+  parked    = 0;
+  rounds    = 0;
+  while (parked < wanted) begin
+    if (rounds >= 2 * wanted) begin
+      env.fail($sformatf("the guard held the acquire in %0d of %0d rounds", parked, rounds));
+    end
+
+    // From reset the epoch and the floor are both 0, and pressure on every
+    // other core keeps the first scrub pass running through the advances
+    apply_reset();
+    start_pressure(1, pools);
+    for (int unsigned count = 0; count + 1 < EpochSpan; count++) begin
+      stamp_slices(0, 5700 + rounds * 32 + count);
+      system_acquire(0);
+    end
+    read_advances(counts);
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      expect_count($sformatf("advances of slice %0d before the held acquire", slice),
+                   int'(counts[slice]), int'(EpochSpan) - 1);
+    end
+
+    // Full, dirty S lines in two sets of every slice, stamped in the last
+    // epoch before the guard
+    lines.delete();
+    gpu_data.delete();
+    host_data.delete();
+    ops.delete();
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      for (int unsigned way = 0; way < 2 * L2_WAYS; way++) begin
+        lines.push_back(line_in_set(slice, 40 + rounds * 2 + way % 2, 64'h6_2000 + 64'(rounds * 64 + way)));
+      end
+    end
+    foreach (lines[position]) begin
+      ops.push_back(load_op(lines[position], SCOPE_SYS));
+    end
+    foreach (lines[position]) begin
+      gpu_data.push_back(random.line_data());
+      host_data.push_back(random.line_data());
+      ops.push_back(store_op(lines[position], SCOPE_SYS, byte_mask_t'(1), gpu_data[position]));
+    end
+    run_on(0, ops, record);
+    foreach (lines[position]) begin
+      host_write(lines[position], host_mask, host_data[position]);
+    end
+
+    // Writes answer late, so evicted entries stay in the write-back buffer
+    memory_latency(400);
+    for (int unsigned core = 1; core < 4; core++) begin
+      pools[core].stop = 1'b1;
+    end
+    // Every other round a release drains the same lines as the guard opens
+    if (rounds % 2 == 1) begin
+      pools[4].stop = 1'b1;
+    end
+    repeat (40) @(negedge clk_i);
+    start_evictors(1, 3, lines, env.cycle + 4 + 12 * (rounds % 3), gaps[rounds%4], evictors);
+    if (rounds % 2 == 1) begin
+      set_queue(4, '{fence_op(FENCE_REL, SCOPE_SYS)});
+    end
+    system_acquire(0);
+    entry = last_acquire_of(0);
+    stop_evictors(1, 3, evictors);
+    memory_latency(NormalLatency);
+    rounds++;
+    near = 0;
+    foreach (lines[position]) begin
+      near += acquire_aw_cycle.exists(lines[position])
+          && acquire_aw_cycle[lines[position]] > entry.accepted + entry.latency - 80
+          && acquire_aw_cycle[lines[position]] <= entry.accepted + entry.latency;
+    end
+    $display("[%0d] round %0d: acquire answered after %0d cycles, evictor gap %0d, %0s, %0d stores, %0d prepared lines written in the last 80 cycles",
+             env.cycle, rounds, entry.latency, gaps[(rounds-1)%4],
+             ((rounds - 1) % 2 == 1) ? "release drain" : "no release",
+             evictors[1].count + evictors[2].count + evictors[3].count, near);
+    parked += entry.latency > int'(ParkedLatency);
+
+    // The acquiring core reads every line back at system scope
+    ops.delete();
+    foreach (lines[position]) begin
+      ops.push_back(load_op(lines[position], SCOPE_SYS));
+    end
+    run_keyed(0, ops, keyed);
+    foreach (lines[position]) begin
+      expect_line($sformatf("system load after the held acquire, round %0d", rounds),
+                  lines[position], keyed.answer(lines[position], SCOPE_SYS), merged(
+                  merged(kd_ref_memory::pattern(lines[position]), byte_mask_t'(1),
+                         gpu_data[position]), host_mask, host_data[position]));
+    end
+    stop_pressure(4, pools);
+    settle();
+  end
+  require("rounds with the acquire held", longint'(parked), longint'(wanted));
+endtask
+
+// Review row 20. Three cores stream evicting stores while a fourth makes
+// system acquires. Every acquire must be answered within the stated wait.
+task automatic test_acq_evict_stream(int unsigned count);
+  kd_tb_random         random;
+  kd_tb_evictor_stream evictors [CORES];
+  kd_tb_acquire_t      entry;
+  line_addr_t          targets  [$];
+  int                  longest;
+  longint              total;
+  int unsigned         evicted;
+
+  if (CORES < 4) begin
+    env.fail("acq_evict_stream needs four cores");
+  end
+  random = random_for(54);
+  for (int unsigned slice = 0; slice < SLICES; slice++) begin
+    for (int unsigned set = 0; set < 4; set++) begin
+      targets.push_back(line_in_set(slice, 100 + set, 64'h6_3000));
+    end
+  end
+  start_evictors(1, 3, targets, env.cycle + 2, 0, evictors);
+  repeat (600) @(negedge clk_i);
+
+  longest = 0;
+  total   = 0;
+  for (int unsigned round = 0; round < count; round++) begin
+    stamp_slices(0, 6000 + round);
+    acquire_within(0, 4 * (L2_SETS + AcquirePathMargin));
+    entry = last_acquire_of(0);
+    total += entry.latency;
+    longest = (entry.latency > longest) ? entry.latency : longest;
+    if (entry.latency > acquire_bound(entry)) begin
+      env.fail($sformatf("acquire %0d answered after %0d cycles under evicting stores, above %0d",
+                         round, entry.latency, acquire_bound(entry)));
+    end
+  end
+  evicted = evictors[1].count + evictors[2].count + evictors[3].count;
+  stop_evictors(1, 3, evictors);
+  settle();
+  $display("acquires under evicting stores: %0d, average %0.1f cycles, longest %0d (bound %0d without fills), %0d stores",
+           count, real'(total) / real'(count), longest, int'(L2_SETS) + 8 + int'(CORES)
+           + int'(AcquirePathMargin), evicted);
+  require("evicting stores", longint'(evicted), longint'(count * 20));
+endtask
+
+// A system acquire that must be answered within the limit, while other
+// cores may keep the block busy
+task automatic acquire_within(int unsigned core, int unsigned limit);
+  kd_tb_record_stream record;
+  int                 waited;
+  record            = new();
+  record.queue      = '{fence_op(FENCE_ACQ, SCOPE_SYS)};
+  env.streams[core] = record;
+  waited            = 0;
+  do begin
+    @(negedge clk_i);
+    if (++waited > int'(limit)) begin
+      env.fail($sformatf("core %0d system acquire not answered within %0d cycles", core, limit));
+    end
+  end while (!core_quiet(
+      core
+  ));
+endtask
+
+// Review row 21. Core 0 misses on a line at system scope and the host
+// rewrites it once the read is out. Core 1 acquires with the stamp flag of
+// the line's slice clear, at every cycle from well before the fill to well
+// after it. Before the fill passes P3 the acquire clears the current bits
+// without an advance, and after it the acquire advances. Either way a
+// system load behind the acquire must see the host's bytes.
+task automatic test_acq_noadvance_sweep(int unsigned span);
+  kd_tb_random       random;
+  kd_tb_timed_stream loader;
+  kd_tb_timed_stream acquirer;
+  line_addr_t        line;
+  line_data_t        seen;
+  line_data_t        expected;
+  byte_mask_t        host_mask;
+  line_data_t        host_data;
+  longint unsigned   opening    [SLICES];
+  longint unsigned   closing     [SLICES];
+  int                fill_delay;
+  int                start;
+  int                offset;
+  int unsigned       number;
+  int unsigned       slice;
+  int unsigned       without;
+  int unsigned       with_advance;
+  int                last_without;
+  int                first_with;
+  int unsigned       steps;
+
+  if (CORES < 2) begin
+    env.fail("acq_noadvance_sweep needs two cores");
+  end
+  random       = random_for(55);
+  number       = 6200;
+  without      = 0;
+  with_advance = 0;
+  last_without = -1000;
+  first_with   = 1000;
+  steps        = 0;
+
+  // Load acceptance to first read beat on an idle block
+  line   = acquire_line(number++);
+  loader = new();
+  loader.add(load_op(line, SCOPE_SYS), env.cycle + 2);
+  env.streams[0] = loader;
+  settle();
+  fill_delay = directed_first_beat[line] - directed_load_taken[line];
+  $display("[%0d] first read beat %0d cycles after the load", env.cycle, fill_delay);
+
+  for (int step = -int'(span); step <= int'(span); step++) begin
+    line      = acquire_line(number++);
+    slice     = slice_of_line(line);
+    host_mask = random.store_mask() | byte_mask_t'(1);
+    host_data = random.line_data();
+    expected  = merged(kd_ref_memory::pattern(line), host_mask, host_data);
+
+    // The advance of this acquire clears every stamp flag
+    system_acquire(1);
+    read_advances(opening);
+
+    start    = env.cycle + 2;
+    loader   = new();
+    acquirer = new();
+    loader.add(load_op(line, SCOPE_SYS), start);
+    acquirer.add(fence_op(FENCE_ACQ, SCOPE_SYS), start + fill_delay + step);
+    env.streams[0] = loader;
+    wait_read(line, 0);
+    host_write(line, host_mask, host_data);
+    if (env.cycle >= start + fill_delay + step) begin
+      env.fail($sformatf("step %0d: the acquire would be accepted before the host write", step));
+    end
+    env.streams[1] = acquirer;
+    settle();
+    read_advances(closing);
+    offset = acquire_last_answer - directed_first_beat[line];
+    steps++;
+    if (closing[slice] == opening[slice]) begin
+      without++;
+      last_without = (step > last_without) ? step : last_without;
+    end else begin
+      with_advance++;
+      first_with = (step < first_with) ? step : first_with;
+    end
+    $display("[%0d] step %0d: acquire answered %0d cycles after the first read beat, %0d advances",
+             env.cycle, step, offset, closing[slice] - opening[slice]);
+
+    system_load(1, line, seen);
+    expect_line($sformatf("system load after the acquire at step %0d", step), line, seen, expected);
+  end
+  $display("no-advance acquires at %0d steps up to step %0d, advancing acquires at %0d steps from step %0d",
+           without, last_without, with_advance, first_with);
+  require("steps with a no-advance acquire", longint'(without), longint'(span / 2));
+  require("steps with an advancing acquire", longint'(with_advance), longint'(span / 4));
+  require("directed checks", longint'(directed_checks), longint'(steps));
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 
@@ -1252,6 +2075,12 @@ task automatic run_acquire_test(string name, output bit found);
     "epoch_fill_p4":          test_epoch_fill_p4(24);
     "reset_mid_scrub":        test_reset_mid_scrub(2);
     "reset_mid_acquire":      test_reset_mid_acquire(2);
+    "acq_burst":              test_acq_burst(3);
+    "acq_parked_stream":      test_acq_parked_stream(3);
+    "acq_reset_parked":       test_acq_reset_parked(2);
+    "acq_guard_victims":      test_acq_guard_victims(4);
+    "acq_evict_stream":       test_acq_evict_stream(24);
+    "acq_noadvance_sweep":    test_acq_noadvance_sweep(24);
     "scope_load_bypass":      test_scope_load_bypass(4);
     default:                  found = 1'b0;
   endcase
