@@ -1624,6 +1624,9 @@ task automatic test_acq_parked_stream(int unsigned wanted);
   real              lowest;
   int               longest;
   int               widest;
+  longint           baseline_start;
+  real              baseline;
+  real              floor;
 
   if (CORES < 2) begin
     env.fail("acq_parked_stream needs two cores");
@@ -1635,6 +1638,11 @@ task automatic test_acq_parked_stream(int unsigned wanted);
   longest = 0;
   widest  = 0;
   start_pressure(1, pools);
+  baseline_start = responses_except(0);
+  repeat (1000) @(negedge clk_i);
+  baseline = real'(responses_except(0) - baseline_start) / 1000.0;
+  $display("[%0d] other cores complete %0.2f requests per cycle with no acquire open", env.cycle,
+           baseline);
   while (parked < wanted) begin
     stamp_slices(0, 5200 + rounds);
     system_acquire(0);
@@ -1648,6 +1656,12 @@ task automatic test_acq_parked_stream(int unsigned wanted);
       lowest  = (rate < lowest) ? rate : lowest;
       longest = (entry.latency > longest) ? entry.latency : longest;
       widest  = (entry.gap > widest) ? entry.gap : widest;
+      // Outside the urgent pass and the hold the other cores keep their rate
+      floor = 0.5 * baseline * real'(entry.latency - quiet_bound(entry));
+      if (real'(entry.others) < floor) begin
+        env.fail($sformatf("other cores completed %0d requests in %0d cycles of a held acquire, below %0.0f",
+                           entry.others, entry.latency, floor));
+      end
       if (entry.gap > quiet_bound(entry)) begin
         env.fail($sformatf("other cores saw no response for %0d cycles while an acquire was held, above %0d",
                            entry.gap, quiet_bound(entry)));
