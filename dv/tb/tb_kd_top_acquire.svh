@@ -1725,18 +1725,28 @@ task automatic test_acq_reset_parked(int unsigned rounds);
     if (pressure_core < CORES) begin
       start_pressure(pressure_core, pools);
     end
-    park_an_acquire(5500 + round * 400);
-
-    // More cores acquire behind the held one
-    for (int unsigned core = 1; core < pressure_core; core++) begin
-      set_queue(core, '{fence_op(FENCE_ACQ, SCOPE_SYS)});
+    // More cores acquire behind the held one. A pass that ends first
+    // answers them all, and the attempt is made again.
+    open_at_reset = 0;
+    for (int unsigned attempt = 0; attempt < 4 && open_at_reset == 0; attempt++) begin
+      park_an_acquire(5500 + round * 1000 + attempt * 250);
+      for (int unsigned core = 1; core < pressure_core; core++) begin
+        set_queue(core, '{fence_op(FENCE_ACQ, SCOPE_SYS)});
+      end
+      repeat (8 + random.below(ParkedLatency / 4)) @(negedge clk_i);
+      open_at_reset = acquires_open();
+      if (open_at_reset == 0) begin
+        do begin
+          @(negedge clk_i);
+        end while (!core_quiet(
+            0
+        ));
+      end
     end
-    repeat (8 + random.below(ParkedLatency / 4)) @(negedge clk_i);
-    open_at_reset = acquires_open();
     $display("[%0d] reset with %0d system acquires open, the oldest for %0d cycles", env.cycle,
              open_at_reset, oldest_open_acquire());
     if (open_at_reset == 0) begin
-      env.fail("the held acquires were answered before the reset");
+      env.fail("every held acquire was answered before the reset, four times");
     end
     env.hold_in_reset = 1'b1;
     present_through_reset(lines);
