@@ -1769,6 +1769,97 @@ task automatic test_acq_reset_parked(int unsigned rounds);
   require("directed checks", longint'(directed_checks), longint'(rounds * (EpochSpan + 2)));
 endtask
 
+// Acquires of four cores meet the closed guard together. One delayed
+// advance must answer them all, and each core must then see the host's
+// bytes of a line that was filled before the acquires.
+task automatic test_acq_parked_share(int unsigned rounds);
+  kd_tb_random       random;
+  kd_tb_pool_stream  pools     [CORES];
+  kd_tb_keyed_stream keyed;
+  kd_tb_acquire_t    entry;
+  line_addr_t        line;
+  line_data_t        seen;
+  byte_mask_t        host_mask;
+  line_data_t        host_data;
+  longint unsigned   opening   [SLICES];
+  longint unsigned   closing   [SLICES];
+  int unsigned       answered;
+  int                waited;
+  int                spread;
+  int unsigned       opened;
+  int unsigned       shared;
+
+  if (CORES < 8) begin
+    env.fail("acq_parked_share needs eight cores");
+  end
+  shared = 0;
+  random = random_for(56);
+  start_pressure(4, pools);
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line      = acquire_line(6500 + round);
+    host_mask = random.store_mask() | byte_mask_t'(1);
+    host_data = random.line_data();
+    for (int unsigned core = 0; core < 4; core++) begin
+      system_load(core, line, seen);
+    end
+    host_write(line, host_mask, host_data);
+
+    // The counters are read while the acquire is still held
+    opened = 0;
+    for (int unsigned attempt = 0; attempt < 4 && opened == 0; attempt++) begin
+      park_an_acquire(6600 + round * 1000 + attempt * 250);
+      read_advances(opening);
+      opened = acquires_open();
+      if (opened == 0) begin
+        settle();
+      end
+    end
+    if (opened == 0) begin
+      env.fail("the held acquire was answered before the counters were read, four times");
+    end
+    answered = acquire_log.size();
+    for (int unsigned core = 1; core < 4; core++) begin
+      set_queue(core, '{fence_op(FENCE_ACQ, SCOPE_SYS)});
+    end
+    waited = 0;
+    while (acquires_open() != 0) begin
+      @(negedge clk_i);
+      if (++waited > 4 * int'(L2_SETS + AcquirePathMargin)) begin
+        env.fail($sformatf("%0d acquires still open %0d cycles after the guard held one",
+                           acquires_open(), waited));
+      end
+    end
+    spread = 0;
+    for (int unsigned position = answered; position < acquire_log.size(); position++) begin
+      entry = acquire_log[position];
+      if (entry.accepted + entry.latency - (acquire_log[answered].accepted
+                                            + acquire_log[answered].latency) > spread) begin
+        spread = entry.accepted + entry.latency - (acquire_log[answered].accepted
+                                                   + acquire_log[answered].latency);
+      end
+    end
+    read_advances(closing);
+    $display("[%0d] round %0d: %0d acquires answered within %0d cycles of the first", env.cycle,
+             round, acquire_log.size() - answered, spread);
+    shared += spread <= 16;
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      expect_count($sformatf("advances of slice %0d for the held acquires, round %0d", slice,
+                             round), int'(closing[slice] - opening[slice]), 1);
+    end
+    expect_count("acquires answered after the held one", int'(acquire_log.size() - answered), 4);
+
+    for (int unsigned core = 0; core < 4; core++) begin
+      run_keyed(core, '{load_op(line, SCOPE_SYS)}, keyed);
+      expect_line($sformatf("core %0d system load after the shared advance", core), line,
+                  keyed.answer(line, SCOPE_SYS), merged(kd_ref_memory::pattern(line), host_mask,
+                                                        host_data));
+    end
+  end
+  stop_pressure(4, pools);
+  require("rounds answered by one advance together", longint'(shared), 1);
+  require("directed checks", longint'(directed_checks), longint'(rounds * (SLICES + 5)));
+endtask
+
 // Evicting stores from the given cores over the sets of the given lines
 function automatic void start_evictors(int unsigned first_core, int unsigned last_core,
                                        line_addr_t lines[$], int start, int unsigned gap,
@@ -1919,19 +2010,27 @@ endtask
 
 // Review row 20. Three cores stream evicting stores while a fourth makes
 // system acquires. Every acquire must be answered within the stated wait.
-task automatic test_acq_evict_stream(int unsigned count);
+// With pressure, loads from the remaining cores starve the scrubber so that
+// the guard closes and some acquires wait on it under the stores.
+task automatic test_acq_evict_stream(int unsigned count, bit pressure);
   kd_tb_random         random;
   kd_tb_evictor_stream evictors [CORES];
+  kd_tb_pool_stream    pools    [CORES];
   kd_tb_acquire_t      entry;
   line_addr_t          targets  [$];
   int                  longest;
   longint              total;
   int unsigned         evicted;
+  int unsigned         held;
 
-  if (CORES < 4) begin
-    env.fail("acq_evict_stream needs four cores");
+  if (CORES < 4 || (pressure && CORES < 8)) begin
+    env.fail("acq_evict_stream needs four cores, and eight with pressure");
   end
   random = random_for(54);
+  held   = 0;
+  if (pressure) begin
+    start_pressure(4, pools);
+  end
   for (int unsigned slice = 0; slice < SLICES; slice++) begin
     for (int unsigned set = 0; set < 4; set++) begin
       targets.push_back(line_in_set(slice, 100 + set, 64'h6_3000));
@@ -1948,6 +2047,7 @@ task automatic test_acq_evict_stream(int unsigned count);
     entry = last_acquire_of(0);
     total += entry.latency;
     longest = (entry.latency > longest) ? entry.latency : longest;
+    held += entry.latency > int'(ParkedLatency);
     if (entry.latency > acquire_bound(entry)) begin
       env.fail($sformatf("acquire %0d answered after %0d cycles under evicting stores, above %0d",
                          round, entry.latency, acquire_bound(entry)));
@@ -1955,11 +2055,17 @@ task automatic test_acq_evict_stream(int unsigned count);
   end
   evicted = evictors[1].count + evictors[2].count + evictors[3].count;
   stop_evictors(1, 3, evictors);
+  if (pressure) begin
+    stop_pressure(4, pools);
+  end
   settle();
-  $display("acquires under evicting stores: %0d, average %0.1f cycles, longest %0d (bound %0d without fills), %0d stores",
+  $display("acquires under evicting stores: %0d, average %0.1f cycles, longest %0d (bound %0d without fills), %0d held on the guard, %0d stores",
            count, real'(total) / real'(count), longest, int'(L2_SETS) + 8 + int'(CORES)
-           + int'(AcquirePathMargin), evicted);
+           + int'(AcquirePathMargin), held, evicted);
   require("evicting stores", longint'(evicted), longint'(count * 20));
+  if (pressure) begin
+    require("acquires held on the guard", longint'(held), 1);
+  end
 endtask
 
 // A system acquire that must be answered within the limit, while other
@@ -2103,7 +2209,9 @@ task automatic run_acquire_test(string name, output bit found);
     "acq_parked_stream":      test_acq_parked_stream(3);
     "acq_reset_parked":       test_acq_reset_parked(2);
     "acq_guard_victims":      test_acq_guard_victims(4);
-    "acq_evict_stream":       test_acq_evict_stream(24);
+    "acq_evict_stream":       test_acq_evict_stream(24, 1'b0);
+    "acq_evict_stream_guard": test_acq_evict_stream(40, 1'b1);
+    "acq_parked_share":       test_acq_parked_share(3);
     "acq_noadvance_sweep":    test_acq_noadvance_sweep(24);
     "scope_load_bypass":      test_scope_load_bypass(4);
     default:                  found = 1'b0;
