@@ -542,6 +542,8 @@ task automatic test_epoch_wrap_lag(int unsigned rounds);
   loads_before    = env.loads_checked;
   started         = env.cycle;
   for (int unsigned round = 0; round < rounds; round++) begin
+    // An acquire advances only a slice with a fill since its last advance
+    stamp_slices(0, 7000 + round);
     system_acquire(0);
     system_load(0, lines[round], seen);
     if (round >= EpochSpan) begin
