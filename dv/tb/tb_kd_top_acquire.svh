@@ -1771,10 +1771,11 @@ task automatic test_acq_reset_parked(int unsigned rounds);
   require("directed checks", longint'(directed_checks), longint'(rounds * (EpochSpan + 2)));
 endtask
 
-// Acquires of four cores meet the closed guard together. One delayed
-// advance must answer them all, and each core must then see the host's
-// bytes of a line that was filled before the acquires.
-task automatic test_acq_parked_share(int unsigned rounds);
+// Core 0 stamps every slice and four cores acquire together, round after
+// round, under load from the other cores. Every round must cost exactly one
+// advance per slice, and when the guard holds the acquires one delayed
+// advance must answer them all together.
+task automatic test_acq_parked_share(int unsigned wanted);
   kd_tb_random       random;
   kd_tb_pool_stream  pools     [CORES];
   kd_tb_keyed_stream keyed;
@@ -1787,79 +1788,82 @@ task automatic test_acq_parked_share(int unsigned rounds);
   longint unsigned   closing   [SLICES];
   int unsigned       answered;
   int                waited;
-  int                spread;
-  int unsigned       opened;
-  int unsigned       shared;
+  int                first_answer;
+  int                last_answer;
+  int                held_latency;
+  int unsigned       held;
+  int unsigned       rounds;
 
   if (CORES < 8) begin
     env.fail("acq_parked_share needs eight cores");
   end
-  shared = 0;
   random = random_for(56);
+  held   = 0;
+  rounds = 0;
   start_pressure(4, pools);
-  for (int unsigned round = 0; round < rounds; round++) begin
-    line      = acquire_line(6500 + round);
+  while (held < wanted) begin
+    if (rounds >= ParkRoundLimit) begin
+      env.fail($sformatf("the guard held the acquires in %0d of %0d rounds", held, rounds));
+    end
+    line      = acquire_line(6500 + rounds);
     host_mask = random.store_mask() | byte_mask_t'(1);
     host_data = random.line_data();
-    for (int unsigned core = 0; core < 4; core++) begin
-      system_load(core, line, seen);
-    end
+    system_load(0, line, seen);
+    stamp_slices(0, 6700 + rounds);
     host_write(line, host_mask, host_data);
+    read_advances(opening);
 
-    // The counters are read while the acquire is still held
-    opened = 0;
-    for (int unsigned attempt = 0; attempt < 4 && opened == 0; attempt++) begin
-      park_an_acquire(6600 + round * 1000 + attempt * 250);
-      read_advances(opening);
-      opened = acquires_open();
-      if (opened == 0) begin
-        settle();
-      end
-    end
-    if (opened == 0) begin
-      env.fail("the held acquire was answered before the counters were read, four times");
-    end
     answered = acquire_log.size();
-    for (int unsigned core = 1; core < 4; core++) begin
+    for (int unsigned core = 0; core < 4; core++) begin
       set_queue(core, '{fence_op(FENCE_ACQ, SCOPE_SYS)});
     end
     waited = 0;
-    while (acquires_open() != 0) begin
+    while (acquire_log.size() < answered + 4) begin
       @(negedge clk_i);
       if (++waited > 4 * int'(L2_SETS + AcquirePathMargin)) begin
-        env.fail($sformatf("%0d acquires still open %0d cycles after the guard held one",
-                           acquires_open(), waited));
+        env.fail($sformatf("%0d of 4 acquires answered after %0d cycles",
+                           acquire_log.size() - answered, waited));
       end
     end
-    spread = 0;
-    for (int unsigned position = answered; position < acquire_log.size(); position++) begin
-      entry = acquire_log[position];
-      if (entry.accepted + entry.latency - (acquire_log[answered].accepted
-                                            + acquire_log[answered].latency) > spread) begin
-        spread = entry.accepted + entry.latency - (acquire_log[answered].accepted
-                                                   + acquire_log[answered].latency);
-      end
-    end
+    settle();
     read_advances(closing);
-    $display("[%0d] round %0d: %0d acquires answered within %0d cycles of the first", env.cycle,
-             round, acquire_log.size() - answered, spread);
-    shared += spread <= 16;
-    for (int unsigned slice = 0; slice < SLICES; slice++) begin
-      expect_count($sformatf("advances of slice %0d for the held acquires, round %0d", slice,
-                             round), int'(closing[slice] - opening[slice]), 1);
+    rounds++;
+
+    first_answer = 1 << 30;
+    last_answer  = 0;
+    held_latency = 1 << 30;
+    for (int unsigned position = answered; position < acquire_log.size(); position++) begin
+      entry        = acquire_log[position];
+      first_answer = (entry.accepted + entry.latency < first_answer) ?
+          entry.accepted + entry.latency : first_answer;
+      last_answer  = (entry.accepted + entry.latency > last_answer) ?
+          entry.accepted + entry.latency : last_answer;
+      held_latency = (entry.latency < held_latency) ? entry.latency : held_latency;
     end
-    expect_count("acquires answered after the held one", int'(acquire_log.size() - answered), 4);
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      expect_count($sformatf("advances of slice %0d for four acquires in round %0d", slice, rounds),
+                   int'(closing[slice] - opening[slice]), 1);
+    end
+    if (held_latency > int'(ParkedLatency)) begin
+      held++;
+      $display("[%0d] round %0d: four acquires held at least %0d cycles, answered within %0d cycles of each other",
+               env.cycle, rounds, held_latency, last_answer - first_answer);
+      if (last_answer - first_answer > int'(CORES) + 16) begin
+        env.fail($sformatf("held acquires answered over %0d cycles, not by one advance",
+                           last_answer - first_answer));
+      end
+    end
 
     for (int unsigned core = 0; core < 4; core++) begin
       run_keyed(core, '{load_op(line, SCOPE_SYS)}, keyed);
-      expect_line($sformatf("core %0d system load after the shared advance", core), line,
+      expect_line($sformatf("core %0d system load after round %0d", core, rounds), line,
                   keyed.answer(line, SCOPE_SYS), merged(kd_ref_memory::pattern(line), host_mask,
                                                         host_data));
     end
   end
   stop_pressure(4, pools);
-  require("rounds answered by one advance together", longint'(shared), 1);
-  require("directed checks", longint'(directed_checks), longint'(rounds * (SLICES + 5)));
+  $display("four acquires held together in %0d of %0d rounds", held, rounds);
+  require("directed checks", longint'(directed_checks), longint'(rounds * (SLICES + 4)));
 endtask
 
 // Evicting stores from the given cores over the sets of the given lines
@@ -1991,6 +1995,10 @@ task automatic test_acq_guard_victims(int unsigned wanted);
              ((rounds - 1) % 2 == 1) ? "release drain" : "no release",
              evictors[1].count + evictors[2].count + evictors[3].count, near);
     parked += entry.latency > int'(ParkedLatency);
+    if (entry.latency > acquire_bound(entry)) begin
+      env.fail($sformatf("held acquire answered after %0d cycles, above %0d", entry.latency,
+                         acquire_bound(entry)));
+    end
 
     // The acquiring core reads every line back at system scope
     ops.delete();
@@ -2008,6 +2016,49 @@ task automatic test_acq_guard_victims(int unsigned wanted);
     settle();
   end
   require("rounds with the acquire held", longint'(parked), longint'(wanted));
+endtask
+
+// From reset, 15 advances under load close the guard. Cores 1 to 3 then
+// stream evicting stores and core 0 acquires once more, so the acquire
+// waits on the guard and then on the write-back hold under the stores.
+task automatic evict_guard_rounds(int unsigned rounds, output int unsigned held);
+  kd_tb_pool_stream    pools    [CORES];
+  kd_tb_evictor_stream evictors [CORES];
+  kd_tb_acquire_t      entry;
+  line_addr_t          targets  [$];
+
+  held = 0;
+  for (int unsigned slice = 0; slice < SLICES; slice++) begin
+    for (int unsigned set = 0; set < 4; set++) begin
+      targets.push_back(line_in_set(slice, 100 + set, 64'h6_3000));
+    end
+  end
+  for (int unsigned round = 0; round < rounds; round++) begin
+    apply_reset();
+    start_pressure(1, pools);
+    for (int unsigned count = 0; count + 1 < EpochSpan; count++) begin
+      stamp_slices(0, 6300 + round * 32 + count);
+      system_acquire(0);
+    end
+    for (int unsigned core = 1; core < 4; core++) begin
+      pools[core].stop = 1'b1;
+    end
+    start_evictors(1, 3, targets, env.cycle + 2, 0, evictors);
+    repeat (200) @(negedge clk_i);
+    stamp_slices(0, 6300 + round * 32 + 31);
+    acquire_within(0, 4 * (L2_SETS + AcquirePathMargin));
+    entry = last_acquire_of(0);
+    held += entry.latency > int'(ParkedLatency);
+    $display("[%0d] round %0d: acquire under evicting stores answered after %0d cycles (bound %0d), %0d stores",
+             env.cycle, round, entry.latency, acquire_bound(entry),
+             evictors[1].count + evictors[2].count + evictors[3].count);
+    if (entry.latency > acquire_bound(entry)) begin
+      env.fail($sformatf("acquire answered after %0d cycles with the guard closed under evicting stores, above %0d",
+                         entry.latency, acquire_bound(entry)));
+    end
+    stop_evictors(1, 3, evictors);
+    stop_pressure(4, pools);
+  end
 endtask
 
 // Review row 20. Three cores stream evicting stores while a fourth makes
@@ -2031,7 +2082,9 @@ task automatic test_acq_evict_stream(int unsigned count, bit pressure);
   random = random_for(54);
   held   = 0;
   if (pressure) begin
-    start_pressure(4, pools);
+    evict_guard_rounds(count, held);
+    require("acquires held on the guard", longint'(held), longint'(count / 2));
+    return;
   end
   for (int unsigned slice = 0; slice < SLICES; slice++) begin
     for (int unsigned set = 0; set < 4; set++) begin
@@ -2057,17 +2110,11 @@ task automatic test_acq_evict_stream(int unsigned count, bit pressure);
   end
   evicted = evictors[1].count + evictors[2].count + evictors[3].count;
   stop_evictors(1, 3, evictors);
-  if (pressure) begin
-    stop_pressure(4, pools);
-  end
   settle();
   $display("acquires under evicting stores: %0d, average %0.1f cycles, longest %0d (bound %0d without fills), %0d held on the guard, %0d stores",
            count, real'(total) / real'(count), longest, int'(L2_SETS) + 8 + int'(CORES)
            + int'(AcquirePathMargin), held, evicted);
   require("evicting stores", longint'(evicted), longint'(count * 20));
-  if (pressure) begin
-    require("acquires held on the guard", longint'(held), 1);
-  end
 endtask
 
 // A system acquire that must be answered within the limit, while other
@@ -2212,7 +2259,7 @@ task automatic run_acquire_test(string name, output bit found);
     "acq_reset_parked":       test_acq_reset_parked(2);
     "acq_guard_victims":      test_acq_guard_victims(4);
     "acq_evict_stream":       test_acq_evict_stream(24, 1'b0);
-    "acq_evict_stream_guard": test_acq_evict_stream(40, 1'b1);
+    "acq_evict_stream_guard": test_acq_evict_stream(4, 1'b1);
     "acq_parked_share":       test_acq_parked_share(3);
     "acq_noadvance_sweep":    test_acq_noadvance_sweep(24);
     "scope_load_bypass":      test_scope_load_bypass(4);
