@@ -411,9 +411,9 @@ Priority  Source                                        Note
 3         Re-issued MSHR targets, far-atomic results
 4         Release drain and walk operations             Held under the write-back hold
 5         Core requests from the ingress FIFO
-6         Scrubber                                      Above core requests while an acquire
-                                                        is parked on the closed guard
-                                                        (section 5.9.5)
+6         Scrubber                                      Takes turns with core requests while
+                                                        an acquire is parked on the closed
+                                                        guard (section 5.9.5)
 ========  ============================================  ====================================
 
 The following table lists the stages.
@@ -441,7 +441,9 @@ that it hit, because a load that misses allocates its MSHR only in P4. A store
 to the line that followed it closely would otherwise find no MSHR, be applied
 before the fill and be answered before the load (Kaduna-L2 Protocol Models,
 section 7.7). ``kd_l2tag`` counts every op in P1 to P4 as a writer, which
-meets this rule.
+meets this rule. A system acquire and the delayed advance of section 5.9.3
+read and write no set, so they neither wait on the check nor count as
+writers.
 
 The victim is the first invalid way, or else the tree-PLRU choice among the
 unlocked ways. A way is locked while an MSHR holds it or a write-back read of
@@ -716,8 +718,10 @@ of them have retired (``done_valid_o``). The releases that the pass serves are
 then acknowledged with ``XRSP_FENCE``, one per cycle. The acknowledgements
 enter the response queue ahead of the data stage, which stalls for the cycle.
 
-A maintenance op has priority 3 (section 5.2) and passes the set-conflict
-check like any op. It is never replayed, so a way op is offered only when the
+A maintenance op has priority 4 (section 5.2) and passes the set-conflict
+check like any op. It is not taken while the write-back hold of a parked
+acquire is on (section 5.9.3), which delays a pass by at most the 11 cycles
+of that hold for each delayed advance. It is never replayed, so a way op is offered only when the
 write-back credit count is larger than the number of ops in P1 to P3
 (``ops_ahead_o``), each of which may take one credit before it. Scan ops need
 no credit. In the cycle after ``kd_l2tag`` takes a maintenance op,
@@ -764,7 +768,8 @@ invalidate.
 The slice epoch (``EPOCH_W`` bits) is held in ``kd_epoch``. A clean S line is
 fresh only while its E equals the slice epoch, so one increment of the epoch
 makes every clean S line stale at once. A system acquire (``XOP_SYS_ACQ``)
-passes the ingress and P0 to P3 like a core request and always passes P3. It
+passes the ingress and P0 to P3 like a core request, without the
+set-conflict check, and always passes P3. It
 is never replayed, so the requests behind it go on. At P3 ``kd_epoch`` serves
 it in one of the three ways that the following table gives, checked in
 order.
@@ -800,9 +805,12 @@ after it only in an S line with F set and E equal to the slice epoch, or
 through an MSHR or write-back entry whose current bit is set. Only a fill sets
 F, and it writes E in the same tag write. The stamp flag of ``kd_epoch``
 records that such a line may exist. It is set by every fill op that passes P3
-(``stamp_o`` of ``kd_l2tag``), whether or not its F will be set, and it is
-cleared by every advance. An acquire and a fill are never in P3 together, so
-the set and the clear never meet.
+and installs an S line that may be full (``stamp_o`` of ``kd_l2tag``), which
+is a fill without ``err`` for an entry that is S and whose fill is fresh for
+system scope (section 5.4). The current bit that finally decides F is read
+only at P4 and is not waited for. The flag is cleared by every advance. An
+acquire and a fill are never in P3 together, so the set and the clear never
+meet.
 
 While the flag is clear, no S line with F set holds the slice epoch. The fills
 of every earlier advance cycle took E from an epoch that has since advanced,
@@ -811,9 +819,12 @@ scrub pass has not visited. A current clear without an advance is then enough:
 every clean S line is already stale, and the current bits are all that could
 make an older read look fresh. Stores, atomics, far results, scrub ops and
 misses that allocate write E from the slice epoch only together with F clear,
-so they do not set the flag. A victim is written back full and S only when its
-line is full and fresh (section 5.5), which needs a fill since the last
-advance, so a write-back entry never needs a flag of its own.
+so they do not set the flag. A fill of a non-S line does not set it either,
+because a non-S line becomes S only through a system request, which clears F
+(section 5.1) or joins the entry first, and the set-conflict check keeps such
+a request and the fill of its line apart. A victim is written back full and S
+only when its line is full and fresh (section 5.5), which needs a fill since
+the last advance, so a write-back entry never needs a flag of its own.
 
 The flag is set at P3 and not at P4, where the fill writes its tag, so that an
 acquire right behind a fill sees it. The fill that samples its current bit one
@@ -911,13 +922,14 @@ taken during the pass. Its answer then enters the response queue at most
 ``CORES`` cycles after the advance, plus one cycle for each release
 acknowledgement sent first and each cycle in which the queue is full.
 
-=======================================================  ===================  =============
-Acquire at P3 to the advance that serves it              Cycles               Full build
-=======================================================  ===================  =============
-Answered at once (no-advance or advance)                 0                    0
-Parked with the guard open                               11                   11
-Parked with the guard closed                             ``L2_SETS`` + 8      520
-=======================================================  ===================  =============
+=======================================================  =======================  =============
+Acquire at P3 to the advance that serves it              Cycles                   Full build
+=======================================================  =======================  =============
+Answered at once (no-advance or advance)                 0                        0
+Parked with the guard open                               11                       11
+Parked with the guard closed, no core request waiting    ``L2_SETS`` + 8          520
+Parked with the guard closed, core requests waiting      2 x ``L2_SETS`` + 11     1,035
+=======================================================  =======================  =============
 
 A reset drops every parked acquire together with the rest of the slice state.
 
@@ -957,9 +969,12 @@ and the epoch, so E equals the epoch only for a line filled since the last
 advance. The guard is closed when an advance would make the epoch equal to
 the floor (modulo 2\ :sup:`EPOCH_W`). An acquire that must advance while the
 guard is closed is parked. While an acquire is parked and the guard is
-closed, ``scrub_urgent_o`` is high and scrub ops go above core requests. A
-pass that is running always began above the floor, so its end opens the
-guard. A no-advance acquire does not look at the guard.
+closed, ``scrub_urgent_o`` is high, and a scrub op goes above core requests
+in every cycle after one in which no scrub op was taken. Scrub ops and core
+requests then take turns, so the requests behind a parked acquire keep at
+least every other pipeline slot and the pass still ends. A pass that is
+running always began above the floor, so its end opens the guard. A
+no-advance acquire does not look at the guard.
 
 After reset the epoch and the floor are both 0, so 2\ :sup:`EPOCH_W` - 1
 advances (15 in the full build, 3 in the formal build) can be made back to
