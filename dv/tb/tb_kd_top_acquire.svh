@@ -1435,23 +1435,25 @@ always @(posedge clk_i or negedge rst_ni) begin
 end
 
 // Longest acceptance-to-answer time of a system acquire at the top level.
-// The slice reaches the serving advance within L2_SETS + 8 cycles of taking
-// the acquire into P1, plus one per fill and stall, and answers within CORES
-// cycles. The margin covers the acquiring core, the crossbar both ways and
-// the requests ahead of the acquire in the ingress, which no rule bounds.
+// The slice makes the serving advance within 2 x L2_SETS + 11 cycles of the
+// acquire passing P3 when core requests wait, plus one per fill and stall,
+// and answers within CORES cycles. The margin covers the acquiring core,
+// the crossbar both ways and the requests ahead of the acquire in the
+// ingress, which no rule bounds.
 localparam int unsigned AcquirePathMargin = 256;
 
 function automatic int acquire_bound(kd_tb_acquire_t entry);
-  return int'(L2_SETS) + 8 + int'(CORES) + int'(AcquirePathMargin) + int'(entry.fills);
+  return 2 * int'(L2_SETS) + 11 + int'(CORES) + int'(AcquirePathMargin) + int'(entry.fills);
 endfunction
 
-// Longest time in which the other cores may see no response while an
-// acquire is parked. Only the urgent scrub pass (L2_SETS ops above core
-// requests) and the write-back hold (11 cycles) may hold their requests.
-localparam int unsigned QuietMargin = 96;
+// Requests of other cores keep at least every other slot of each slice
+// while an acquire waits there. Their responses may pause only for the
+// pipeline and crossbar latency and for fills ahead of them.
+localparam int unsigned QuietMargin = 64;
+localparam real ParkedShare = 0.4;
 
 function automatic int quiet_bound(kd_tb_acquire_t entry);
-  return int'(L2_SETS) + 8 + 11 + int'(QuietMargin) + int'(entry.fills);
+  return int'(QuietMargin) + int'(entry.fills);
 endfunction
 
 // Age of the oldest system acquire still open, zero when none is
@@ -1658,8 +1660,8 @@ task automatic test_acq_parked_stream(int unsigned wanted);
       lowest  = (rate < lowest) ? rate : lowest;
       longest = (entry.latency > longest) ? entry.latency : longest;
       widest  = (entry.gap > widest) ? entry.gap : widest;
-      // Outside the urgent pass and the hold the other cores keep their rate
-      floor = 0.5 * baseline * real'(entry.latency - quiet_bound(entry));
+      // Every other slot gives the pool loads at least about half their rate
+      floor = ParkedShare * baseline * real'(entry.latency);
       if (real'(entry.others) < floor) begin
         env.fail($sformatf("other cores completed %0d requests in %0d cycles of a held acquire, below %0.0f",
                            entry.others, entry.latency, floor));
@@ -2112,7 +2114,7 @@ task automatic test_acq_evict_stream(int unsigned count, bit pressure);
   stop_evictors(1, 3, evictors);
   settle();
   $display("acquires under evicting stores: %0d, average %0.1f cycles, longest %0d (bound %0d without fills), %0d held on the guard, %0d stores",
-           count, real'(total) / real'(count), longest, int'(L2_SETS) + 8 + int'(CORES)
+           count, real'(total) / real'(count), longest, 2 * int'(L2_SETS) + 11 + int'(CORES)
            + int'(AcquirePathMargin), held, evicted);
   require("evicting stores", longint'(evicted), longint'(count * 20));
 endtask
