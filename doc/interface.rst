@@ -291,7 +291,9 @@ Acquire    system            As device, then every slice advances its epoch, whi
 =========  ================  ===================================================================
 
 ``FENCE_ACQREL`` does the release part and then the acquire part. An error in
-any part completes the fence with ``err`` set.
+any part completes the fence with ``err`` set. A system release completes with
+``err`` when a slice reports a write error to it, which happens once per core
+after every failed write of the slice, whoever wrote the bytes (section 10).
 
 6 Memory Model
 ==============
@@ -699,18 +701,25 @@ Read error (``RRESP`` not ``OKAY``   Every request waiting on the read gets     
 on either beat)                      ``err`` and has no effect. Nothing from the
                                      read is kept in the L1 or the L2
 Write error (``BRESP`` not           The write counts as done and its bytes may   BRESP
-``OKAY``)                            be missing from memory. A system release
-                                     that covers one of its bytes completes with
-                                     ``err``
+``OKAY``)                            be missing from memory. The next
+                                     acknowledgement that the slice gives to a
+                                     system release of each core carries
+                                     ``err``, whether or not the failed write
+                                     held bytes of that core, so that release
+                                     completes with ``err``. The release after
+                                     it completes without ``err`` unless
+                                     another write has failed
 Far-atomic error                     The atomic's response has ``err``            FAR
 APB access to an unmapped address    ``PSLVERR``                                  none
 ===================================  ===========================================  ===========
 
-A slice does not know whose bytes a failed write carried. After a write
-error, the next system release of every core completes with ``err`` at that
-slice, even if the failed write held none of its bytes. An error response does
-not stop the block. Later requests are served normally, and a later load of a line whose
-read failed reads memory again.
+A slice does not know whose bytes a failed write carried, so it tells every
+core of each write error once. A release that covers bytes of the failed
+write waits for its response and is always told. A write that fails while
+another release of a core is in progress may be reported to that release or
+to the next one. An error response does not stop the block. Later requests
+are served normally, and a later load of a line whose read failed reads
+memory again.
 
 11 Concurrent Requests
 ======================

@@ -27,6 +27,8 @@ Event                      Effect on the model
 =========================  ===================================================
 Store accepted             A store record is added to its line
 Store answered             The store is known to be performed from this cycle
+Store answered with err    The record is removed with its effect on the
+                           core's floors
 Release answered           Every earlier store of the core still unanswered
                            is known to be performed from this cycle (device
                            or system scope)
@@ -120,9 +122,32 @@ model then computes the result from the old value, the operand and the compare
 value with its own ALU and stores it in the record, which is known to be
 performed from the response on.
 
-The result is unknown until the response. Until then any value is accepted for
-the record's bytes in the load check, the write log and the release check,
-because a load of another core or a write-back may carry the result first.
+The old value is unknown until the response, while a load of another core or
+a write-back may carry the result first. Until then the record's bytes may
+take the values that the model can name. For each byte of the word, the
+model takes the values that a device-scope load of the word by the atomic's
+core, accepted with the atomic and answered at the cycle of the check, may
+return under section 4.3, and applies the operation to each of them. The
+following table gives the result byte for an old byte ``v`` and the operand's
+byte ``o`` at the same lane.
+
+======================================  ==============================================
+Operation                               Result bytes
+======================================  ==============================================
+``AMO_ADD``                             ``v + o``, and ``v + o + 1`` above the lowest
+                                        byte of the word (the carry)
+``AMO_AND``, ``AMO_OR``, ``AMO_XOR``    ``v`` combined with ``o``
+``AMO_XCHG``                            ``o``
+Minimum, maximum, ``AMO_CAS``           ``v`` or ``o``
+======================================  ==============================================
+
+Taking the bytes apart can only admit more values than the exact words
+would. When a legal source is itself an unanswered atomic, its own result
+bytes are used, computed in the same way without the atomics already on that
+chain, since those follow it. The chain is followed four atomics deep and
+through at most 64 of them per check, and any value is accepted beyond
+that. The sets serve the load check, the write log and the release check,
+and they are recomputed in every cycle in which a check asks for them.
 
 A system atomic is performed at memory, so its record is never dirty. The
 far-atomic responder (section 8) keeps the old value and the result of every
@@ -133,7 +158,9 @@ response. An atomic answered with
 ``err`` is removed together with its effect on the core's floors.
 
 Malformed atomics (Kaduna-L2 Interface Specification, section 10) must be
-answered with ``err`` and add nothing to the model.
+answered with ``err`` and add nothing to the model. A load or store answered
+with ``err`` after a read error has no effect, so its record and its entries
+in the core's floors are removed as well.
 
 5 Write Log
 ===========
@@ -328,5 +355,6 @@ The following constraints are not checked by the model:
 * orderings between loads of different cores beyond the floors above, which
   the litmus tests cover;
 * the chain of atomics on one word beyond the legal value of each old value,
-  which the counter tests check exactly;
+  which the counter tests check exactly, and the result of an unanswered
+  atomic beyond the byte sets of section 4.4;
 * outstanding requests that share an id, because the agents never issue them.

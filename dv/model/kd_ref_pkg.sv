@@ -18,6 +18,11 @@ package kd_ref_pkg;
   localparam int BEFORE_START = -1;
   localparam int unsigned PRUNE_LENGTH = 12;
 
+  // Unanswered atomics whose old value may come from one another are
+  // followed this deep, and any value is accepted beyond it
+  localparam int unsigned SPAN_DEPTH = 4;
+  localparam int unsigned SPAN_BUDGET = 64;
+
   // A byte that a later store has overwritten may still leave in a write-back
   // that was already buffered. It is accepted for this many cycles after the
   // later store was performed, then treated as stale.
@@ -144,6 +149,32 @@ package kd_ref_pkg;
   endclass
 
   // --------------------------------------------------------------------------
+  // Byte value sets
+  // --------------------------------------------------------------------------
+
+  // The values each byte of a line may hold, kept only for the bytes named
+  class kd_ref_span;
+
+    logic [255:0] values[int unsigned];
+
+    function void add(int unsigned index, logic [7:0] value);
+      if (!values.exists(index)) begin
+        values[index] = '0;
+      end
+      values[index][value] = 1'b1;
+    endfunction
+
+    function bit has(int unsigned index, logic [7:0] value);
+      return values.exists(index) && values[index][value];
+    endfunction
+
+    function int unsigned count(int unsigned index);
+      return values.exists(index) ? $countones(values[index]) : 0;
+    endfunction
+
+  endclass
+
+  // --------------------------------------------------------------------------
   // Store record
   // --------------------------------------------------------------------------
 
@@ -163,26 +194,31 @@ package kd_ref_pkg;
     bit         awaiting;
     bit         atomic;
     bit         known;
+    kd_amo_e    amo;
+    amo_data_t  operand;
+    kd_ref_span span;
+    int         span_cycle;
 
     function new(int source, int accepted, int performed, byte_mask_t mask, line_data_t data,
                  bit writes_back);
-      this.source    = source;
-      this.accepted  = accepted;
-      this.performed = performed;
-      this.mask      = mask;
-      this.data      = data;
-      this.live      = mask;
-      this.dirty     = writes_back ? mask : '0;
-      this.lost_copy = 1'b0;
-      this.awaiting  = 1'b0;
-      this.atomic    = 1'b0;
-      this.known     = 1'b1;
+      this.source     = source;
+      this.accepted   = accepted;
+      this.performed  = performed;
+      this.mask       = mask;
+      this.data       = data;
+      this.live       = mask;
+      this.dirty      = writes_back ? mask : '0;
+      this.lost_copy  = 1'b0;
+      this.awaiting   = 1'b0;
+      this.atomic     = 1'b0;
+      this.known      = 1'b1;
+      this.span_cycle = NEVER;
     endfunction
 
-    // An atomic's result is unknown until its old value returns, and until
-    // then any value of its bytes is accepted
+    // Until its old value returns, an atomic's bytes are checked against the
+    // set of results that the model names for it (kd_ref_model::holds)
     function bit holds(int unsigned index, logic [7:0] value);
-      return !known || byte_at(data, index) == value;
+      return known && byte_at(data, index) == value;
     endfunction
 
     // Certainly ordered before later at the point of coherence
@@ -193,7 +229,14 @@ package kd_ref_pkg;
     function string describe(int unsigned index);
       string value;
       if (!known) begin
-        return $sformatf("any (core %0d atomic, accepted %0d, unanswered)", source, accepted);
+        return $sformatf(
+            "one of %0d results (core %0d atomic, accepted %0d, unanswered)",
+            (span == null) ? 256 : span.count(
+                index
+            ),
+            source,
+            accepted
+        );
       end
       value = $sformatf("0x%02h", byte_at(data, index));
       if (lost_copy) begin
@@ -244,6 +287,28 @@ package kd_ref_pkg;
     function bit excludes(kd_ref_store store, int unsigned index);
       return store.performed < time_floor[index]
           || store.accepted < order_floor[index][store.source];
+    endfunction
+
+  endclass
+
+  // The floor of one byte for one load
+  class kd_ref_bound;
+
+    int time_floor;
+    int order_floor[SOURCES];
+
+    function void clear();
+      time_floor = BEFORE_START;
+      foreach (order_floor[from]) begin
+        order_floor[from] = BEFORE_START;
+      end
+    endfunction
+
+    function void raise(int floor, int from);
+      time_floor = max(time_floor, floor);
+      if (from != NO_SOURCE) begin
+        order_floor[from] = max(order_floor[from], floor);
+      end
     endfunction
 
   endclass
@@ -374,9 +439,12 @@ package kd_ref_pkg;
     line_addr_t awaiting_line[$];
     longint release_bytes;
     longint lost_bytes;
+    int latest;
+    int unsigned span_budget;
 
     function new(kd_ref_memory memory);
       this.memory = memory;
+      this.latest = BEFORE_START;
       foreach (cores[core]) begin
         cores[core] = new();
       end
@@ -412,11 +480,17 @@ package kd_ref_pkg;
     // Core events
     // ------------------------------------------------------------------------
 
+    // Latest cycle of any event, the time at which memory is checked
+    function void tick(int cycle);
+      latest = max(latest, cycle);
+    endfunction
+
     function kd_ref_store store_accept(int core, line_addr_t addr, byte_mask_t be, line_data_t data,
                                        int cycle, kd_scope_e scope = SCOPE_WG);
       kd_ref_line   state;
       kd_ref_store  store;
       kd_ref_update update;
+      tick(cycle);
       if (be == '0) begin
         return null;
       end
@@ -490,6 +564,7 @@ package kd_ref_pkg;
     // earlier contents stay legal.
     function void host_write(line_addr_t addr, line_data_t data, byte_mask_t mask, int cycle);
       kd_ref_store store;
+      tick(cycle);
       memory.write(addr, data, mask);
       if (lines.exists(addr)) begin
         store = new(HOST, cycle, NEVER, mask, data, 1'b0);
@@ -501,6 +576,60 @@ package kd_ref_pkg;
     // Load check
     // ------------------------------------------------------------------------
 
+    // Floor of one byte for a load of core accepted at accepted, whose
+    // window opens at window
+    function void byte_floor(kd_ref_line state, kd_ref_view view, int unsigned index, bit device,
+                             int accepted, int window, int system_floor, kd_ref_bound bound);
+      bound.clear();
+
+      // Own stores before the load, and earlier observations
+      if (view != null) begin
+        bound.time_floor = view.own.time_floor[index];
+        foreach (bound.order_floor[from]) begin
+          bound.order_floor[from] = view.own.order_floor[index][from];
+        end
+        if (device) begin
+          bound.time_floor = max(bound.time_floor, view.observed.time_floor[index]);
+          foreach (bound.order_floor[from]) begin
+            bound.order_floor[from] =
+                max(bound.order_floor[from], view.observed.order_floor[index][from]);
+          end
+        end
+        foreach (view.updates[position]) begin
+          kd_ref_update earlier;
+          earlier = view.updates[position];
+          if (earlier.key < accepted && earlier.mask[index] && (device || !earlier.observed)) begin
+            bound.raise(earlier.time_floor[index], earlier.source[index]);
+          end
+        end
+      end
+
+      // Stores known to be performed before the window opened. A host
+      // write counts when a system acquire of the core followed it. The
+      // copy of memory left by a failed write never counts.
+      foreach (state.stores[position]) begin
+        kd_ref_store store;
+        bit          known;
+        store = state.stores[position];
+        known = !store.lost_copy && (store.performed < window
+            || (store.source == HOST && store.accepted > BEFORE_START
+                && store.accepted < system_floor));
+        if (store.mask[index] && known) begin
+          bound.raise(store.accepted, store.source);
+        end
+      end
+    endfunction
+
+    // A record that a load of core may read for the byte
+    function bit candidate(kd_ref_store store, int unsigned index, int core, int accepted,
+                           int answered, kd_ref_bound bound, kd_ref_store self);
+      if (!store.mask[index] || !store.live[index] || store == self) return 1'b0;
+      if (store.accepted >= answered) return 1'b0;
+      if (store.source == core && store.accepted > accepted) return 1'b0;
+      return !(store.performed < bound.time_floor
+               || store.accepted < bound.order_floor[store.source]);
+    endfunction
+
     // Returns an empty string when every byte is legal, else the failing case
     function string load_check(int core, line_addr_t addr, kd_scope_e scope, int accepted,
                                int answered, line_data_t data, byte_mask_t lanes = '1,
@@ -508,6 +637,7 @@ package kd_ref_pkg;
       kd_ref_line   state;
       kd_ref_view   view;
       kd_ref_update observation;
+      kd_ref_bound  bound;
       int           window;
       int           system_floor;
       int           hits;
@@ -519,6 +649,7 @@ package kd_ref_pkg;
       string        report;
       string        legal;
 
+      tick(answered);
       state  = line_state(addr);
       view   = state.views[core];
       device = scope != SCOPE_WG;
@@ -532,60 +663,14 @@ package kd_ref_pkg;
       end
 
       observation = new(answered, 1'b1);
+      bound       = new();
       bad_bytes   = 0;
       report      = "";
       for (int unsigned index = 0; index < LINE_BYTES; index++) begin
         logic [7:0] value;
-        int         time_floor;
-        int         order_floor[SOURCES];
         if (!lanes[index]) continue;
-        value      = byte_at(data, index);
-        time_floor = BEFORE_START;
-        foreach (order_floor[from]) begin
-          order_floor[from] = BEFORE_START;
-        end
-
-        // Own stores before the load, and earlier observations
-        if (view != null) begin
-          time_floor = view.own.time_floor[index];
-          foreach (order_floor[from]) begin
-            order_floor[from] = view.own.order_floor[index][from];
-          end
-          if (device) begin
-            time_floor = max(time_floor, view.observed.time_floor[index]);
-            foreach (order_floor[from]) begin
-              order_floor[from] = max(order_floor[from], view.observed.order_floor[index][from]);
-            end
-          end
-          foreach (view.updates[position]) begin
-            kd_ref_update earlier;
-            earlier = view.updates[position];
-            if (earlier.key < accepted && earlier.mask[index] && (device || !earlier.observed))
-            begin
-              time_floor = max(time_floor, earlier.time_floor[index]);
-              if (earlier.source[index] != NO_SOURCE) begin
-                order_floor[earlier.source[index]] =
-                    max(order_floor[earlier.source[index]], earlier.time_floor[index]);
-              end
-            end
-          end
-        end
-
-        // Stores known to be performed before the window opened. A host
-        // write counts when a system acquire of the core followed it. The
-        // copy of memory left by a failed write never counts.
-        foreach (state.stores[position]) begin
-          kd_ref_store store;
-          bit          known;
-          store = state.stores[position];
-          known = !store.lost_copy && (store.performed < window
-              || (store.source == HOST && store.accepted > BEFORE_START
-                  && store.accepted < system_floor));
-          if (store.mask[index] && known) begin
-            time_floor                = max(time_floor, store.accepted);
-            order_floor[store.source] = max(order_floor[store.source], store.accepted);
-          end
-        end
+        value = byte_at(data, index);
+        byte_floor(state, view, index, device, accepted, window, system_floor, bound);
 
         // Candidates
         hits      = 0;
@@ -596,14 +681,13 @@ package kd_ref_pkg;
         foreach (state.stores[position]) begin
           kd_ref_store store;
           store = state.stores[position];
-          if (!store.mask[index] || !store.live[index] || store == self) continue;
-          if (store.accepted >= answered) continue;
-          if (store.source == core && store.accepted > accepted) continue;
-          if (store.performed < time_floor || store.accepted < order_floor[store.source]) continue;
-          if (legal.len() < 400) begin
-            legal = {legal, (legal.len() == 0) ? "" : ", ", store.describe(index)};
+          if (!candidate(store, index, core, accepted, answered, bound, self)) continue;
+          if (!holds(state, store, index, value, answered)) begin
+            if (legal.len() < 400) begin
+              legal = {legal, (legal.len() == 0) ? "" : ", ", store.describe(index)};
+            end
+            continue;
           end
-          if (!store.holds(index, value)) continue;
           if (hits == 0) begin
             common = store.source;
           end else if (common != store.source) begin
@@ -650,11 +734,13 @@ package kd_ref_pkg;
     // result. A system atomic writes memory directly, so its bytes are
     // never dirty in the block.
     function kd_ref_store atomic_accept(int core, line_addr_t addr, byte_mask_t be, bit at_memory,
-                                        int cycle);
+                                        int cycle, kd_amo_e amo, amo_data_t operand);
       kd_ref_store store;
-      store        = store_accept(core, addr, be, '0, cycle);
-      store.atomic = 1'b1;
-      store.known  = 1'b0;
+      store         = store_accept(core, addr, be, '0, cycle);
+      store.atomic  = 1'b1;
+      store.known   = 1'b0;
+      store.amo     = amo;
+      store.operand = operand;
       if (at_memory) begin
         store.dirty = '0;
       end
@@ -670,19 +756,24 @@ package kd_ref_pkg;
       verdict     = load_check(core, addr, SCOPE_DEV, accepted, answered, old, store.mask, store);
       store.data  = result;
       store.known = 1'b1;
+      store.span  = null;
       store_performed(store, answered);
       return verdict;
     endfunction
 
-    // An atomic answered with an error has no effect
-    function void atomic_drop(int core, kd_ref_store store, line_addr_t addr, int accepted);
+    // A store answered with an error has no effect
+    function void store_drop(int core, kd_ref_store store, line_addr_t addr, int accepted);
       kd_ref_view   view;
       kd_ref_update kept [$];
-      void'(load_drop(core, accepted));
-      store.mask  = '0;
-      store.live  = '0;
-      store.dirty = '0;
-      store.known = 1'b1;
+      if (store == null) begin
+        return;
+      end
+      store.mask     = '0;
+      store.live     = '0;
+      store.dirty    = '0;
+      store.known    = 1'b1;
+      store.awaiting = 1'b0;
+      store.span     = null;
       if (!lines.exists(addr)) begin
         return;
       end
@@ -698,6 +789,138 @@ package kd_ref_pkg;
       view.updates = kept;
     endfunction
 
+    // An atomic answered with an error has no effect
+    function void atomic_drop(int core, kd_ref_store store, line_addr_t addr, int accepted);
+      void'(load_drop(core, accepted));
+      store_drop(core, store, addr, accepted);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Unanswered atomics
+    // ------------------------------------------------------------------------
+
+    // A byte value that a record may carry at cycle now. An unanswered
+    // atomic carries the result of its operation on one of the old values
+    // that the model allows it.
+    function bit holds(kd_ref_line state, kd_ref_store store, int unsigned index, logic [7:0] value,
+                       int now);
+      kd_ref_store chain[$];
+      if (store.known) begin
+        return store.holds(index, value);
+      end
+      if (store.span_cycle != now) begin
+        span_budget      = SPAN_BUDGET;
+        store.span       = result_span(state, store, now, chain);
+        store.span_cycle = now;
+      end
+      return store.span == null || store.span.has(index, value);
+    endfunction
+
+    // Results of an unanswered atomic, byte by byte. A null span stands for
+    // any value. The carry into each byte of an add may be 0 or 1, and a
+    // compare-and-swap, minimum or maximum leaves the old value or the
+    // operand.
+    function kd_ref_span result_span(kd_ref_line state, kd_ref_store atomic, int now,
+                                     kd_ref_store chain[$]);
+      kd_ref_span  olds;
+      kd_ref_span  results;
+      int unsigned offset;
+
+      if (atomic.amo != AMO_XCHG) begin
+        if (chain.size() >= SPAN_DEPTH || span_budget == 0) begin
+          return null;
+        end
+        span_budget--;
+        chain.push_back(atomic);
+        olds = old_span(state, atomic, now, chain);
+        if (olds == null) begin
+          return null;
+        end
+      end
+
+      results = new();
+      offset  = amo_offset(atomic.mask);
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        int unsigned       lane;
+        logic        [7:0] operand;
+        if (!atomic.mask[index]) continue;
+        lane    = index - offset;
+        operand = atomic.operand[lane*8+:8];
+        if (atomic.amo == AMO_XCHG) begin
+          results.add(index, operand);
+          continue;
+        end
+        for (int value = 0; value < 256; value++) begin
+          logic [7:0] old;
+          old = 8'(value);
+          if (!olds.has(index, old)) continue;
+          case (atomic.amo)
+            AMO_ADD: begin
+              results.add(index, old + operand);
+              if (lane != 0) begin
+                results.add(index, old + operand + 8'd1);
+              end
+            end
+            AMO_AND: results.add(index, old & operand);
+            AMO_OR:  results.add(index, old | operand);
+            AMO_XOR: results.add(index, old ^ operand);
+            default: begin
+              results.add(index, old);
+              results.add(index, operand);
+            end
+          endcase
+        end
+      end
+      return results;
+    endfunction
+
+    // Values the atomic may read, as a device-scope load of its word
+    // accepted with it and answered at now. Atomics already on the chain
+    // follow this one in that order, so they are not its source.
+    function kd_ref_span old_span(kd_ref_line state, kd_ref_store atomic, int now,
+                                  kd_ref_store chain[$]);
+      kd_ref_span  olds;
+      kd_ref_span  inner;
+      kd_ref_bound bound;
+      kd_ref_view  view;
+      int          core;
+
+      olds  = new();
+      bound = new();
+      core  = atomic.source;
+      view  = state.views[core];
+      for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+        if (!atomic.mask[index]) continue;
+        byte_floor(state, view, index, 1'b1, atomic.accepted, atomic.accepted, BEFORE_START, bound);
+        foreach (state.stores[position]) begin
+          kd_ref_store store;
+          bit          on_chain;
+          store = state.stores[position];
+          if (!candidate(store, index, core, atomic.accepted, now, bound, atomic)) continue;
+          if (store.known) begin
+            olds.add(index, byte_at(store.data, index));
+            continue;
+          end
+          on_chain = 1'b0;
+          foreach (chain[link]) begin
+            on_chain |= chain[link] == store;
+          end
+          if (on_chain) continue;
+          inner = result_span(state, store, now, chain);
+          if (inner == null) begin
+            return null;
+          end
+          if (inner.values.exists(index)) begin
+            if (!olds.values.exists(index)) begin
+              olds.values[index] = '0;
+            end
+            olds.values[index] |= inner.values[index];
+          end
+        end
+      end
+      return olds;
+    endfunction
+
     // ------------------------------------------------------------------------
     // Write log
     // ------------------------------------------------------------------------
@@ -710,6 +933,7 @@ package kd_ref_pkg;
       logic        [7:0] value;
       string             dirty_values;
 
+      tick(cycle);
       state = line_state(addr);
       for (int unsigned index = 0; index < LINE_BYTES; index++) begin
         if (!strb[index]) continue;
@@ -729,7 +953,7 @@ package kd_ref_pkg;
               dirty_values, (dirty_values.len() == 0) ? "" : ", ", store.describe(index)
             };
           end
-          if (!store.holds(index, value)) continue;
+          if (!holds(state, store, index, value, cycle)) continue;
           matched.push_back(store);
           if (earliest == null || store.accepted < earliest.accepted) begin
             earliest = store;
@@ -786,6 +1010,7 @@ package kd_ref_pkg;
     function void write_lost(line_addr_t addr, byte_mask_t strb, int cycle);
       kd_ref_line  state;
       kd_ref_store copy;
+      tick(cycle);
       state          = line_state(addr);
       copy           = new(HOST, cycle, cycle, strb, memory.read(addr), 1'b0);
       copy.lost_copy = 1'b1;
@@ -818,7 +1043,7 @@ package kd_ref_pkg;
                 : state.retired[position-state.stores.size()];
           if (other == store || other.lost_copy || !other.mask[index]) continue;
           if (other.precedes(store)) continue;
-          if (other.holds(index, byte_at(contents, index))) begin
+          if (holds(state, other, index, byte_at(contents, index), latest + 1)) begin
             later = 1'b1;
             break;
           end

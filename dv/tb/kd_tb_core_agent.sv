@@ -100,7 +100,11 @@ module kd_tb_core_agent
     if (rsp_i.err && !env.error_allowed(entry.op) && !atomic_error_allowed(entry.op)) begin
       env.fail($sformatf("%s: error response, none expected", case_of(entry, rsp_i.id)));
     end
-    if (!(rsp_i.kind inside {RSP_LOAD, RSP_ATOMIC}) && rsp_i.data != '0) begin
+    if (!rsp_i.err && request_malformed(entry.op)) begin
+      env.fail($sformatf("%s: malformed request answered without err", case_of(entry, rsp_i.id)));
+    end
+    // The data of an error response is not defined
+    if (!rsp_i.err && !(rsp_i.kind inside {RSP_LOAD, RSP_ATOMIC}) && rsp_i.data != '0) begin
       env.fail($sformatf("%s: data not zero", case_of(entry, rsp_i.id)));
     end
 
@@ -122,8 +126,13 @@ module kd_tb_core_agent
         end
       end
       OP_STORE: begin
-        env.model.store_performed(entry.store, env.cycle);
-        env.stores_answered++;
+        if (rsp_i.err) begin
+          env.model.store_drop(CORE, entry.store, entry.op.addr, entry.accepted);
+          env.store_errors++;
+        end else begin
+          env.model.store_performed(entry.store, env.cycle);
+          env.stores_answered++;
+        end
       end
       OP_FENCE: begin
         check_fence(entry, rsp_i.id);
@@ -181,10 +190,10 @@ module kd_tb_core_agent
     old = amo_extract(rsp_i.data, op.be, op.size);
 
     // A system atomic's old value must come from a far atomic with the same
-    // request
+    // request. One that waited on a failed read fails without a far atomic.
     if (op.scope == SCOPE_SYS) begin
       far = env.far_claim(op, old, rsp_i.err);
-      if (far == null) begin
+      if (far == null && !(rsp_i.err && env.errors_expected)) begin
         env.fail($sformatf(
                  "%s: %s 0x%016h matches no far atomic performed for it",
                  case_of(
@@ -225,7 +234,7 @@ module kd_tb_core_agent
     bit acquire_part;
     release_part = entry.op.fence inside {FENCE_REL, FENCE_ACQREL};
     acquire_part = entry.op.fence inside {FENCE_ACQ, FENCE_ACQREL};
-    if (entry.op.scope == SCOPE_WG) begin
+    if (entry.op.scope == SCOPE_WG || request_malformed(entry.op)) begin
       return;
     end
     foreach (pending[other]) begin
@@ -268,8 +277,16 @@ module kd_tb_core_agent
       end
       default: begin
         if (!atomic_malformed(presented)) begin
-          entry.store = env.model.atomic_accept(CORE, presented.addr, presented.be,
-                                                presented.scope == SCOPE_SYS, env.cycle);
+          entry.store = env.model.atomic_accept(
+              CORE,
+              presented.addr,
+              presented.be,
+              presented.scope == SCOPE_SYS,
+              env.cycle,
+              presented.amo,
+              amo_extract(
+                  presented.data, presented.be, presented.size)
+          );
         end
       end
     endcase

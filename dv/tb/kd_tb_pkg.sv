@@ -205,6 +205,11 @@ package kd_tb_pkg;
         (op.scope == SCOPE_RSVD || !amo_op_ok(op.amo) || !amo_be_ok(op.be, op.size));
   endfunction
 
+  // Scope 3 and fence kind 0 are answered with err at once
+  function automatic bit request_malformed(kd_tb_op_t op);
+    return op.scope == SCOPE_RSVD || (op.op == OP_FENCE && op.fence == FENCE_RSVD);
+  endfunction
+
   function automatic string op_name(kd_tb_op_t op);
     string scope;
     case (op.scope)
@@ -694,6 +699,7 @@ package kd_tb_pkg;
     // Statistics
     longint             loads_checked;
     longint             stores_answered;
+    longint             store_errors;
     longint             fences_answered;
     longint             load_errors;
     longint             fences_overtaken;
@@ -776,10 +782,13 @@ package kd_tb_pkg;
       last_progress = cycle;
     endfunction
 
-    // Loads may fail under read errors, and system releases under write
-    // errors
+    // Loads and stores may fail under read errors, and system releases
+    // under write errors
     function bit error_allowed(kd_tb_op_t op);
-      if (op.op == OP_LOAD) begin
+      if (request_malformed(op)) begin
+        return 1'b1;
+      end
+      if (op.op inside {OP_LOAD, OP_STORE}) begin
         return errors_expected;
       end
       return release_errors_expected && op.op == OP_FENCE && op.scope == SCOPE_SYS

@@ -834,6 +834,7 @@ module tb_kd_top
   `include "tb_kd_top_release.svh"
   `include "tb_kd_top_acquire.svh"
   `include "tb_kd_top_atomic.svh"
+  `include "tb_kd_top_allops.svh"
 
   // --------------------------------------------------------------------------
   // Main
@@ -898,6 +899,9 @@ module tb_kd_top
         end
         if (!found) begin
           run_atomic_test(env.test_name, found);
+        end
+        if (!found) begin
+          run_allops_test(env.test_name, requests, found);
         end
         if (!found) begin
           env.fail($sformatf("unknown test %s", env.test_name));
