@@ -17,6 +17,7 @@ localparam int unsigned ErrorReach = 256;
 localparam int unsigned ErrorLatency = 8;
 localparam int unsigned CounterLatency = 4;
 localparam logic [APB_DATA_W-1:0] ErrAllBits = 32'hf;
+localparam logic [APB_ADDR_W-1:0] CounterAdvances = 12'h018;
 
 // --------------------------------------------------------------------------
 // Stream
@@ -657,6 +658,25 @@ function automatic void host_bytes(kd_tb_random random, line_addr_t line,
   end
 endfunction
 
+// Epoch advances of the slice with the fewest. Where the slice block
+// holds no ADVANCES counter, every system acquire advances every slice.
+task automatic epoch_advances(output longint unsigned fewest);
+  logic [APB_DATA_W-1:0] low;
+  logic [APB_DATA_W-1:0] high;
+  logic                  slverr;
+  fewest = allops_sys_acquires;
+  for (int unsigned slice = 0; slice < SLICES; slice++) begin
+    apb_read(slice_counter(slice, CounterAdvances), low, slverr);
+    if (slverr) begin
+      return;
+    end
+    csr_read(slice_counter(slice, CounterAdvances + 12'h4), high);
+    if (slice == 0 || {high[15:0], low} < fewest) begin
+      fewest = {high[15:0], low};
+    end
+  end
+endtask
+
 // --------------------------------------------------------------------------
 // Test
 // --------------------------------------------------------------------------
@@ -719,6 +739,7 @@ task automatic test_allops(int unsigned requests);
   int unsigned                        far_percent;
   bit                                 kernel_done;
   longint unsigned                    count;
+  longint unsigned                    advances;
   int                                 started;
   string                              verdict;
 
@@ -838,13 +859,14 @@ task automatic test_allops(int unsigned requests);
   repeat (CounterLatency + 4) @(negedge clk_i);
   counter_read(CSR_REL_COUNT, count);
   expect_count("REL_COUNT", int'(count), env.releases.size());
+  epoch_advances(advances);
 
   $display("allops: %0d host writes, %0d flush-all, %0d invalidate-all, %0d threshold writes",
            host_writes, commands[0], commands[1], thresholds);
   $display("allops: atomics answered %0d workgroup, %0d device, %0d system", allops_atomics[0],
            allops_atomics[1], allops_atomics[2]);
-  $display("allops: %0d system releases, %0d system acquires, %0d epoch wraps per slice",
-           env.releases.size(), allops_sys_acquires, allops_sys_acquires / (1 << EPOCH_W));
+  $display("allops: %0d system releases, %0d system acquires, %0d epoch advances %s",
+           env.releases.size(), allops_sys_acquires, advances, "on the slice with the fewest");
   $display("allops: %0d journal overflows certain from the stored lines", allops_overflows);
   $display("allops: %0d port errors, %0d error answers, %0d store errors, %0d malformed",
            allops_errors.size(), allops_err_answers, env.store_errors, allops_malformed);
@@ -856,7 +878,7 @@ task automatic test_allops(int unsigned requests);
             1);
   end
   require("system releases", env.releases.size(), 4 * CORES);
-  require("epoch wraps", allops_sys_acquires / (1 << EPOCH_W), 2);
+  require("epoch wraps", advances / (1 << EPOCH_W), 2);
   require("journal overflows", allops_overflows, 1);
   require("host writes", host_writes, 2);
   require("flush-all commands", commands[0], kernels + 1);

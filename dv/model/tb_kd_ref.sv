@@ -1,0 +1,138 @@
+// ============================================================================
+// tb_kd_ref.sv
+// Reference model checks of unanswered atomics and failed stores
+// ============================================================================
+
+module tb_kd_ref
+  import kd_pkg::*;
+  import kd_ref_pkg::*;
+;
+
+  localparam line_addr_t Line = line_addr_t'(34'h0_0001_2345);
+  localparam int Other = (CORES > 1) ? 1 : 0;
+
+  kd_ref_memory memory;
+  kd_ref_model  model;
+  int unsigned  checks;
+  int unsigned  failures;
+  int           cycle;
+
+  function automatic void expect_verdict(string what, string verdict, bit legal);
+    checks++;
+    if ((verdict == "") != legal) begin
+      failures++;
+      $display("FAIL %s: %s, expected %s", what, (verdict == "") ? "accepted" : verdict,
+               legal ? "accepted" : "refused");
+    end else begin
+      $display("ok   %s: %s", what, (verdict == "") ? "accepted" : "refused");
+    end
+  endfunction
+
+  // A device load of core Other that returns the line with word 0 replaced
+  function automatic void load_word(string what, amo_data_t word, bit legal);
+    line_data_t data;
+    cycle += 2;
+    data       = memory.read(Line);
+    data[63:0] = word;
+    model.load_accept(Other, cycle - 1);
+    expect_verdict(what, model.load_check(Other, Line, SCOPE_DEV, cycle - 1, cycle, data), legal);
+  endfunction
+
+  initial begin
+    kd_ref_store first;
+    kd_ref_store second;
+    kd_ref_store dropped;
+    amo_data_t   old;
+    line_data_t  data;
+
+    memory   = new();
+    model    = new(memory);
+    checks   = 0;
+    failures = 0;
+    cycle    = 10;
+    data     = memory.read(Line);
+    old      = data[63:0];
+
+    // One unanswered add: the old word, its sum, and a carry above byte 0
+    void'(model.line_state(Line));
+    first = model.atomic_accept(0, Line, byte_mask_t'(8'hff), 1'b0, cycle, AMO_ADD,
+                                amo_data_t'(64'h0101_0101_0101_0101));
+    load_word("old word before the add", old, 1'b1);
+    load_word("sum of the add", old + 64'h0101_0101_0101_0101, 1'b1);
+    load_word("sum with a carry into byte 1", old + 64'h0101_0101_0101_0201, 1'b1);
+    load_word("byte 0 off by two", old + 64'h0101_0101_0101_0103, 1'b0);
+    load_word("unrelated word", ~old, 1'b0);
+
+    // The write log takes the result, and no other value
+    cycle += 2;
+    data       = memory.read(Line);
+    data[63:0] = old + 64'h0101_0101_0101_0111;
+    expect_verdict("write-back of another byte", model.axi_write(
+                   Line, data, byte_mask_t'(8'h01), cycle), 1'b0);
+    data[63:0] = old + 64'h0101_0101_0101_0101;
+    expect_verdict("write-back of the sum", model.axi_write(Line, data, byte_mask_t'(8'h01), cycle),
+                   1'b1);
+
+    // A second add of a core that has seen the first one's result reads it
+    cycle += 2;
+    second = model.atomic_accept(Other, Line, byte_mask_t'(8'hff), 1'b0, cycle, AMO_ADD,
+                                 amo_data_t'(64'h2));
+    load_word("both adds", old + 64'h0101_0101_0101_0103, 1'b1);
+    load_word("second add without the first", old + 64'h2, 1'b0);
+    load_word("second add twice", old + 64'h0101_0101_0101_0105, 1'b0);
+
+    // The answer fixes the first result
+    cycle += 2;
+    expect_verdict("answer of the first add", model.atomic_answer(
+                   0,
+                   first,
+                   Line,
+                   first.accepted,
+                   cycle,
+                   line_data_t'(old),
+                   line_data_t'(old + 64'h0101_0101_0101_0101)
+                   ), 1'b1);
+
+    // An exchange gives its operand only
+    cycle += 2;
+    void'(model.atomic_accept(
+        0,
+        Line,
+        byte_mask_t'(8'hff) << 8,
+        1'b0,
+        cycle,
+        AMO_XCHG,
+        amo_data_t'(64'h5555_6666_7777_8888)
+    ));
+    cycle += 2;
+    data         = memory.read(Line);
+    data[127:64] = 64'h5555_6666_7777_8888;
+    model.load_accept(Other, cycle - 1);
+    expect_verdict("operand of the exchange", model.load_check(
+                   Other, Line, SCOPE_DEV, cycle - 1, cycle, data, byte_mask_t'(8'hff) << 8), 1'b1);
+    data[127:64] = 64'h5454_6767_7676_8989;
+    cycle += 2;
+    model.load_accept(Other, cycle - 1);
+    expect_verdict("other value at the exchange", model.load_check(
+                   Other, Line, SCOPE_DEV, cycle - 1, cycle, data, byte_mask_t'(8'hff) << 8), 1'b0);
+
+    // A store answered with err leaves no value behind
+    cycle += 2;
+    data    = '1;
+    dropped = model.store_accept(0, Line, byte_mask_t'(8'hff) << 16, data, cycle, SCOPE_DEV);
+    model.store_drop(0, dropped, Line, cycle);
+    cycle += 2;
+    model.load_accept(Other, cycle - 1);
+    expect_verdict("value of a failed store", model.load_check(
+                   Other, Line, SCOPE_DEV, cycle - 1, cycle, data, byte_mask_t'(8'hff) << 16),
+                   1'b0);
+
+    $display("%0d checks, %0d failed", checks, failures);
+    if (failures != 0 || checks != 14) begin
+      $fatal(1, "reference model checks failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
