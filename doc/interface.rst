@@ -291,9 +291,9 @@ Acquire    system            As device, then every slice advances its epoch, whi
 =========  ================  ===================================================================
 
 ``FENCE_ACQREL`` does the release part and then the acquire part. An error in
-any part completes the fence with ``err`` set. A system release completes with
-``err`` when a slice reports a write error to it, which happens once per core
-after every failed write of the slice, whoever wrote the bytes (section 10).
+any part completes the fence with ``err`` set. After a write of a slice fails,
+the next system release of every core completes with ``err``, whoever wrote
+the failed bytes (section 10).
 
 6 Memory Model
 ==============
@@ -714,7 +714,8 @@ APB access to an unmapped address    ``PSLVERR``                                
 ===================================  ===========================================  ===========
 
 A slice does not know whose bytes a failed write carried, so it tells every
-core of each write error once. A release that covers bytes of the failed
+core, in its next release acknowledgement to that core. Several failures
+before that acknowledgement give one ``err``. A release that covers bytes of the failed
 write waits for its response and is always told. A write that fails while
 another release of a core is in progress may be reported to that release or
 to the next one. An error response does not stop the block. Later requests
