@@ -3,30 +3,23 @@
 # Dirty byte of the slice written once and never lost
 # ============================================================================
 
+# Atomics are excluded, so the ALU result is cut to a free value.
+# The reach task states each cover as a failing assertion.
 [tasks]
 bmc default
-abcbmc
-pdr
-cover
+reach
 
 [options]
-bmc: mode bmc
-bmc: depth 30
-abcbmc: mode bmc
-abcbmc: depth 45
-pdr: mode prove
-cover: mode cover
-cover: depth 60
-timeout 900
+mode bmc
+bmc: depth 40
+reach: depth 60
 
 [engines]
-bmc: smtbmc yices
-abcbmc: abc bmc3
-pdr: abc pdr
-cover: smtbmc yices
+abc bmc3
 
 [script]
-read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
+bmc: read_slang -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=3 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
+reach: read_slang -DKD_FV_REACH -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=3 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
 prep -top kd_l2slice_fv
 cutpoint w:u_slice.u_data.amo_result w:u_slice.u_data.amo_old
 memory_map

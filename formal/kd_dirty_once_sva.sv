@@ -298,11 +298,23 @@ module kd_dirty_once_sva
     end
   end
 
+  // With KD_FV_REACH each cover is stated as an assertion of its negation,
+  // so that a bounded run reports the shortest trace that reaches it
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+`ifdef KD_FV_REACH
+`ifndef KD_FV_REACH_LATE
+      MarkerWritten_R: assert (!(tracking && marker_write));
+`endif
+      ReleaseChecked_R: assert (!(tracking && rel_checked));
+`ifndef KD_FV_REACH_RELEASE
+      WalkChecked_R: assert (!(tracking && walk_done));
+`endif
+`else
       MarkerWritten_C: cover (tracking && marker_write);
       ReleaseChecked_C: cover (tracking && rel_checked);
       WalkChecked_C: cover (tracking && walk_done);
+`endif
     end
   end
 `endif

@@ -11,8 +11,11 @@ module kd_l2slice_fv
 #(
   // Byte lane of the tracked byte, fixed so that other lanes drop out
   parameter int unsigned TRACK_LANE = 37,
-  // Line addresses below this bound reach the slice
-  parameter int unsigned LINE_POOL  = 32,
+  // Requests and walk commands of one trace
+  parameter int unsigned REQ_MAX    = 6,
+  parameter int unsigned WALK_MAX   = 1,
+  // Memory answers every write and read in the cycle after it is owed
+  parameter bit          PROMPT     = 1'b0,
   // Claimed cycles from a release at the ingress to its acknowledgement
   parameter int unsigned RELEASE_BOUND = 64
 ) (
@@ -25,8 +28,8 @@ module kd_l2slice_fv
   input core_id_t             req_src_i,
   input logic                 req_mark_i,
   input logic                 req_mark2_i,
-  input line_addr_t           req_addr_i,
-  input byte_mask_t           req_be_i,
+  input logic           [1:0] req_line_i,
+  input logic           [1:0] req_bytes_i,
   input logic           [7:0] req_byte_i,
   input logic                 rsp_ready_i,
 
@@ -46,7 +49,7 @@ module kd_l2slice_fv
   input logic                 flush_req_i,
   input logic                 inval_req_i,
 
-  input line_addr_t           track_line_i,
+  input logic           [1:0] track_index_i,
   input logic           [7:0] marker_i
 );
 
@@ -54,25 +57,54 @@ module kd_l2slice_fv
   localparam logic [OFFSET_W-1:0] Lane = OFFSET_W'(TRACK_LANE);
   localparam int unsigned LaneInHalf = TRACK_LANE % HalfBytes;
   localparam logic LaneUpper = (TRACK_LANE >= HalfBytes);
+  localparam int unsigned OtherLane = (TRACK_LANE + HalfBytes) % LINE_BYTES;
   localparam int unsigned CreditW = $clog2(INGRESS_DEPTH + 2);
   localparam int unsigned OutW = 4;
   localparam int unsigned AgeW = 4;
 
   typedef logic [AgeW-1:0] age_t;
 
+  // Three lines share one set, so that a fourth op of the set must evict, and
+  // one line sits in another set
+  function automatic line_addr_t pool_line(logic [1:0] index);
+    if (index == 2'd3) begin
+      return line_of('0, l2_set_t'(2), '0);
+    end
+    return line_of('0, l2_set_t'(1), l2_tag_t'(index));
+  endfunction
+
+  // Stores write the tracked lane, another lane of the other half, both or
+  // the whole line, which covers partial, one-beat and full-line writes
+  function automatic byte_mask_t pool_bytes(logic [1:0] index);
+    byte_mask_t bytes;
+    bytes = '0;
+    case (index)
+      2'd0: bytes[TRACK_LANE] = 1'b1;
+      2'd1: bytes[OtherLane] = 1'b1;
+      2'd2: begin
+        bytes[TRACK_LANE] = 1'b1;
+        bytes[OtherLane]  = 1'b1;
+      end
+      default: bytes = '1;
+    endcase
+    return bytes;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Reset and held choices
   // --------------------------------------------------------------------------
 
   logic           first_cycle_q = 1'b1;
-  line_addr_t     track_line_q;
+  logic     [1:0] track_index_q;
+  line_addr_t     track_line_i;
+  line_addr_t     req_addr_i;
   logic     [7:0] marker_q;
   journal_count_t limit_q;
   journal_count_t watermark_q;
 
   always_ff @(posedge clk_i) begin
     first_cycle_q <= 1'b0;
-    track_line_q  <= track_line_i;
+    track_index_q <= track_index_i;
     marker_q      <= marker_i;
     limit_q       <= limit_i;
     watermark_q   <= watermark_i;
@@ -82,9 +114,11 @@ module kd_l2slice_fv
     assume (rst_ni == !first_cycle_q);
   end
 
-  `KD_PROVE_ASSUME(ChoiceHeld_M, track_line_i == track_line_q && marker_i == marker_q
+  assign track_line_i = pool_line(track_index_i);
+  assign req_addr_i   = (req_op_i == XOP_SYS_REL) ? '0 : pool_line(req_line_i);
+
+  `KD_PROVE_ASSUME(ChoiceHeld_M, track_index_i == track_index_q && marker_i == marker_q
                    && limit_i == limit_q && watermark_i == watermark_q)
-  `KD_PROVE_ASSUME(TrackHome_M, 32'(track_line_i) < LINE_POOL && slice_of(track_line_i) == '0)
 
   // --------------------------------------------------------------------------
   // Slice under proof
@@ -176,6 +210,8 @@ module kd_l2slice_fv
   // here. Only the tracked lane carries data, and a mark in the tag names a
   // tracked request.
   logic [CreditW-1:0] credits_q;
+  logic [        3:0] sent_q;
+  logic [        1:0] walks_q;
   logic [  CORES-1:0] rel_open_q;
   logic               track_byte;
   logic               rel_done      [CORES];
@@ -187,7 +223,7 @@ module kd_l2slice_fv
     req.src             = req_src_i;
     req.tag             = src_tag_t'({req_mark2_i, req_mark_i});
     req.addr            = req_addr_i;
-    req.be              = (req_op_i == XOP_WRITE) ? req_be_i : '0;
+    req.be              = (req_op_i == XOP_WRITE) ? pool_bytes(req_bytes_i) : '0;
     req.data[8*Lane+:8] = req_byte_i;
   end
 
@@ -199,8 +235,12 @@ module kd_l2slice_fv
     if (!rst_ni) begin
       credits_q  <= '0;
       rel_open_q <= '0;
+      sent_q     <= '0;
+      walks_q    <= '0;
     end else begin
       credits_q <= credits_q + CreditW'(req_credit) - CreditW'(req_valid);
+      sent_q    <= sent_q + 4'(req_valid);
+      walks_q   <= walks_q + 2'(flush_req_i) + 2'(inval_req_i);
       for (int unsigned core = 0; core < CORES; core++) begin
         if (rel_done[core]) begin
           rel_open_q[core] <= 1'b0;
@@ -217,13 +257,13 @@ module kd_l2slice_fv
   end
 
   `KD_PROVE_ASSUME(ReqCredit_M, !req_valid || credits_q != '0)
+  `KD_PROVE_ASSUME(ReqCount_M, !req_valid || 32'(sent_q) < REQ_MAX)
+  `KD_PROVE_ASSUME(WalkCount_M, !(flush_req_i || inval_req_i) || (32'(walks_q) < WALK_MAX
+                   && !(flush_req_i && inval_req_i)))
   `KD_PROVE_ASSUME(ReqOp_M, req_op_i inside {XOP_READ, XOP_WRITE, XOP_SYS_REL})
   `KD_PROVE_ASSUME(ReqScope_M, req_scope_i != SCOPE_RSVD)
-  `KD_PROVE_ASSUME(ReqPool_M, 32'(req_addr_i) < LINE_POOL && slice_of(req_addr_i) == '0)
-  `KD_PROVE_ASSUME(ReqStoreBytes_M, req_op_i != XOP_WRITE || req_be_i != '0)
   `KD_PROVE_ASSUME(ReleaseOpen_M, !(req_valid && req.op == XOP_SYS_REL) || !rel_open_q[req.src])
-  `KD_PROVE_ASSUME(ReleaseAddr_M, req_op_i != XOP_SYS_REL || (req_addr_i == '0 && !req_mark_i
-                   && !req_mark2_i))
+  `KD_PROVE_ASSUME(ReleaseUnmarked_M, req_op_i != XOP_SYS_REL || (!req_mark_i && !req_mark2_i))
 
   // --------------------------------------------------------------------------
   // Memory
@@ -349,6 +389,14 @@ module kd_l2slice_fv
     end
   end
 
+  if (PROMPT) begin : g_prompt
+    `KD_PROVE_ASSUME(AwReady_M, aw_ready_i)
+    `KD_PROVE_ASSUME(WReady_M, w_ready_i == (aw_ahead_q != '0))
+    `KD_PROVE_ASSUME(BPrompt_M, b_owed_q == '0 || b_valid_i)
+    `KD_PROVE_ASSUME(ArReady_M, ar_ready_i)
+    `KD_PROVE_ASSUME(RPrompt_M, r_owed_q == '0 || r_valid_i)
+  end
+
   `KD_PROVE_ASSUME(WBehindAw_M, !w_ready_i || aw_ahead_q != '0)
   `KD_PROVE_ASSUME(BOwed_M, !b_valid_i || b_owed_q[b_id_i])
   `KD_PROVE_ASSUME(ROwed_M, !r_valid_i || r_owed_q[r_id_i])
@@ -414,6 +462,7 @@ module kd_l2slice_fv
     .rsp_valid_i  (rsp_valid),
     .rsp_ready_i  (rsp_ready),
     .rsp_i        (rsp),
+    .write_error_i(b_fire && (b_resp_i != AXI_RESP_OKAY)),
     .first_open_o (first_open),
     .second_open_o(second_open),
     .first_done_o (first_done),
@@ -432,15 +481,10 @@ module kd_l2slice_fv
 
 `elsif KD_FV_BOUND
 
-  // Memory answers every write and read at once, in any order among those
-  // owed, and the response port is always ready
+  // Memory answers promptly (PROMPT set by the proof script), in any order
+  // among the responses owed, and the response port is always ready
   logic [CORES-1:0] bound_open;
 
-  `KD_PROVE_ASSUME(AwReady_M, aw_ready_i)
-  `KD_PROVE_ASSUME(WReady_M, w_ready_i == (aw_ahead_q != '0))
-  `KD_PROVE_ASSUME(BPrompt_M, b_owed_q == '0 || b_valid_i)
-  `KD_PROVE_ASSUME(ArReady_M, ar_ready_i)
-  `KD_PROVE_ASSUME(RPrompt_M, r_owed_q == '0 || r_valid_i)
   `KD_PROVE_ASSUME(RspReady_M, rsp_ready_i)
   `KD_PROVE_ASSUME(NoMarks_M, !req_mark_i && !req_mark2_i)
 

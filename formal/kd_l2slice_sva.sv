@@ -27,6 +27,9 @@ module kd_l2slice_sva
   input logic       w_valid_i,
   input logic       w_ready_i,
   input kd_axi_w_t  w_i,
+  input logic       b_valid_i,
+  input logic       b_ready_i,
+  input kd_axi_b_t  b_i,
 
   input logic flush_req_i,
   input logic inval_req_i,
@@ -173,6 +176,7 @@ module kd_l2slice_sva
     .rsp_valid_i  (rsp_valid_i),
     .rsp_ready_i  (rsp_ready_i),
     .rsp_i        (rsp_i),
+    .write_error_i(b_valid_i && b_ready_i && (b_i.resp != AXI_RESP_OKAY)),
     .first_open_o (first_open),
     .second_open_o(second_open),
     .first_done_o (first_done),
@@ -218,6 +222,9 @@ bind kd_l2slice kd_l2slice_sva u_proof_sva (
   .w_valid_i  (m_axi_w_valid_o),
   .w_ready_i  (m_axi_w_ready_i),
   .w_i        (m_axi_w_o),
+  .b_valid_i  (m_axi_b_valid_i),
+  .b_ready_i  (m_axi_b_ready_o),
+  .b_i        (m_axi_b_i),
   .flush_req_i(flush_req_i),
   .inval_req_i(inval_req_i),
   .walk_busy_i(walk_busy_o)

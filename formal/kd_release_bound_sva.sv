@@ -31,10 +31,11 @@ module kd_release_bound_sva
   // Release age per core
   // --------------------------------------------------------------------------
 
-  // An acquire is answered with the same kind, and a core has one message
-  // open at a time, so an answer closes the release if one is open
+  // An acquire is answered with the same kind. A core has one release open
+  // at a time and sends no acquire while it is open, so an answer closes the
+  // release if one is open
   logic [CORES-1:0] open_q;
-  logic [CORES-1:0] acquire_q;
+  logic [    3:0] acquires_q [CORES];
   age_t             age_q  [CORES];
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
@@ -49,27 +50,38 @@ module kd_release_bound_sva
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        open_q[core]    <= 1'b0;
-        acquire_q[core] <= 1'b0;
-        age_q[core]     <= '0;
-      end else if (answer && !open_q[core]) begin
-        acquire_q[core] <= 1'b0;
-      end else if (acquire) begin
-        acquire_q[core] <= 1'b1;
-      end else if (answer) begin
-        open_q[core] <= 1'b0;
-        age_q[core]  <= '0;
-      end else if (arrive) begin
-        open_q[core] <= 1'b1;
-        age_q[core]  <= '0;
-      end else if (open_q[core] && age_q[core] <= age_t'(BOUND)) begin
-        age_q[core] <= age_q[core] + 1'b1;
+        open_q[core]     <= 1'b0;
+        acquires_q[core] <= '0;
+        age_q[core]      <= '0;
+      end else begin
+        acquires_q[core] <= acquires_q[core] + 4'(acquire) - 4'(answer && !open_q[core]);
+        if (answer && open_q[core]) begin
+          open_q[core] <= 1'b0;
+          age_q[core]  <= '0;
+        end else if (arrive) begin
+          open_q[core] <= 1'b1;
+          age_q[core]  <= '0;
+        end else if (open_q[core] && age_q[core] <= age_t'(BOUND)) begin
+          age_q[core] <= age_q[core] + 1'b1;
+        end
       end
     end
 
     // Answered only while open, and no later than BOUND cycles after arrival
-    `KD_PROVE(AnswerOpen_A, !answer || open_q[core] || acquire_q[core])
+    `KD_PROVE(AnswerOpen_A, !answer || open_q[core] || acquires_q[core] != '0)
     `KD_PROVE(ReleaseBound_A, !open_q[core] || age_q[core] < age_t'(BOUND))
+
+`ifdef FORMAL
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+`ifdef KD_FV_REACH
+        ReleaseAnswered_R: assert (!(answer && open_q[core]));
+`else
+        ReleaseAnswered_C: cover (answer && open_q[core]);
+`endif
+      end
+    end
+`endif
   end
 
   assign open_o = open_q;

@@ -24,6 +24,10 @@ module kd_slice_order_sva
   input logic     rsp_ready_i,
   input kd_xrsp_t rsp_i,
 
+  // A write refused by memory loses its bytes, so a load after it may read
+  // the older value
+  input logic write_error_i,
+
   output logic first_open_o,
   output logic second_open_o,
   output logic first_done_o,
@@ -46,6 +50,7 @@ module kd_slice_order_sva
   logic       first_done_q;
   logic       second_done_q;
   logic       between_q;
+  logic       lost_q;
   core_id_t   src_q;
   line_addr_t line_q;
   track_t     first_q;
@@ -86,6 +91,7 @@ module kd_slice_order_sva
       first_done_q  <= 1'b0;
       second_done_q <= 1'b0;
       between_q     <= 1'b0;
+      lost_q        <= 1'b0;
       src_q         <= '0;
       line_q        <= '0;
       first_q       <= '0;
@@ -100,6 +106,9 @@ module kd_slice_order_sva
       if (first_in_q && !second_in_q && byte_store && !second_pick_i) begin
         between_q <= 1'b1;
       end
+      if (write_error_i) begin
+        lost_q <= 1'b1;
+      end
       if (second_pick_i) begin
         second_in_q   <= 1'b1;
         second_done_q <= 1'b0;
@@ -111,6 +120,7 @@ module kd_slice_order_sva
         second_in_q   <= 1'b0;
         second_done_q <= 1'b0;
         between_q     <= 1'b0;
+        lost_q        <= write_error_i;
         src_q         <= req_i.src;
         line_q        <= req_i.addr;
         first_q       <= picked;
@@ -126,9 +136,36 @@ module kd_slice_order_sva
   // returns the stored byte, and a load before a store never sees it
   `KD_PROVE(SecondAfterFirst_A, !second_rsp || first_done_q)
   `KD_PROVE(LoadSeesStore_A, !(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte
-                               && !between_q && !rsp_i.err) || (rsp_byte == first_q.value))
+                               && !between_q && !lost_q && !rsp_i.err)
+                              || (rsp_byte == first_q.value))
   `KD_PROVE(LoadMissesLater_A, !(first_rsp && (first_q.op == XOP_READ) && second_in_q
                                  && second_q.has_byte && unique_i && !rsp_i.err)
                                || (rsp_byte != second_q.value))
+
+`ifndef FORMAL
+`ifndef SYNTHESIS
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && second_rsp && !first_done_q) begin
+      $display("%m: src %0d line %h first %s tag %h, second %s tag %h answered first", src_q,
+               line_q, first_q.op.name(), first_q.tag, second_q.op.name(), second_q.tag);
+    end
+  end
+`endif
+`endif
+
+  // Reach of the checks, for the cover task of the proof
+`ifdef FORMAL
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+`ifdef KD_FV_REACH
+      SecondAnswered_R: assert (!(second_rsp && first_q.op != second_q.op));
+      LoadAfterStore_R: assert (!(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte));
+`else
+      SecondAnswered_C: cover (second_rsp && first_q.op != second_q.op);
+      LoadAfterStore_C: cover (second_rsp && (second_q.op == XOP_READ) && first_q.has_byte);
+`endif
+    end
+  end
+`endif
 
 endmodule

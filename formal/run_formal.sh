@@ -1,35 +1,47 @@
 #!/usr/bin/env bash
 # ============================================================================
 # run_formal.sh
-# Run every proof and summarize one line each
+# Run the listed proofs side by side under time limits
 # ============================================================================
 
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/formal
+list=$root/formal/proofs.list
+jobs=${FORMAL_JOBS:-3}
 status=0
 
 mkdir -p "$work"
 cd "$root/formal" || exit 1
 
 # ----------------------------------------------------------------------------
-# Proofs
+# One proof
 # ----------------------------------------------------------------------------
 
 # sby reads the files it copies relative to the current folder, so every run
-# starts here. A timeout, an error or an undecided engine counts as a failure.
-for sby_file in ${FORMAL_PROOFS:-*.sby}; do
-  name=${sby_file%.sby}
+# starts here. The limit is enforced outside sby as well, so a hung solver
+# still ends the run. A timeout, an error or an undecided engine is a failure.
+run_proof() {
+  local name=$1 task=$2 limit=$3
+  local dir=$work/$name log=$work/$name.log result mode depth reach verdict times
+  local task_args=()
+  [ "$task" = - ] || task_args=("$task")
 
-  # A file with tasks runs its default task, and config.sby holds the
-  # options that task resolved to
-  sby -f -d "$work/$name" "$sby_file" > "$work/$name.log" 2>&1
-  result=$(awk '{ print $1 }' "$work/$name/status" 2>/dev/null)
+  TIMEFORMAT='%R %U %S'
+  {
+    time {
+      timeout --kill-after=30 "$limit" \
+        sby -f -d "$dir" "$name.sby" "${task_args[@]}" > "$log" 2>&1
+      echo $? > "$work/$name.rc"
+    }
+  } 2> "$work/$name.time"
+  read -r wall user system < <(tail -n 1 "$work/$name.time")
+
+  result=$(awk '{ print $1 }' "$dir/status" 2>/dev/null)
   result=${result:-ERROR}
-  mode=$(awk '$1 == "mode" { print $2 }' "$work/$name/config.sby" 2>/dev/null)
-  depth=$(awk '$1 == "depth" { print $2 }' "$work/$name/config.sby" 2>/dev/null)
-
+  mode=$(awk '$1 == "mode" { print $2 }' "$dir/config.sby" 2>/dev/null)
+  depth=$(awk '$1 == "depth" { print $2 }' "$dir/config.sby" 2>/dev/null)
   if [ -z "$mode" ]; then
     mode="?"
     reach="-"
@@ -38,14 +50,52 @@ for sby_file in ${FORMAL_PROOFS:-*.sby}; do
   else
     reach="depth ${depth:-20}"
   fi
-
   if [ "$result" = PASS ]; then
     verdict=PASS
+  elif [ "$(cat "$work/$name.rc")" = 124 ] || [ "$result" = TIMEOUT ]; then
+    verdict="FAIL (TIMEOUT after $limit s, see build/formal/$name.log)"
   else
     verdict="FAIL ($result, see build/formal/$name.log)"
+  fi
+  times=$(awk -v w="$wall" -v u="$user" -v s="$system" \
+    'BEGIN { printf "%6.0f s wall %6.0f s cpu", w, u + s }')
+  printf 'formal  %-18s %-6s %-10s %s  %s\n' "$name" "$mode" "$reach" "$times" "$verdict" \
+    > "$work/$name.result"
+}
+
+# ----------------------------------------------------------------------------
+# Proofs, at most $jobs at a time
+# ----------------------------------------------------------------------------
+
+names=()
+while read -r name task limit; do
+  case "$name" in
+    '#'* | '') continue ;;
+  esac
+  if [ -n "${FORMAL_PROOFS:-}" ] && ! [[ " $FORMAL_PROOFS " == *" $name "* ]]; then
+    continue
+  fi
+  names+=("$name")
+  rm -f "$work/$name.result"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_proof "$name" "$task" "$limit" &
+done < "$list"
+wait
+
+total_cpu=0
+for name in "${names[@]}"; do
+  if [ -f "$work/$name.result" ]; then
+    cat "$work/$name.result"
+    grep -q ' PASS$' "$work/$name.result" || status=1
+  else
+    printf 'formal  %-18s no result\n' "$name"
     status=1
   fi
-  printf 'formal  %-18s %-6s %-10s %s\n' "$name" "$mode" "$reach" "$verdict"
+  read -r _ user system < <(tail -n 1 "$work/$name.time" 2>/dev/null || echo "0 0 0")
+  total_cpu=$(awk -v t="$total_cpu" -v u="${user:-0}" -v s="${system:-0}" 'BEGIN { print t + u + s }')
 done
+printf 'formal  total cpu %.0f s\n' "$total_cpu"
 
 exit $status

@@ -14,3 +14,7 @@ dv/tb/kd_tb_core_agent.sv
 dv/tb/kd_tb_axi_memory.sv
 dv/tb/kd_tb_far_atomic.sv
 dv/tb/tb_kd_top.sv
+formal/kd_dirty_once_sva.sv
+formal/kd_slice_order_sva.sv
+formal/kd_release_bound_sva.sv
+formal/kd_l2slice_sva.sv

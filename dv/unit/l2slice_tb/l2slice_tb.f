@@ -11,3 +11,7 @@
 dv/unit/l2slice_tb/tb_l2slice_pkg.sv
 dv/unit/l2slice_tb/tb_l2slice_memory.sv
 dv/unit/l2slice_tb/tb_l2slice.sv
+formal/kd_dirty_once_sva.sv
+formal/kd_slice_order_sva.sv
+formal/kd_release_bound_sva.sv
+formal/kd_l2slice_sva.sv
