@@ -5,6 +5,9 @@
 
 `include "kd_assert.svh"
 
+// Checkers watch a few fields of wide port structs
+/* verilator lint_off UNUSEDSIGNAL */
+
 module kd_dirty_once_sva
   import kd_pkg::*;
 (
@@ -320,3 +323,5 @@ module kd_dirty_once_sva
 `endif
 
 endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */

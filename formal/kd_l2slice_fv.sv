@@ -503,6 +503,68 @@ module kd_l2slice_fv
 
   assign pick = 1'b0;
 
+`ifdef KD_FV_STANDIN
+
+  // The stand-in pipeline and write-back buffer of the journal proof, checked
+  // against the real slice: an offered maintenance op is refused for at most
+  // one cycle, leaves D2 seven cycles after it is taken, a scan reports four
+  // cycles after it is taken, every acknowledgement is taken at once and a
+  // write-back entry retires within four cycles of its allocation
+  localparam int unsigned PipeDepth = 7;
+  localparam int unsigned ScanDepth = 4;
+  localparam int unsigned RetireMax = 4;
+
+  logic                   maint_taken;
+  logic                   scan_taken;
+  logic                   maint_refused_q;
+  logic [PipeDepth-1:0]   taken_line_q;
+  logic [ScanDepth-1:0]   scan_line_q;
+  l2_set_t                scan_sets_q    [ScanDepth];
+  logic [WB_ENTRIES-1:0]  wb_busy;
+  age_t                   wb_age_q       [WB_ENTRIES];
+
+  assign maint_taken = u_slice.maint_valid && u_slice.maint_ready;
+  assign scan_taken  = maint_taken && (u_slice.maint_op.maint inside {MAINT_SCAN_SYS,
+      MAINT_SCAN_FLUSH, MAINT_SCAN_INVAL});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_refused_q <= 1'b0;
+      taken_line_q    <= '0;
+      scan_line_q     <= '0;
+      for (int unsigned stage = 0; stage < ScanDepth; stage++) begin
+        scan_sets_q[stage] <= '0;
+      end
+      for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
+        wb_age_q[entry] <= '0;
+      end
+    end else begin
+      maint_refused_q <= u_slice.maint_valid && !u_slice.maint_ready;
+      taken_line_q    <= {taken_line_q[PipeDepth-2:0], maint_taken};
+      scan_line_q     <= {scan_line_q[ScanDepth-2:0], scan_taken};
+      scan_sets_q[0]  <= set_of(u_slice.maint_op.addr);
+      for (int unsigned stage = 1; stage < ScanDepth; stage++) begin
+        scan_sets_q[stage] <= scan_sets_q[stage-1];
+      end
+      for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
+        wb_age_q[entry] <= wb_busy[entry] ? wb_age_q[entry] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < WB_ENTRIES; entry++) begin : g_wb
+    assign wb_busy[entry] = u_slice.wb_busy[entry];
+    `KD_PROVE(StandInRetire_A, !wb_busy[entry] || wb_age_q[entry] < age_t'(RetireMax))
+  end
+
+  `KD_PROVE(StandInRefuse_A, !(u_slice.maint_valid && maint_refused_q) || u_slice.maint_ready)
+  `KD_PROVE(StandInDone_A, u_slice.maint_done == taken_line_q[PipeDepth-1])
+  `KD_PROVE(StandInScan_A, u_slice.scan_valid == scan_line_q[ScanDepth-1]
+            && (!u_slice.scan_valid || u_slice.scan_set == scan_sets_q[ScanDepth-1]))
+  `KD_PROVE(StandInAck_A, !u_slice.ack_valid || u_slice.ack_ready)
+
+`endif
+
 `else
 
   // The store marked first is the newest store of the tracked byte. Earlier

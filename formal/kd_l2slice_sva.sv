@@ -5,6 +5,9 @@
 
 `include "kd_assert.svh"
 
+// Checkers watch a few fields of wide port structs
+/* verilator lint_off UNUSEDSIGNAL */
+
 module kd_l2slice_sva
   import kd_pkg::*;
 #(
@@ -229,3 +232,5 @@ bind kd_l2slice kd_l2slice_sva u_proof_sva (
   .inval_req_i(inval_req_i),
   .walk_busy_i(walk_busy_o)
 );
+
+/* verilator lint_on UNUSEDSIGNAL */

@@ -5,6 +5,9 @@
 
 `include "kd_assert.svh"
 
+// Checkers watch a few fields of wide port structs
+/* verilator lint_off UNUSEDSIGNAL */
+
 module kd_release_bound_sva
   import kd_pkg::*;
 #(
@@ -87,3 +90,5 @@ module kd_release_bound_sva
   assign open_o = open_q;
 
 endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */

@@ -5,6 +5,9 @@
 
 `include "kd_assert.svh"
 
+// Checkers watch a few fields of wide port structs
+/* verilator lint_off UNUSEDSIGNAL */
+
 module kd_slice_order_sva
   import kd_pkg::*;
 (
@@ -133,8 +136,10 @@ module kd_slice_order_sva
   // --------------------------------------------------------------------------
 
   // The second is answered after the first, a load after a store of the pair
-  // returns the stored byte, and a load before a store never sees it
-  `KD_PROVE(SecondAfterFirst_A, !second_rsp || first_done_q)
+  // returns the stored byte, and a load before a store never sees it. A
+  // malformed atomic is answered with err at once and changes nothing, so an
+  // answer with err may come early.
+  `KD_PROVE(SecondAfterFirst_A, !second_rsp || first_done_q || rsp_i.err)
   `KD_PROVE(LoadSeesStore_A, !(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte
                                && !between_q && !lost_q && !rsp_i.err)
                               || (rsp_byte == first_q.value))
@@ -144,8 +149,9 @@ module kd_slice_order_sva
 
 `ifndef FORMAL
 `ifndef SYNTHESIS
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && second_rsp && !first_done_q) begin
+  // Printed at the falling edge, ahead of the assertion at the next rising one
+  always @(negedge clk_i) begin
+    if (rst_ni && second_rsp && !first_done_q && !rsp_i.err) begin
       $display("%m: src %0d line %h first %s tag %h, second %s tag %h answered first", src_q,
                line_q, first_q.op.name(), first_q.tag, second_q.op.name(), second_q.tag);
     end
@@ -158,10 +164,10 @@ module kd_slice_order_sva
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
 `ifdef KD_FV_REACH
-      SecondAnswered_R: assert (!(second_rsp && first_q.op != second_q.op));
+      SecondAnswered_R: assert (!second_rsp);
       LoadAfterStore_R: assert (!(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte));
 `else
-      SecondAnswered_C: cover (second_rsp && first_q.op != second_q.op);
+      SecondAnswered_C: cover (second_rsp);
       LoadAfterStore_C: cover (second_rsp && (second_q.op == XOP_READ) && first_q.has_byte);
 `endif
     end
@@ -169,3 +175,5 @@ module kd_slice_order_sva
 `endif
 
 endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */

@@ -3,152 +3,209 @@
 ## 1 Design
 
 The proofs run on the `KD_CFG_FORMAL` build (two cores, two slices, L1 of 4
-sets by 2 ways with 2 MSHRs, L2 of 4 sets by 2 ways with 4 MSHRs). Each proof
-has a wrapper module in this folder that instantiates the unit, drives its
-inputs freely under the assumptions listed in section 3, keeps ghost state and
-states the properties with `KD_PROVE`. Under `FORMAL` the macro gives an
-immediate assertion for Yosys, and in simulation the same expression is a
-concurrent assertion. Sources are read with `read_slang` and the defines
-`FORMAL` and `KD_CFG_FORMAL`.
+sets by 2 ways with 2 MSHRs, L2 of 4 sets by 2 ways with 4 MSHRs, 4 write-back
+entries and a journal of 4 entries). Each proof has a wrapper module in this
+folder that instantiates the design, drives its inputs freely under the
+assumptions listed in section 3, keeps ghost state and states the properties
+with `KD_PROVE`. Under `FORMAL` the macro gives an immediate assertion for
+Yosys, and in simulation the same expression is a concurrent assertion.
+Sources are read with `read_slang` and the defines `FORMAL` and
+`KD_CFG_FORMAL`.
 
-Flip-flops are split into single bits before the proof (`simplemap` after
-`memory_map`), so that the unused bits of wide payloads drop out of the model.
+The three slice proofs share one wrapper, `kd_l2slice_fv`, around the whole
+`kd_l2slice` (ingress, `kd_l2tag`, `kd_l2action`, `kd_l2data`, `kd_mshr`,
+`kd_evict`, `kd_axi`, `kd_journal`, `kd_epoch`). Their properties sit in
+checker modules that take only slice ports, so the same modules are bound
+into the slice in simulation (section 7). A define selects the checker of
+each proof (`KD_FV_ORDER`, `KD_FV_BOUND`, none for the dirty byte).
+
+Flip-flops are split into single bits before the proof (`simplemap`, or
+`techmap` for the slice proofs), so that the unused bits of wide payloads drop
+out of the model. In the slice proofs only one byte lane carries data, and the
+atomic ALU result is cut to a free value (`cutpoint`), because atomics are
+excluded and the ALU would otherwise keep every data bit in the model.
 
 ## 2 Results
 
-The following table lists the proofs that `make formal` runs. An unbounded
-result holds for every trace from reset. A bounded result holds for every
-trace of the stated number of cycles, reset included.
+`make formal` runs the proofs of `formal/proofs.list`, at most three at a
+time, each under the time limit given there. A proof that fails, errs or
+reaches its limit fails the target. The following table lists the proofs. An
+unbounded result holds for every trace from reset. A bounded result holds for
+every trace of the stated number of cycles, reset included.
 
-| Proof            | Unit                  | Property                                          | Engine                  | Reach             | Time  |
-|------------------|-----------------------|---------------------------------------------------|-------------------------|-------------------|-------|
-| `kd_l1d_fill`    | `kd_l1d`              | No fill older than the core's last acquire        | smtbmc yices, induction | unbounded (k = 2) | 16    |
-| `kd_xbar_order`  | `kd_xbar`             | Per-source request order, no loss or duplication  | smtbmc yices, BMC       | 10 cycles         | 38    |
-| `kd_evict_once`  | `kd_evict`, `kd_axi`  | A dirty byte reaches memory once, newest value, one write per line on AXI | smtbmc yices, BMC | 15 cycles | 1,228 |
-| `kd_scope_bound` | `kd_scope`            | A fence completes within 2 cycles once ready      | abc pdr                 | unbounded         | 1     |
-| `kd_fence_bound` | `kd_core_group`       | A fence is answered within 3 cycles once ready    | smtbmc yices, BMC       | 16 cycles         | 79    |
-| `kd_epoch_fresh` | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last advance | smtbmc yices, BMC | 20 cycles | 147 |
-| `kd_journal_bound` | `kd_journal`        | A release pass ends within 64 cycles of its start | abc bmc3, BMC           | 70 cycles         | 101   |
+| Proof              | Design                | Property                                               | Engine            | Reach             | Wall | CPU |
+|--------------------|-----------------------|--------------------------------------------------------|-------------------|-------------------|------|-----|
+| `kd_dirty_once`    | `kd_l2slice`          | No dirty byte lost or written twice                     | abc bmc3          | 32 cycles         | 328  | 228 |
+| `kd_release_bound` | `kd_l2slice`          | A release is answered within 26 cycles                  | abc bmc3          | 36 cycles         | 487  | 387 |
+| `kd_slice_order`   | `kd_l2slice`          | Same-address order of one source                        | abc bmc3          | 26 cycles         | 233  | 141 |
+| `kd_epoch_fresh`   | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices | 20 cycles | 68 | 61 |
+| `kd_fence_bound`   | `kd_core_group`       | A fence is answered within 3 cycles once ready          | smtbmc yices      | 16 cycles         | 91   | 97  |
+| `kd_journal_bound` | `kd_journal`          | A release pass ends within 64 cycles of its start       | abc bmc3          | 70 cycles         | 67   | 67  |
+| `kd_xbar_order`    | `kd_xbar`             | Per-source request order, no loss or duplication        | smtbmc yices      | 10 cycles         | 39   | 38  |
+| `kd_l1d_fill`      | `kd_l1d`              | No fill older than the core's last acquire              | smtbmc yices, induction | unbounded (k = 2) | 19 | 22 |
+| `kd_scope_bound`   | `kd_scope`            | A fence completes within 2 cycles once ready            | abc pdr           | unbounded         | 3    | 3   |
 
-Times are wall-clock seconds on a shared 8-core machine. Every proof has a
-timeout of 290 seconds, after which it counts as failed, except
-`kd_evict_once`, whose timeout is 1,500 seconds. Its time was taken with the
-machine loaded about threefold by other builds, and without the
-`OneWritePerLine_A` property the same proof took 57 seconds on a quieter
-machine.
+Times are seconds from one `make formal` run on the shared 8-core machine,
+which other jobs kept loaded to a load average of about 10. The proofs took 1,044 CPU seconds together, above
+the 900 seconds aimed at, and `make formal` ended after about 14 minutes. The
+mutant equivalence of section 8 runs after them.
 
-`kd_xbar_order.sby` also has a task `induct`, which adds the invariants
-described under item 2 below (define `KD_FV_INDUCT`) and proves the same
-properties by 2-induction with bitwuzla. Run it from this folder with
-`sby -f kd_xbar_order.sby induct`. It passed in 228, 278 and 337 seconds and
-timed out twice at 290 seconds under load, so it has a timeout of 600 seconds
-and is not in the default run.
+`kd_evict_once` (`kd_evict` and `kd_axi`, 15 cycles) is no longer in the list,
+because it took 1,228 seconds, more than the whole budget of the other proofs.
+Run it by hand with `sby -f kd_evict_once.sby`. `kd_xbar_order.sby` also has a
+task `induct`, which proves the crossbar order by 2-induction with bitwuzla
+(`sby -f kd_xbar_order.sby induct`, 228 to 337 seconds, outside the list).
 
 The properties are stated as follows.
 
-1. `kd_l1d_fill`: a request is stale once an acquire (flash clear) has fired
+1. `kd_dirty_once`: one byte of one line is tracked (lane 37, so the byte sits
+   in the upper AXI beat). The store that carries a marker value in that byte
+   is the newest store of the byte: earlier stores of the byte carry other
+   values and no store of it follows. W bursts are matched to their AW in
+   order. The marker reaches memory at most once (`MarkerOnce_A`), no write of
+   the byte follows it (`NoWriteAfterNewest_A`), a system release that
+   arrives after the marked system-scope store was acknowledged is not
+   answered before the marker was written (`ReleaseWrites_A`), and a flush or
+   invalidate walk commanded after the acknowledgement does not end before it
+   either (`WalkWrites_A`).
+2. `kd_slice_order`: two requests of one source to one line are marked first
+   and second at the ingress. The second is answered only after the first
+   (`SecondAfterFirst_A`), each is answered once, a load after a store of the
+   pair returns the stored byte unless another store of the byte or a refused
+   write came between (`LoadSeesStore_A`), and a load before a store never
+   returns the store's value (`LoadMissesLater_A`). The order through
+   `kd_xbar` is proved by `kd_xbar_order`, and because the crossbar keeps
+   per-source order to each slice, the two proofs together cover the path
+   from the core port to the slice.
+3. `kd_release_bound`: a system release is answered with `XRSP_FENCE` no later
+   than BOUND cycles after it enters the slice (`ReleaseBound_A`), and every
+   such answer closes an open release or acquire (`AnswerOpen_A`).
+4. `kd_l1d_fill`: a request is stale once an acquire (flash clear) has fired
    after its acceptance. A ghost mark follows each request through the request
    queue, the crossbar slot and the response buffer. A stale fill is never
    installed (`FillNotStale_A`), and a load hit never reads a line installed
    from a stale fill (`HitNotStale_A`). The remaining assertions are the
    invariants that make the induction close.
-2. `kd_xbar_order`: two requests of one symbolic source to one symbolic slice
-   are marked in the two low tag bits. The first leaves the crossbar before the
-   second, each leaves once, only at its own slice and only after it was
-   accepted. In the `induct` task, ghost state records the slot, queue
-   position and pipeline stage of each tracked request, and the invariants on
-   it close the induction.
-3. `kd_evict_once`: one symbolic line and one byte lane per half are tracked.
-   One write-back of the line is picked as the tracked store and carries a
-   marker value in the tracked byte. The marker is written to memory at most
-   once, only if that store made the byte dirty, and once every write has its
-   B response, memory holds the newest value written to the byte. An AW of the
-   tracked line is never sent while an earlier write of the line still waits
-   for its B response (`OneWritePerLine_A`), because two such writes may land
-   in either order.
-4. `kd_epoch_fresh`: a ghost bit per way is set when a fill installs the way
-   while the MSHR current bit it reads at P4 is set, and every advance clears
+5. `kd_epoch_fresh`: a ghost bit per way is set when a fill installs the way
+   while the MSHR current bit it reads at P4 is set, and every acquire clears
    all of them. A valid, full S way whose E equals the slice epoch must have
    its bit set (`FreshIsNew_A`). The tag array is followed through its write
-   port. The property covers the fill sampling of E and F, the store rules,
-   the scrubber and the wrap guard, since a wrap of the two-bit epoch takes
-   four advances. The current bits and the rest of the MSHR and write-back
-   state are free inputs, so the MSHR rule that sets the bit only at read
-   issue is not part of this proof.
-5. `kd_journal_bound`: a ghost counter measures each pass of `kd_journal`
+   port. The MSHR view and the write-back state are free inputs.
+6. `kd_xbar_order`: two requests of one symbolic source to one symbolic slice
+   are marked in the two low tag bits. The first leaves the crossbar before the
+   second, each leaves once, only at its own slice and only after it was
+   accepted.
+7. `kd_journal_bound`: a ghost counter measures each pass of `kd_journal`
    (drain or tag walk) from its start until the unit is idle again, and
-   `PassBound_A` states that it never exceeds 64 cycles. In the same run,
-   `OpenHeld_A` states that every open release is waiting, in the running pass
-   or being acknowledged, `IdleStarts_A` that an idle unit starts a pass for a
-   waiting release at once, and `AckEachCycle_A` that an owed acknowledgement
-   leaves every cycle. Together they bound a release by the pass running at
-   its arrival, one more pass and one cycle per core: 2 x 64 + 1 + 2 = 131
-   cycles under the environment of section 3. With a claimed bound of 40
-   cycles `PassBound_A` fails at step 45, so the check can fail, and the
-   longest pass lies between 41 and 64 cycles.
-6. `kd_scope_bound` and `kd_fence_bound`: a fence is ready once every earlier
+   `PassBound_A` states that it never exceeds 64 cycles against a stand-in
+   for the pipeline and the write-back buffer. `OpenHeld_A`, `IdleStarts_A`
+   and `AckEachCycle_A` bound a release by two passes and one cycle per
+   core (131 cycles) under that stand-in.
+8. `kd_scope_bound` and `kd_fence_bound`: a fence is ready once every earlier
    request of the core has its response and, at system scope, every slice has
    acknowledged each message phase. The fence response of `kd_scope` comes no
    later than 2 cycles after the first ready cycle, and the core response of
-   the core group no later than 3 cycles after it. Both bounds are tight,
-   because each proof fails with one cycle less.
+   the core group no later than 3 cycles after it.
 
-## 3 Environment
+## 3 Reach of the Bounded Proofs
+
+A bounded proof says nothing about a check that its depth cannot reach. Each
+slice sby file has a task `reach`, which restates the covers of its checker as
+failing assertions, so that abc bmc3 reports the shortest trace that reaches
+each one. The following table gives the shortest traces found and what each
+proof depth therefore covers.
+
+| Proof              | Event                                              | First step | Found with                       |
+|--------------------|----------------------------------------------------|------------|----------------------------------|
+| `kd_dirty_once`    | Marker written to memory                           | 30         | two to three requests, prompt memory |
+| `kd_dirty_once`    | Release or walk ends after the marked store's acknowledgement | not reached by step 33 | three requests, prompt memory |
+| `kd_slice_order`   | Second of the pair answered                        | 22         | the `reach` task as committed     |
+| `kd_slice_order`   | Load answered after a store of the pair            | not reached by step 27 | two requests, prompt memory |
+| `kd_release_bound` | Release answered                                   | 21         | six requests, free memory         |
+| `kd_release_bound` | Release older than 20 cycles                       | 29         | three requests, prompt memory     |
+
+The slice needs 5 cycles after reset to initialize its tags, so the first
+request enters at step 7, and a store to a line that is not cached is written
+to memory only by an eviction, a walk or a release pass. The checks that need
+a release or a walk to complete after the tracked store was acknowledged need
+about 45 steps by the path length (store acknowledged at step 16, release
+through the data stage, one pass, one write and its response). With three
+requests and prompt memory, abc bmc3 took 305 seconds to reach step 31 and
+had found no such trace when it was stopped after step 33. `ReleaseWrites_A` and
+`WalkWrites_A` are therefore not reached by `kd_dirty_once` and are checked in
+simulation only (section 7). For the same reason a release pass at the formal
+size (four journal entries or a walk of four sets, each way op with its
+write and response, 131 cycles by the journal proof) is far beyond any
+affordable depth. `kd_release_bound` checks its 26-cycle bound only for a
+release that enters at step 7, the first step at which a request can enter,
+followed by at most one other request. With a bound of 20 and three requests
+the check fails at step 29 (a store behind the release appends to a journal
+with a limit of 0, so the pass becomes a walk of four sets), so no smaller
+bound holds there.
+
+Every check is clocked, so a run reports an event one step after the cycle in
+which it happens, and a bounded run of depth N checks the events of steps 0
+to N - 2.
+
+## 4 Environment
 
 The following table lists what each wrapper assumes of the inputs it drives.
 
 | Proof            | Assumption                                                                          |
 |------------------|-------------------------------------------------------------------------------------|
 | all              | Reset is low in the first cycle only                                                |
+| slice proofs     | Requests use the ingress credits, are loads, stores or system releases (no atomics, no system acquires) of either core, and go to three lines of set 1 and one line of set 2. Stores write lane 37, lane 5, both or the whole line |
+| slice proofs     | A core has at most one release open. Journal limit and watermark are free and held. At most one flush or invalidate command per trace |
+| slice proofs     | Memory takes W beats behind their AW, answers B only for writes it has taken and R (two beats, any interleaving) only for reads it has taken, and returns at a read of the tracked line the value its last answered write left. The response port and the far-atomic channel are free and idle |
+| `kd_dirty_once`  | Two requests per trace, and memory answers every owed read and write in the next cycle (`PROMPT`), in any order among those owed |
+| `kd_slice_order` | Two requests per trace (the marked pair) and prompt memory                          |
+| `kd_release_bound` | Two requests per trace, no flush or invalidate command, prompt memory and a response port that is always ready |
 | `kd_l1d_fill`    | Sixteen lines (four per L1 set), request id zero and no fence on the request port   |
 | `kd_l1d_fill`    | Fence messages and fence completions idle, since they touch no tag or MSHR state    |
 | `kd_l1d_fill`    | The crossbar and slices hold at most 4 requests and answer each once with its own tag, kind, core and slice, within the L1 credits |
 | `kd_fence_bound` | Sixteen lines and request id zero, the crossbar and slices as for `kd_l1d_fill` with fence messages answered by `XRSP_FENCE`, and enable held high once raised |
 | `kd_scope_bound` | Responses come only for open accesses and messages, and the L1 takes the flash clear and the fence response when nothing is open |
 | `kd_xbar_order`  | Requests carry their own core as source, with the payload beyond op, address and tag tied off because the crossbar does not read it. Ingress credits are honoured and the response network is idle |
-| `kd_evict_once`  | Write-backs use lines 0 to 3, respect the credits and are never clean, and a full line carries the newest value in its clean bytes |
-| `kd_evict_once`  | Memory takes W beats behind their AW and lands a write at its B response, and reads are idle |
-| `kd_epoch_fresh` | Fill, target and core ops carry their own source and four tags per set, with data, tag and source core tied off. The MSHR view, lock vector, current bits, write-back lookup, credits and stalls are free. A re-issued target finds its line at its entry's way, as `InternalOnOwnWay_A` checks in simulation. Far and maintenance ops are idle |
+| `kd_epoch_fresh` | As set by the acquire redesign in `kd_epoch_fv.sv`: fill, target and core ops carry their own source and four tags per set, the MSHR view, lock vector, current bits, write-back lookup, credits and stalls are free |
 | `kd_journal_bound` | The pipeline takes an offered maintenance op after at most one refused cycle, every taken op leaves D2 7 cycles later and a scan reports 4 cycles later with free dirty ways |
 | `kd_journal_bound` | Write-back credits never run short, every `kd_evict` entry retires within 4 cycles of its allocation, acknowledgements are always taken, and each core has at most one release open |
 
-## 4 Not Proved
+The request count and the prompt memory of the slice proofs cut the trace
+space so that the depth reaches the first write of the tracked byte. With
+three requests and free memory timing, abc bmc3 took 305 seconds to reach
+step 29 of `kd_dirty_once`, still short of that write.
 
-Atomics are not built yet. The slice epoch is proved on `kd_l2tag` and
-`kd_epoch` only and the journal on `kd_journal` only, so no property is
-proved on `kd_l2slice` as a whole. The following gaps remain.
+The stand-in of `kd_journal_bound` was checked against the real slice with
+the task `standin` of `kd_release_bound.sby` (define `KD_FV_STANDIN`). It
+fails at step 5: an invalidate command in the first cycle after reset starts
+a walk whose first scan op is refused for three cycles while the tags are
+initialized, against the one refused cycle that the stand-in allows. Fills
+and re-issued targets, which have priority over maintenance ops, can refuse
+an op for longer still. The 131-cycle release bound of the journal proof is
+therefore not established for the real slice.
 
-* No dirty byte lost or written twice is proved on the write-back path from
-  `kd_evict` to memory only, and only to 15 cycles. Stores merged in the slice
-  data array, fills, forwards, release drains and tag walks are not covered.
-  A slice proof of this property was not attempted in the time available,
-  and the slice bring-up bench checks it in simulation instead, counting every
-  byte written to memory against the stores to it. An unbounded proof with abc
-  pdr timed out after 20 minutes, and bounded runs to 18 and 20 cycles with
-  smtbmc yices and abc bmc3 had not passed step 16 when they were stopped
-  after 4 to 14 minutes.
-* No stale fill is proved at the L1 and, to 20 cycles, at the slice tags
-  (`kd_epoch_fresh`). An unbounded `abc pdr` run of the same property
-  (`sby -f kd_epoch_fresh.sby pdr`) found the fault described below at step
-  38. After the fix it was stopped undecided at frame 15 after 1,700 seconds,
-  so the property is proved to 20 cycles only. The MSHR current bit and the
-  write-back current bit are not proved.
-* Same-address order is proved for the request crossbar. The order inside the
-  slice (ingress, replay, target lists) is not covered, and neither is the
-  response network.
-* Release completion is proved only as the bounded progress of a fence once
-  its responses are in, unbounded at `kd_scope` and to 16 cycles at the core
-  group, and as the bounded length of a pass of `kd_journal` against a
-  stand-in for the pipeline and the write-back buffer. That proof is bounded
-  at 70 cycles, so it covers only passes that start in the first few cycles
-  after reset, although the longest pass can be reached there (overflow at a
-  limit of 0, every way dirty). An unbounded run with abc pdr did not finish
-  within 580 seconds. No proof covers the real pipeline, which can hold a
-  maintenance op for more than one cycle.
-* The `KD_PROVE` properties compile as concurrent assertions in Verilator, but
-  no simulation drives the wrappers.
+## 5 Not Proved
 
-## 5 Planted Faults
+* No slice proof is unbounded, and the bounded ones reach only the first
+  30 to 35 cycles after reset with two requests (section 3). Release and walk
+  completion after a store (`ReleaseWrites_A`, `WalkWrites_A`), loads that
+  miss in the order proof, and releases behind a pass are not reached.
+* Atomics, system acquires and the far-atomic channel are not driven in the
+  slice proofs, and memory answers in the next cycle, so write combining
+  against a slow write response and reordered responses of several writes
+  are not covered there (`kd_evict_once` covers them for `kd_evict` and
+  `kd_axi` to 15 cycles, outside `make formal`).
+* The order proof reaches only pairs answered without a fill (two stores),
+  since a load to a line that is not cached is answered after step 27.
+* `kd_epoch_fresh` stays bounded at 20 cycles with the MSHR and write-back
+  state free. abc bmc3 took 317 seconds to reach step 20 of the same model,
+  so no deeper bound fits the budget, and the fault found earlier at step 38
+  (section 6) would not be caught if it came back.
+* Same-address order is not proved for the response network, and the
+  composition of the crossbar and slice order proofs is an argument, not a
+  proof.
+
+## 6 Planted Faults
 
 `formal/run_faults.sh` applies each fault of `faults.tsv` to a copy of the
 sources and reruns its proof, which must fail with a counterexample. An
@@ -167,6 +224,8 @@ step alone shows no trace. The following table lists the results.
 | 8     | `kd_scope_bound` | As fault 7                                               | caught by `FenceBound_A`             |
 | 9     | `kd_epoch_fresh` | An acquire may advance the epoch onto the floor          | caught by `FreshIsNew_A` at step 15  |
 | 10    | `kd_epoch_fresh` | A fill installs full without its current bit             | caught by `FreshIsNew_A` at step 11  |
+| 11    | `kd_dirty_once`  | `kd_evict` leaves a sent entry eligible to be sent again | caught by `MarkerOnce_A` at step 31  |
+| 12    | `kd_release_bound` | `kd_journal` never raises an acknowledgement           | caught by `ReleaseBound_A` at step 35 |
 
 Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 6
 puts two writes of one line on AXI. `NewestInMemory_A` alone sees it only
@@ -182,7 +241,38 @@ The target store now clears F when it makes a line S. The 20-cycle bound is
 too short to reach this trace again, so the bounded proof would not catch
 the fault if it came back.
 
-## 6 Mutant Equivalence
+The table above was taken before the acquire redesign and before the slice
+proofs existed. Faults 9 and 10 were rerun after it and are still caught. Fault 11 lets
+`kd_evict` send an entry again, and `kd_dirty_once` catches it at step 31 by
+`MarkerOnce_A` and `NoWriteAfterNewest_A`. Fault 12 never acknowledges a release, and `kd_release_bound`
+catches it at step 35 by `ReleaseBound_A`, which shows that the 36-cycle
+depth does reach the 26-cycle bound for a release that enters at step 7. No fault is planted for `kd_slice_order`.
+
+## 7 Simulation
+
+The checkers of the slice proofs are bound into every `kd_l2slice` of the
+slice, bring-up and top-level testbenches by `kd_l2slice_sva.sv`, which holds
+the module `kd_l2slice_sva` and its `bind` statement. The same `KD_PROVE`
+expressions then run as concurrent assertions in Verilator. The following
+table lists how the bind module makes the choices that the proofs leave free.
+
+| Checker                | Choice in simulation                                                        |
+|------------------------|-----------------------------------------------------------------------------|
+| `kd_dirty_once_sva`    | The first store a slice takes picks its line and lowest enabled lane, and is the marked store. A later store or atomic to that byte ends the check, because older values may still be owed to memory |
+| `kd_slice_order_sva`   | Pairs are taken one at a time: any load, store or atomic starts a pair once the last one is settled, and the next request of its source to its line is the second. A write refused by memory (BRESP not OKAY) turns off the load-after-store check of the pair |
+| `kd_release_bound_sva` | The bound is 4,000 cycles, because testbench memory answers in up to hundreds of cycles. Acquires, which are also answered with `XRSP_FENCE`, are counted apart |
+
+The files are listed in `dv/tb/tb.f`, `dv/unit/l2slice_tb/l2slice_tb.f` and
+`dv/unit/l2slice/tb_l2slice_bringup.f`.
+
+With the bind in place, the top-level tests of the formal build with
+releases, flushes and random traffic (`formal_*release*`, `formal_flush_traffic`,
+`formal_mix`, `formal_mix_atomic`, `formal_uc4_host_rewrite`) and the slice
+and bring-up tests of the formal build pass, apart from the results given in
+the known failures. The full build and the reduced build were linted with
+the bind but not run.
+
+## 8 Mutant Equivalence
 
 Two mutants of `dv/mutants.tsv` survive every test because they cannot
 change any output. `formal/run_equiv.sh` plants each in a copy, from its row
