@@ -234,3 +234,16 @@ bind kd_l2slice kd_l2slice_sva u_proof_sva (
 );
 
 /* verilator lint_on UNUSEDSIGNAL */
+
+bind kd_l2slice kd_epoch_fresh_sva u_epoch_fresh_sva (
+  .clk_i          (clk_i),
+  .rst_ni         (rst_ni),
+  .tag_we_i       (u_tag.tag_we),
+  .tag_waddr_i    (u_tag.tag_waddr),
+  .tag_wdata_i    (u_tag.tag_wdata),
+  .fill_write_i   (u_tag.tag_we && u_tag.p4_valid_q && u_tag.p4_action_q.fill),
+  .fill_way_i     (u_tag.p4_action_q.way),
+  .fill_new_i     (mshr_current[u_tag.p4_action_q.cmd.id]),
+  .clear_current_i(clear_current),
+  .epoch_i        (epoch)
+);

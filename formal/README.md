@@ -252,7 +252,8 @@ depth does reach the 26-cycle bound for a release that enters at step 7. No faul
 
 The checkers of the slice proofs are bound into every `kd_l2slice` of the
 slice, bring-up and top-level testbenches by `kd_l2slice_sva.sv`, which holds
-the module `kd_l2slice_sva` and its `bind` statement. The same `KD_PROVE`
+the module `kd_l2slice_sva` and the `bind` statements. The ghost freshness of
+`kd_epoch_fresh` is bound beside it as `kd_epoch_fresh_sva`. The same `KD_PROVE`
 expressions then run as concurrent assertions in Verilator. The following
 table lists how the bind module makes the choices that the proofs leave free.
 
@@ -261,6 +262,7 @@ table lists how the bind module makes the choices that the proofs leave free.
 | `kd_dirty_once_sva`    | The first store a slice takes picks its line and lowest enabled lane, and is the marked store. A later store or atomic to that byte ends the check, because older values may still be owed to memory |
 | `kd_slice_order_sva`   | Pairs are taken one at a time: any load, store or atomic starts a pair once the last one is settled, and the next request of its source to its line is the second. A write refused by memory (BRESP not OKAY) turns off the load-after-store check of the pair |
 | `kd_release_bound_sva` | The bound is 4,000 cycles, because testbench memory answers in up to hundreds of cycles. Acquires, which are also answered with `XRSP_FENCE`, are counted apart |
+| `kd_epoch_fresh_sva`   | The property of `kd_epoch_fresh` on the whole tag array, with the real MSHR current bit of each fill in place of the free one of the proof |
 
 The files are listed in `dv/tb/tb.f`, `dv/unit/l2slice_tb/l2slice_tb.f` and
 `dv/unit/l2slice/tb_l2slice_bringup.f`.
