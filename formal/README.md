@@ -36,7 +36,7 @@ every trace of the stated number of cycles, reset included.
 | Proof              | Design                | Property                                               | Engine            | Reach             | Wall | CPU |
 |--------------------|-----------------------|--------------------------------------------------------|-------------------|-------------------|------|-----|
 | `kd_dirty_once`    | `kd_l2slice`          | No dirty byte lost or written twice                     | abc bmc3          | 32 cycles         | 328  | 228 |
-| `kd_release_bound` | `kd_l2slice`          | A release is answered within 26 cycles                  | abc bmc3          | 36 cycles         | 487  | 387 |
+| `kd_release_bound` | `kd_l2slice`          | A release into an idle slice is answered within 16 cycles | abc bmc3        | 26 cycles         | 487  | 387 |
 | `kd_slice_order`   | `kd_l2slice`          | Same-address order of one source                        | abc bmc3          | 26 cycles         | 233  | 141 |
 | `kd_epoch_fresh`   | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices | 20 cycles | 68 | 61 |
 | `kd_fence_bound`   | `kd_core_group`       | A fence is answered within 3 cycles once ready          | smtbmc yices      | 16 cycles         | 91   | 97  |
@@ -78,8 +78,9 @@ The properties are stated as follows.
    per-source order to each slice, the two proofs together cover the path
    from the core port to the slice.
 3. `kd_release_bound`: a system release is answered with `XRSP_FENCE` no later
-   than BOUND cycles after it enters the slice (`ReleaseBound_A`), and every
-   such answer closes an open release or acquire (`AnswerOpen_A`).
+   than 16 cycles after it enters the slice (`ReleaseBound_A`), and every
+   such answer closes an open release or acquire (`AnswerOpen_A`). A bound of
+   13 cycles also passed at the same depth, so 16 is not shown to be tight.
 4. `kd_l1d_fill`: a request is stale once an acquire (flash clear) has fired
    after its acceptance. A ghost mark follows each request through the request
    queue, the crossbar slot and the response buffer. A stale fill is never
@@ -118,11 +119,12 @@ proof depth therefore covers.
 | Proof              | Event                                              | First step | Found with                       |
 |--------------------|----------------------------------------------------|------------|----------------------------------|
 | `kd_dirty_once`    | Marker written to memory                           | 30         | two to three requests, prompt memory |
-| `kd_dirty_once`    | Release or walk ends after the marked store's acknowledgement | not reached by step 33 | three requests, prompt memory |
+| `kd_dirty_once`    | Release or walk ends after the marked store's acknowledgement | not reached by step 31 | three requests, prompt memory |
 | `kd_slice_order`   | Second of the pair answered                        | 22         | the `reach` task as committed     |
 | `kd_slice_order`   | Load answered after a store of the pair            | not reached by step 27 | two requests, prompt memory |
 | `kd_release_bound` | Release answered                                   | 21         | six requests, free memory         |
 | `kd_release_bound` | Release older than 20 cycles                       | 29         | three requests, prompt memory     |
+| `kd_release_bound` | Release older than 26 cycles                       | 35         | two requests, prompt memory       |
 
 The slice needs 5 cycles after reset to initialize its tags, so the first
 request enters at step 7, and a store to a line that is not cached is written
@@ -131,17 +133,20 @@ a release or a walk to complete after the tracked store was acknowledged need
 about 45 steps by the path length (store acknowledged at step 16, release
 through the data stage, one pass, one write and its response). With three
 requests and prompt memory, abc bmc3 took 305 seconds to reach step 31 and
-had found no such trace when it was stopped after step 33. `ReleaseWrites_A` and
+had found no such trace when it was stopped there. `ReleaseWrites_A` and
 `WalkWrites_A` are therefore not reached by `kd_dirty_once` and are checked in
 simulation only (section 7). For the same reason a release pass at the formal
 size (four journal entries or a walk of four sets, each way op with its
 write and response, 131 cycles by the journal proof) is far beyond any
-affordable depth. `kd_release_bound` checks its 26-cycle bound only for a
-release that enters at step 7, the first step at which a request can enter,
-followed by at most one other request. With a bound of 20 and three requests
-the check fails at step 29 (a store behind the release appends to a journal
-with a limit of 0, so the pass becomes a walk of four sets), so no smaller
-bound holds there.
+affordable depth. `kd_release_bound` therefore checks a 16-cycle bound for
+a release into an idle slice only (the release is the only request, and no
+walk is commanded), which its 26-cycle depth reaches for releases that enter
+at steps 7 to 9. With one more request, a release that enters at step 7 took
+28 cycles: a store that came after it was journaled before its pass started,
+so the pass drained the line and waited for its write response (answer at
+step 35). A 26-cycle bound fails there, and a depth that reaches a bound of
+28 cycles (39 steps) was not affordable: the run that reached step 35 took
+433 seconds.
 
 Every check is clocked, so a run reports an event one step after the cycle in
 which it happens, and a bounded run of depth N checks the events of steps 0
@@ -156,10 +161,10 @@ The following table lists what each wrapper assumes of the inputs it drives.
 | all              | Reset is low in the first cycle only                                                |
 | slice proofs     | Requests use the ingress credits, are loads, stores or system releases (no atomics, no system acquires) of either core, and go to three lines of set 1 and one line of set 2. Stores write lane 37, lane 5, both or the whole line |
 | slice proofs     | A core has at most one release open. Journal limit and watermark are free and held. At most one flush or invalidate command per trace |
-| slice proofs     | Memory takes W beats behind their AW, answers B only for writes it has taken and R (two beats, any interleaving) only for reads it has taken, and returns at a read of the tracked line the value its last answered write left. The response port and the far-atomic channel are free and idle |
+| slice proofs     | Memory takes W beats behind their AW, answers B only for writes it has taken and R (two beats, any interleaving) only for reads it has taken, and returns at a read of the tracked line the value its last answered write left. The response port is free and the far-atomic channel idle |
 | `kd_dirty_once`  | Two requests per trace, and memory answers every owed read and write in the next cycle (`PROMPT`), in any order among those owed |
 | `kd_slice_order` | Two requests per trace (the marked pair) and prompt memory                          |
-| `kd_release_bound` | Two requests per trace, no flush or invalidate command, prompt memory and a response port that is always ready |
+| `kd_release_bound` | One request per trace (the release), no flush or invalidate command, prompt memory and a response port that is always ready |
 | `kd_l1d_fill`    | Sixteen lines (four per L1 set), request id zero and no fence on the request port   |
 | `kd_l1d_fill`    | Fence messages and fence completions idle, since they touch no tag or MSHR state    |
 | `kd_l1d_fill`    | The crossbar and slices hold at most 4 requests and answer each once with its own tag, kind, core and slice, within the L1 credits |
@@ -176,8 +181,8 @@ three requests and free memory timing, abc bmc3 took 305 seconds to reach
 step 29 of `kd_dirty_once`, still short of that write.
 
 The stand-in of `kd_journal_bound` was checked against the real slice with
-the task `standin` of `kd_release_bound.sby` (define `KD_FV_STANDIN`). It
-fails at step 5: an invalidate command in the first cycle after reset starts
+the task `standin` of `kd_release_bound.sby` (define `KD_FV_STANDIN`, four
+requests and one walk command). It fails at step 5: an invalidate command in the first cycle after reset starts
 a walk whose first scan op is refused for three cycles while the tags are
 initialized, against the one refused cycle that the stand-in allows. Fills
 and re-issued targets, which have priority over maintenance ops, can refuse
@@ -225,7 +230,7 @@ step alone shows no trace. The following table lists the results.
 | 9     | `kd_epoch_fresh` | An acquire may advance the epoch onto the floor          | caught by `FreshIsNew_A` at step 15  |
 | 10    | `kd_epoch_fresh` | A fill installs full without its current bit             | caught by `FreshIsNew_A` at step 11  |
 | 11    | `kd_dirty_once`  | `kd_evict` leaves a sent entry eligible to be sent again | caught by `MarkerOnce_A` at step 31  |
-| 12    | `kd_release_bound` | `kd_journal` never raises an acknowledgement           | caught by `ReleaseBound_A` at step 35 |
+| 12    | `kd_release_bound` | `kd_journal` never raises an acknowledgement           | caught by `ReleaseBound_A` at step 25 |
 
 Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 6
 puts two writes of one line on AXI. `NewestInMemory_A` alone sees it only
@@ -245,8 +250,8 @@ The table above was taken before the acquire redesign and before the slice
 proofs existed. Faults 9 and 10 were rerun after it and are still caught. Fault 11 lets
 `kd_evict` send an entry again, and `kd_dirty_once` catches it at step 31 by
 `MarkerOnce_A` and `NoWriteAfterNewest_A`. Fault 12 never acknowledges a release, and `kd_release_bound`
-catches it at step 35 by `ReleaseBound_A`, which shows that the 36-cycle
-depth does reach the 26-cycle bound for a release that enters at step 7. No fault is planted for `kd_slice_order`.
+catches it at step 25 by `ReleaseBound_A`, which shows that the depth reaches
+the bound. No fault is planted for `kd_slice_order`.
 
 ## 7 Simulation
 
