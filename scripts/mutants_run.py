@@ -48,6 +48,16 @@ def plant(folder, row):
     return True
 
 
+def build_error(folder, build):
+    """A Verilator or compiler error of the build, none when the build was killed."""
+    log = os.path.join(folder, "build", "test", build, "build.log")
+    if os.path.exists(log):
+        for line in open(log, errors="replace"):
+            if line.startswith("%Error") or re.search(r": error:", line):
+                return line.strip()[:90]
+    return ""
+
+
 def first_error(folder, test):
     log = os.path.join(folder, "build", "test", "logs", test + ".log")
     if os.path.exists(log):
@@ -70,10 +80,13 @@ def tidy(folder):
                 handle.write(head + "\n[log cut]\n")
 
 
-def classify(output, folder, test, timeout):
+# A build that was stopped (by the out-of-memory killer, say) without an
+# error message is an error of the run, never a mutant that does not build
+def classify(output, folder, test, build, timeout):
     state = re.search(rf"^(pass|FAIL)\s+{re.escape(test)}\s+\S+ s(?:\s+\((.*)\))?$", output, re.M)
     if "BUILD FAILED" in output or (state and state.group(2) == "build failed"):
-        return "nobuild", ""
+        error = build_error(folder, build)
+        return ("nobuild", error) if error else ("error", "build stopped without an error message")
     if not state:
         return "error", output.strip().splitlines()[-1] if output.strip() else "no output"
     if state.group(1) == "pass":
@@ -83,30 +96,54 @@ def classify(output, folder, test, timeout):
     return "killed", first_error(folder, test) or state.group(2)
 
 
-def run(name, row, test, timeout, test_list):
-    """Return (result, detail, seconds); result is pass, killed, timeout, nobuild, gone or error."""
+def run(name, row, tests, timeout, test_list, builds):
+    """Return {test: (result, detail)}, seconds and CPU seconds of one copy.
+
+    A result is pass, killed, timeout, nobuild, gone or error."""
     started = time.time()
     folder = os.path.join(WORK, name)
     copy_tree(folder)
     if row and not plant(folder, row):
-        return "gone", "old text is not at that line", 0.0
+        return {test: ("gone", "old text is not at that line") for test in tests}, 0.0, 0.0
     command = [sys.executable, "scripts/run_tests.py", "--jobs", "1", "--known", os.devnull,
-               "--list", test_list, "--timeout", str(timeout), test]
+               "--list", test_list, "--timeout", str(timeout)] + list(tests)
     # Every copy shares the compiler cache of this tree, so a mutant rebuilds
     # only the generated files that its change touches
     env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR") or CACHE)
-    output = subprocess.run(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, env=env).stdout
-    result, detail = classify(output, folder, test, timeout)
+    env.pop("KD_BUILD_DIR", None)
+    process = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, env=env)
+    output = process.stdout.read()
+    process.stdout.close()
+    # The usage of the copy holds every build and test run below it
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    results = {test: classify(output, folder, test, builds[test], timeout) for test in tests}
 
     # Builds and long logs are dropped, because a full-size build takes about 200 MB
     tidy(folder)
-    return result, detail, time.time() - started
+    return results, time.time() - started, cpu
 
 
 # ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
+
+def prove(row):
+    """Rerun the equivalence proof of a row; return (result, detail, seconds, CPU seconds)."""
+    started = time.time()
+    process = subprocess.Popen(["formal/run_equiv.sh", row["id"]], cwd=ROOT, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True)
+    output = process.stdout.read()
+    process.stdout.close()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    verdict = re.search(rf"^equiv\s+{re.escape(row['id'])}\s+\S+\s+(\S+)$", output, re.M)
+    result = "equivalent" if verdict and verdict.group(1) == "PASS" and process.returncode == 0 else "error"
+    detail = verdict.group(1) if verdict else (output.strip().splitlines() or ["no output"])[-1]
+    return result, detail, time.time() - started, usage.ru_utime + usage.ru_stime
+
 
 def main():
     parser = argparse.ArgumentParser(description="Run the mutants of the table")
@@ -115,40 +152,80 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
     parser.add_argument("--list", default="dv/tests.list", help="test list, relative to the copy")
+    parser.add_argument("--ids", nargs="+", default=[], help="run only these rows")
+    parser.add_argument("--test", help="run the rows against this test instead of their own")
     parser.add_argument("--update", action="store_true", help="write the results into the table")
     options = parser.parse_args()
+    if options.test and options.update:
+        parser.error("--test is a trial run and does not update the table")
+
+    sys.path.insert(0, os.path.join(ROOT, "scripts"))
+    import run_tests
+    _, listed = run_tests.read_list(os.path.join(ROOT, options.list))
+    build_of = {test["name"]: test["build"] for test in listed}
 
     rows = read_table(options.table)
     selected = [row for row in rows
-                if (not options.units or row["unit"] in options.units) and row["status"] not in RETIRED]
+                if (not options.units or row["unit"] in options.units)
+                and (not options.ids or row["id"] in options.ids) and row["status"] not in RETIRED]
     if not selected:
         print("no mutants selected")
         return 1
-    tests = sorted({row["test"] for row in selected})
+    test_of = {row["id"]: options.test or row["test"] for row in selected}
+    simulated = [row for row in selected if row["status"] != "equivalent"]
+    unknown = sorted({test_of[row["id"]] for row in simulated} - set(build_of))
+    if unknown:
+        print(f"tests not in {options.list}: {' '.join(unknown)}")
+        return 1
 
-    # Each test also runs without a fault, so a kill never comes from a test that already fails
+    # Each test also runs without a fault, so a kill never comes from a test
+    # that already fails. The clean runs of one build share one copy.
+    by_build = {}
+    for test in sorted({test_of[row["id"]] for row in simulated}):
+        by_build.setdefault(build_of[test], []).append(test)
     results = {}
+    cpu_total = {"baseline": 0.0, "mutant": 0.0, "proof": 0.0}
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        baseline = {test: pool.submit(run, "baseline_" + test, None, test, options.timeout, options.list)
-                    for test in tests}
-        futures = {pool.submit(run, row["id"], row, row["test"], options.timeout, options.list): row
-                   for row in selected}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            result, detail, seconds = future.result()
-            clean = baseline[row["test"]].result()
-            if result == "killed" and clean[0] != "pass":
-                result, detail = "untested", f"test fails without the fault ({clean[0]})"
-            elif result == "pass":
-                result = "survived"
+        baseline = {build: pool.submit(run, "baseline_" + build, None, tests, options.timeout,
+                                       options.list, build_of)
+                    for build, tests in by_build.items()}
+        futures = {pool.submit(run, row["id"], row, [test_of[row["id"]]], options.timeout,
+                               options.list, build_of): row
+                   for row in simulated}
+        proofs = {pool.submit(prove, row): row for row in selected if row["status"] == "equivalent"}
+        for future in concurrent.futures.as_completed(list(futures) + list(proofs)):
+            row = futures.get(future) or proofs[future]
+            test = test_of[row["id"]]
+            if future in proofs:
+                result, detail, seconds, cpu = future.result()
+                test = "formal/equiv"
+                cpu_total["proof"] += cpu
+            else:
+                outcome, seconds, cpu = future.result()
+                result, detail = outcome[test]
+                cpu_total["mutant"] += cpu
+                clean = baseline[build_of[test]].result()[0][test]
+                if result == "killed" and clean[0] != "pass":
+                    result, detail = "untested", f"test fails without the fault ({clean[0]})"
+                elif result == "pass":
+                    result = "survived"
             results[row["id"]] = result
-            print(f"{row['id']:6} {row['unit']:10} {row['test']:22} {result:9} {seconds:6.1f} s"
+            print(f"{row['id']:6} {row['unit']:10} {test:30} {result:10} {seconds:6.1f} s {cpu:7.1f} s cpu"
                   f"  {row['file']}:{row['line']}  {detail}", flush=True)
+        for build, future in baseline.items():
+            outcome, seconds, cpu = future.result()
+            cpu_total["baseline"] += cpu
+            for test, (result, detail) in sorted(outcome.items()):
+                print(f"clean  {build:10} {test:30} {result:10} {seconds:6.1f} s {cpu:7.1f} s cpu  {detail}",
+                      flush=True)
 
-    counts = {state: list(results.values()).count(state)
-              for state in ("killed", "survived", "timeout", "nobuild", "gone", "untested", "error")}
+    states = ("killed", "survived", "equivalent", "timeout", "nobuild", "gone", "untested", "error")
+    counts = {state: list(results.values()).count(state) for state in states}
     waived = sum(1 for row in selected if row["status"] == "waived" and results[row["id"]] == "survived")
     print(", ".join(f"{state} {count}" for state, count in counts.items()) + f", waived {waived}")
+    print(f"cpu {sum(cpu_total.values()):.0f} s: mutants {cpu_total['mutant']:.0f} s in {len(simulated)} copies,"
+          f" clean runs {cpu_total['baseline']:.0f} s in {len(baseline)} copies,"
+          f" proofs {cpu_total['proof']:.0f} s")
 
     if options.update:
         for row in selected:
