@@ -20,6 +20,8 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status", "reason
 HEADER = [
     "# Deliberate test bugs. Each one is planted in a copy of the RTL to measure the",
     "# testbench and is never a switch in the product.",
+    "# A row is pending, killed, survived, equivalent (proved by formal/run_equiv.sh, rerun in",
+    "# its place), waived (argued in its reason), gone (the old text left its line) or nobuild.",
     "# " + "\t".join(COLUMNS),
 ]
 

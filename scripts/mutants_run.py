@@ -179,7 +179,9 @@ def main():
         return 1
 
     # Each test also runs without a fault, so a kill never comes from a test
-    # that already fails. The clean runs of one build share one copy.
+    # that already fails. The clean runs of one build share one copy, and they
+    # finish before any mutant starts, so the mutants find every file that
+    # they leave unchanged in the compiler cache.
     by_build = {}
     for test in sorted({test_of[row["id"]] for row in simulated}):
         by_build.setdefault(build_of[test], []).append(test)
@@ -189,10 +191,11 @@ def main():
         baseline = {build: pool.submit(run, "baseline_" + build, None, tests, options.timeout,
                                        options.list, build_of)
                     for build, tests in by_build.items()}
+        proofs = {pool.submit(prove, row): row for row in selected if row["status"] == "equivalent"}
+        concurrent.futures.wait(baseline.values())
         futures = {pool.submit(run, row["id"], row, [test_of[row["id"]]], options.timeout,
                                options.list, build_of): row
                    for row in simulated}
-        proofs = {pool.submit(prove, row): row for row in selected if row["status"] == "equivalent"}
         for future in concurrent.futures.as_completed(list(futures) + list(proofs)):
             row = futures.get(future) or proofs[future]
             test = test_of[row["id"]]

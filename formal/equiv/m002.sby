@@ -1,0 +1,36 @@
+# ============================================================================
+# m002.sby
+# Mutant m002 of kd_l1d proved equal to the original
+# ============================================================================
+
+# Registers without a reset start at zero in both copies. Signal
+# correspondence (&scorr) then merges every register with its twin by
+# induction, which holds for any equal start, and pdr runs on what is left.
+[options]
+mode prove
+timeout 600
+
+[engines]
+abc &get -n; &scorr; &put; pdr
+
+[script]
+read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_l1d_miter kd_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_sp.sv kd_l1_mshr.sv kd_l1d.sv kd_l1d_mutant.sv kd_l1d_miter.sv
+prep -top kd_l1d_miter
+flatten
+memory_map
+setundef -zero -init
+async2sync
+opt -fast
+simplemap t:$*dff*
+opt_clean
+
+[files]
+rtl/kd_pkg.sv
+rtl/kd_assert.svh
+rtl/prim/kd_fifo.sv
+rtl/prim/kd_prio_enc.sv
+rtl/prim/kd_ram_sp.sv
+rtl/l1/kd_l1_mshr.sv
+rtl/l1/kd_l1d.sv
+kd_l1d_mutant.sv mutant/kd_l1d.sv
+kd_l1d_miter.sv
