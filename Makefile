@@ -48,7 +48,7 @@ test:
 	python3 scripts/run_tests.py $(TESTS)
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr atomic
+MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr atomic epoch journal
 MUTANT_TABLE ?= dv/mutants.tsv
 # One mutant copy per core, but at most one per 6 GB of memory, because the
 # larger testbenches take up to 6 GB each to compile
