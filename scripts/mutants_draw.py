@@ -29,25 +29,29 @@ HEADER = [
 # Units
 # ----------------------------------------------------------------------------
 
-# Unit, its RTL files and the test expected to catch its mutants. A unit that
-# is missing here is given as NAME=TEST and takes rtl/**/kd_NAME.sv.
+# Unit, its RTL files and the first test tried on its mutants, the smallest
+# build that exercises the unit. A unit that is missing here is given as
+# NAME=TEST and takes rtl/**/kd_NAME.sv.
 UNITS = {
     "fifo":     (["rtl/prim/kd_fifo.sv"],                     "fifo_depth2"),
     "credit":   (["rtl/prim/kd_credit.sv"],                   "credit_max16"),
     "rr_arb":   (["rtl/prim/kd_rr_arb.sv"],                   "rr_arb_n5"),
     "prio_enc": (["rtl/prim/kd_prio_enc.sv"],                 "prio_enc"),
     "rst_sync": (["rtl/prim/kd_rst_sync.sv"],                 "rst_sync"),
-    "xbar":     (["rtl/xbar/kd_xbar*.sv"],                    "xbar_random_s1"),
-    "l2slice":  (["rtl/l2/kd_l2slice.sv"],                    "l2slice_random"),
-    "l2tag":    (["rtl/l2/kd_l2tag.sv"],                      "l2slice_random"),
-    "l2data":   (["rtl/l2/kd_l2data.sv"],                     "l2slice_random"),
-    "mshr":     (["rtl/l2/kd_mshr.sv"],                       "l2slice_mshr_full"),
-    "l2action": (["rtl/l2/kd_l2action.sv"],                   "l2slice_random"),
-    "evict":    (["rtl/l2/kd_evict.sv"],                      "evict_random"),
-    "axi":      (["rtl/l2/kd_axi.sv"],                        "axi_random"),
-    "l1d":      (["rtl/l1/kd_l1d.sv", "rtl/l1/kd_l1_mshr.sv"], "l1d_random_seed1"),
-    "scope":    (["rtl/l1/kd_scope.sv"],                      "l1d_random_seed1"),
-    "csr":      (["rtl/top/kd_csr.sv"],                       "csr_all"),
+    "xbar":     (["rtl/xbar/kd_xbar*.sv"],                    "xbar_formal_random"),
+    "l2slice":  (["rtl/l2/kd_l2slice.sv"],                    "l2slice_random_formal"),
+    "l2tag":    (["rtl/l2/kd_l2tag.sv"],                      "l2slice_random_formal"),
+    "l2data":   (["rtl/l2/kd_l2data.sv"],                     "l2slice_random_formal"),
+    "mshr":     (["rtl/l2/kd_mshr.sv"],                       "l2slice_random_formal"),
+    "l2action": (["rtl/l2/kd_l2action.sv"],                   "l2slice_random_formal"),
+    "evict":    (["rtl/l2/kd_evict.sv"],                      "evict_formal_cfg"),
+    "axi":      (["rtl/l2/kd_axi.sv"],                        "axi_formal_cfg"),
+    "epoch":    (["rtl/l2/kd_epoch.sv"],                      "l2slice_wrap_formal"),
+    "journal":  (["rtl/l2/kd_journal.sv"],                    "l2slice_release_formal"),
+    "atomic":   (["rtl/l2/kd_atomic.sv"],                     "l2slice_atomic_formal"),
+    "l1d":      (["rtl/l1/kd_l1d.sv", "rtl/l1/kd_l1_mshr.sv"], "l1d_formal_random"),
+    "scope":    (["rtl/l1/kd_scope.sv"],                      "l1d_formal_random"),
+    "csr":      (["rtl/top/kd_csr.sv"],                       "csr_formal_all"),
 }
 
 # A line is control when it is a condition (if, case) or when the name of the
@@ -273,13 +277,45 @@ def random_source(seed, size=1 << 20):
 # Main
 # ----------------------------------------------------------------------------
 
+def relocate(path, reason):
+    """Follow rows whose old text moved; a row whose text left its file is gone."""
+    rows = read_table(path)
+    with open(path) as handle:
+        header = [line for line in handle.read().splitlines() if line.startswith("#")]
+    for row in rows:
+        if row["status"] in ("gone", "nobuild"):
+            continue
+        lines = [line.strip() for line in open(os.path.join(ROOT, row["file"])).read().split("\n")]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        found = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+        if len(found) == 1:
+            print(f"{row['id']} moved from line {number} to {found[0]}, now pending")
+            row["line"], row["status"], row["reason"] = str(found[0]), "pending", ""
+        elif not found:
+            print(f"{row['id']} is gone from {row['file']}")
+            row["status"], row["reason"] = "gone", reason
+        else:
+            print(f"{row['id']} text is on lines {found} of {row['file']}, left for a choice by hand")
+    with open(path, "w") as handle:
+        handle.write("\n".join(header + [format_row(row) for row in rows]) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Append drawn mutants to the table")
-    parser.add_argument("units", nargs="+", help="unit names, or NAME=TEST for a unit not mapped")
-    parser.add_argument("-n", "--count", type=int, required=True)
+    parser.add_argument("units", nargs="*", help="unit names, or NAME=TEST for a unit not mapped")
+    parser.add_argument("-n", "--count", type=int)
     parser.add_argument("--seed", default="1")
     parser.add_argument("--table", default=TABLE)
+    parser.add_argument("--relocate", metavar="REASON",
+                        help="follow moved lines instead of drawing, and give REASON to rows whose line is gone")
     options = parser.parse_args()
+    if options.relocate:
+        relocate(options.table, options.relocate)
+        return 0
+    if not options.units or not options.count:
+        parser.error("units and --count are needed to draw")
 
     sys.path.insert(0, os.path.join(ROOT, "scripts"))
     import run_tests
