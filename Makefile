@@ -21,7 +21,7 @@ SV_SOURCES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 # Checks
 # ----------------------------------------------------------------------------
 
-.PHONY: lint elab test mutants ci format synth formal model
+.PHONY: lint elab test coverage mutants ci format synth formal model
 
 lint:
 	LINT_TOPS="$(LINT_TOPS)" scripts/lint.sh
@@ -44,8 +44,13 @@ elab:
 	done; \
 	exit $$status
 
+# Every test build carries the coverage counters, and every test leaves its
+# own database for make coverage
 test:
 	python3 scripts/run_tests.py $(TESTS)
+
+coverage:
+	python3 scripts/coverage_report.py
 
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr atomic
@@ -57,13 +62,26 @@ MUTANT_JOBS  ?= $(shell python3 -c "import os; print(max(1, min(os.cpu_count(), 
 mutants:
 	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
-# Test runs last, so its summary closes the output
+# The proofs run beside the other checks, because each is one process. The
+# test summary is repeated last, since the steps after it print more.
+CI_STEPS := lint elab $(if $(MUTANT_UNITS),mutants) test coverage
+
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory elab || status=1; \
-	$(if $(MUTANT_UNITS),$(MAKE) --no-print-directory mutants || status=1;) \
-	$(MAKE) --no-print-directory test || status=1; \
+	@mkdir -p build; \
+	$(MAKE) --no-print-directory formal > build/ci_formal.log 2>&1 & formal_pid=$$!; \
+	status=0; failed=""; \
+	for step in $(CI_STEPS); do \
+	  if [ $$step = test ]; then \
+	    $(MAKE) --no-print-directory test 2>&1 | tee build/ci_test.log; result=$${PIPESTATUS[0]}; \
+	  else \
+	    $(MAKE) --no-print-directory $$step; result=$$?; \
+	  fi; \
+	  [ $$result -eq 0 ] || { status=1; failed="$$failed $$step"; }; \
+	done; \
+	wait $$formal_pid || { status=1; failed="$$failed formal"; }; \
+	cat build/ci_formal.log; \
+	echo "ci: failed steps:$${failed:- none}"; \
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci_test.log | tail -n 1; \
 	exit $$status
 
 format:

@@ -12,6 +12,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -29,6 +30,11 @@ VERILATOR_FLAGS = [
 # C++ optimization of the design code when a build line gives no cxx= word.
 # Most benches run for seconds, so compile time matters more than speed.
 DEFAULT_CXX_OPT = "-O1"
+# Line and branch coverage of the design and the cover points of the test
+# plan. Toggle coverage stays off, and the testbench files are left out by the
+# configuration file, so the large testbench coroutine carries no counters.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/cover/coverage.vlt"]
+COVER_DIR = os.path.join(ROOT, "dv", "cover")
 PASS_LINE = "TEST PASSED"
 ERROR_MARKS = ("%Error", "$error")
 
@@ -98,7 +104,33 @@ def cache_settings():
     return ["OBJCACHE=ccache"], env
 
 
-def compile_build(name, build, build_jobs):
+def source_files(items):
+    found = []
+    for item in items:
+        if item.endswith(".f"):
+            with open(os.path.join(ROOT, item)) as handle:
+                words = [word for line in handle for word in line.split("//", 1)[0].split()]
+            nested = [words[index + 1] for index, word in enumerate(words[:-1]) if word == "-f"]
+            plain = [word for index, word in enumerate(words)
+                     if word != "-f" and not word.startswith("+")
+                     and (index == 0 or words[index - 1] != "-f")]
+            found += source_files(nested) + plain
+        else:
+            found.append(item)
+    return found
+
+
+# A cover file dv/cover/<module>_cover.sv binds into <module>, so it joins
+# every build that compiles rtl/.../<module>.sv
+def cover_files(build):
+    modules = {os.path.basename(item)[:-3] for item in source_files(build["files"])
+               if item.startswith("rtl/") and item.endswith(".sv")}
+    names = sorted(os.listdir(COVER_DIR)) if os.path.isdir(COVER_DIR) else []
+    return [os.path.join("dv", "cover", name) for name in names
+            if name.endswith("_cover.sv") and name[:-len("_cover.sv")] in modules]
+
+
+def compile_build(name, build, build_jobs, coverage):
     folder = os.path.join(BUILD_ROOT, name)
     os.makedirs(folder, exist_ok=True)
     make_vars, cache_env = cache_settings()
@@ -116,6 +148,8 @@ def compile_build(name, build, build_jobs):
     command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(build_jobs)]
     for item in build["files"]:
         command += ["-f", item] if item.endswith(".f") else [item]
+    if coverage:
+        command += COVERAGE_FLAGS + cover_files(build)
     command += build["flags"] + ["-MAKEFLAGS", " ".join(make_vars)]
     command += ["--top-module", build["top"], "--Mdir", folder, "-o", "sim"]
     started = time.time()
@@ -129,7 +163,7 @@ def compile_build(name, build, build_jobs):
     return os.waitstatus_to_exitcode(status) == 0, time.time() - started, cpu
 
 
-def run_test(test, timeout):
+def run_test(test, timeout, coverage):
     folder = os.path.join(BUILD_ROOT, test["build"])
     log_path = os.path.join(BUILD_ROOT, "logs", test["name"] + ".log")
     args = list(test["args"])
@@ -137,31 +171,48 @@ def run_test(test, timeout):
         args.append(f"+verilator+seed+{zlib.crc32(test['name'].encode()) % 1000000 + 1}")
     if not any(arg.startswith("+verilator+rand+reset+") for arg in args):
         args.append("+verilator+rand+reset+2")
+    if coverage:
+        data = os.path.join(BUILD_ROOT, "coverage", test["name"] + ".dat")
+        if os.path.exists(data):
+            os.remove(data)
+        args.append(f"+verilator+coverage+file+{data}")
+
+    # The simulator writes straight into the log and is reaped by wait4, so
+    # its own CPU time is known. A timer kills it at the timeout.
     started = time.time()
-    try:
-        result = subprocess.run([os.path.join(folder, "sim")] + args, cwd=ROOT,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=timeout)
-        output = result.stdout.decode(errors="replace")
-        status = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace")
-        output += f"\ntimeout after {timeout} s\n"
-        status = None
+    expired = []
     with open(log_path, "w") as log:
-        log.write(" ".join(args) + "\n" + output)
+        log.write(" ".join(args) + "\n")
+        log.flush()
+        process = subprocess.Popen([os.path.join(folder, "sim")] + args, cwd=ROOT,
+                                   stdout=log, stderr=subprocess.STDOUT)
+
+        def stop():
+            expired.append(True)
+            process.kill()
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        if expired:
+            log.write(f"\ntimeout after {timeout} s\n")
+    cpu = usage.ru_utime + usage.ru_stime
+    with open(log_path, errors="replace") as log:
+        output = log.read().split("\n", 1)[-1]
     lines = [line.strip() for line in output.splitlines()]
-    if status is None:
+    if expired:
         reason = "timeout"
     elif any(mark in output for mark in ERROR_MARKS):
         reason = "error reported"
-    elif status != 0:
-        reason = f"exit status {status}"
+    elif process.returncode != 0:
+        reason = f"exit status {process.returncode}"
     elif PASS_LINE not in lines:
         reason = "no pass line"
     else:
         reason = ""
-    return reason, time.time() - started
+    return reason, time.time() - started, cpu
 
 
 # ----------------------------------------------------------------------------
@@ -175,6 +226,8 @@ def main():
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--no-coverage", dest="coverage", action="store_false",
+                        help="build without coverage counters")
     options = parser.parse_args()
 
     builds, tests = read_list(options.list)
@@ -183,37 +236,42 @@ def main():
         tests = [test for test in tests
                  if any(fnmatch.fnmatch(test["name"], pattern) for pattern in options.patterns)]
     os.makedirs(os.path.join(BUILD_ROOT, "logs"), exist_ok=True)
+    os.makedirs(os.path.join(BUILD_ROOT, "coverage"), exist_ok=True)
 
     # Each build compiles with two jobs, so half as many builds run at once.
     # A single build takes every job.
     needed = sorted({test["build"] for test in tests})
     build_jobs = options.jobs if len(needed) == 1 else min(2, options.jobs)
     built = {}
+    build_cpu = test_cpu = 0.0
     # The testbench coroutine of the larger benches takes up to 6 GB to compile
     memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
     build_slots = max(1, min(options.jobs // build_jobs, memory // (6 << 30)))
     with concurrent.futures.ThreadPoolExecutor(build_slots) as pool:
-        futures = {pool.submit(compile_build, name, builds[name], build_jobs): name
+        futures = {pool.submit(compile_build, name, builds[name], build_jobs, options.coverage): name
                    for name in needed}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
             built[name], seconds, cpu = future.result()
+            build_cpu += cpu
             state = "built" if built[name] else "BUILD FAILED"
             print(f"{state:14} {name:32} {seconds:7.1f} s  {cpu:7.1f} s cpu", flush=True)
 
     passed = failed = known_count = 0
+    costs = []
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         futures = {}
         for test in tests:
             if built[test["build"]]:
-                futures[pool.submit(run_test, test, options.timeout)] = test
+                futures[pool.submit(run_test, test, options.timeout, options.coverage)] = test
             else:
                 done = concurrent.futures.Future()
-                done.set_result(("build failed", 0.0))
+                done.set_result(("build failed", 0.0, 0.0))
                 futures[done] = test
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            reason, seconds = future.result()
+            reason, seconds, cpu = future.result()
+            test_cpu += cpu
             if test["name"] in known:
                 known_count += 1
                 state = "known failure" if reason else "known, passed"
@@ -225,8 +283,19 @@ def main():
                 passed += 1
                 state = "pass"
             detail = f"  ({reason})" if reason else ""
+            costs.append((cpu, seconds, test["name"], test["build"]))
             print(f"{state:14} {test['name']:32} {seconds:7.1f} s{detail}", flush=True)
 
+    # CPU per test goes into a table, and the costliest are named here. The
+    # pass lines keep their format because the mutant runner parses them.
+    costs.sort(reverse=True)
+    with open(os.path.join(BUILD_ROOT, "test_cpu.tsv"), "w") as table:
+        table.write("test\tbuild\twall_s\tcpu_s\n")
+        for cpu, seconds, name, build in costs:
+            table.write(f"{name}\t{build}\t{seconds:.1f}\t{cpu:.1f}\n")
+    for cpu, seconds, name, build in costs[:8]:
+        print(f"{'cpu':14} {name:32} {cpu:7.1f} s on {build}")
+    print(f"cpu: builds {build_cpu:.1f} s, tests {test_cpu:.1f} s")
     if known_count:
         print(f"{known_count} known failures, counted apart")
     print(f"{passed} passed, {failed} failed")

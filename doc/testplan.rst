@@ -1,0 +1,353 @@
+===================
+Kaduna-L2 Test Plan
+===================
+
+1 Verification
+==============
+
+Kaduna-L2 is verified by self-checking Verilator testbenches at three levels:
+the primitives and single units, the L2 slice, and the whole hierarchy with
+eight cores, four slices, AXI4 memory models, a far-atomic end and an APB
+master. Every testbench checks its responses against a reference model and
+ends with ``TEST PASSED`` only when every check held. Each testbench is built
+at full size and, where the unit has parameters, in the ``KD_CFG_FORMAL`` and
+``KD_CFG_REDUCED`` configurations, whose small queues and tables fill within a
+few hundred cycles.
+
+1.1 Testbenches
+---------------
+
+The following table lists the testbenches and the design they hold.
+
+=======================  ===============================  ================================================
+Testbench                Design under test                Builds
+=======================  ===============================  ================================================
+``tb_kd_fifo`` and the   ``kd_fifo``, ``kd_rr_arb``,      One per parameter value
+other primitive benches  ``kd_credit``, ``kd_prio_enc``,
+                         ``kd_rst_sync``
+``tb_kd_ram``            ``kd_ram_sp``, ``kd_ram_1r1w``   Behavioral and ASAP7 tiled
+``tb_kd_addr_map``       Address map functions            Full, formal, reduced
+``tb_kd_axi``            ``kd_axi``                       Full, formal
+``tb_kd_evict``          ``kd_evict``                     Full, formal
+``tb_l1d``               ``kd_scope``, ``kd_l1d``         Full, formal, reduced
+``kd_xbar_tb``           ``kd_xbar``                      Full, formal, reduced
+``tb_kd_csr``            ``kd_csr``                       Full, formal
+``tb_l2slice_bringup``   ``kd_l2slice``                   Full, formal, reduced
+``tb_l2slice``           ``kd_l2slice``                   Full, formal
+``tb_kd_top``            ``kd_top``                       Full, formal, reduced
+=======================  ===============================  ================================================
+
+The tests and their arguments are listed in the test lists under ``dv``, and
+``make test`` runs every one of them on fixed seeds.
+
+1.2 Coverage
+------------
+
+Every test build carries Verilator line, branch and user coverage of the
+design, and toggle coverage is off. The testbench files are left out, so only
+the design under ``rtl`` and the cover points are counted. Each test writes
+its own coverage database, and ``make coverage`` merges them with
+``verilator_coverage`` and reports the lines and branches of each design file
+and of the whole design, and every cover point as hit or missed. The
+following table gives the targets.
+
+==========================  ========================  ==================
+Measure                     Target                    Make target
+==========================  ========================  ==================
+Lines of ``rtl``            At least 90 %             ``make coverage``
+Branches of ``rtl``         At least 90 %             ``make coverage``
+Cover points of this plan   Every point hit           ``make coverage``
+==========================  ========================  ==================
+
+A line counts when a statement on it ran in any instance of its module in any
+test. The branches are both arms of every ``if`` and ``?:`` and every item of
+every ``case``. A line or branch that no test can reach is excluded on one
+line of ``dv/coverage_exclusions.txt`` with its reason, and an exclusion that
+matches nothing fails the report. A shortfall that is a known issue is listed
+with its reason in ``dv/coverage_known.txt``. ``make coverage`` fails on any
+other shortfall, on a test of the lists that left no database or an older one
+than its build, on a design file that no build holds, on a line of a database
+that it cannot parse, and on a cover point that this plan names and no build
+holds or that a build holds and this plan does not name.
+
+Cover points are ``cover property`` statements in bind modules under
+``dv/cover``, one file per design module, bound into that module by name so
+that they see its internal signals. A cover point is named here by its cover
+module and its label, and a name ending in ``[*]`` stands for every index of a
+generate loop (for example every target depth).
+
+2 Core Port and L1
+==================
+
+The following table lists the features of the core group (Kaduna-L2
+Interface Specification, section 5) with their tests and cover points.
+
+==========================================================================  =========================================  ==========================================
+Feature                                                                     Tests                                      Cover points
+==========================================================================  =========================================  ==========================================
+Workgroup loads served by the L1, joins to an open L1 miss                  ``l1d_directed``, ``l1d_random_*``,        ``kd_l1d_cover.join_open``
+                                                                            ``top_mix``
+L1 miss list full, load joins refused                                       ``l1d_random_*``, ``top_conflict``         ``kd_l1d_cover.join_list_full``
+Non-allocating read when the MSHRs are full                                 ``l1d_formal_random``, ``top_mix_bp``      ``kd_l1d_cover.read_without_mshr``
+Fill returning after an acquire at the L1                                   ``top_fill_after_acquire``,                ``kd_l1d_cover.fill_after_acquire``
+                                                                            ``l1d_random_*``
+Flash clear with misses outstanding                                         ``l1d_random_*``, ``top_mix``              ``kd_l1d_cover.clear_with_misses``
+Read error reaching the L1                                                  ``top_read_errors``                        ``kd_l1d_cover.fill_error``
+Device and system loads, stores and atomics sent through, fences sequenced  ``l1d_directed``, ``top_message``,         Checked by the reference model
+                                                                            ``top_litmus_*``
+Reset with L1 misses outstanding                                            ``l1d_reset``, ``top_reset``               ``kd_l1d_cover.reset_with_misses``
+==========================================================================  =========================================  ==========================================
+
+3 Crossbar
+==========
+
+The following table lists the crossbar cases.
+
+============================================  =========================================  ==========================================
+Case                                          Tests                                      Cover points
+============================================  =========================================  ==========================================
+Input buffer full, credit held                ``xbar_random_*``, ``xbar_throughput``     ``kd_xbar_inbuf_cover.buffer_full``
+Heads of one input bound for several outputs  ``xbar_random_*``                          ``kd_xbar_inbuf_cover.heads_to_several_outputs``
+Reset with requests buffered                  ``xbar_reset_*``, ``top_reset``            ``kd_xbar_inbuf_cover.reset_with_requests``
+============================================  =========================================  ==========================================
+
+4 L2 Slice
+==========
+
+4.1 Misses and Target Lists
+---------------------------
+
+Each MSHR keeps an ordered list of up to ``L2_TARGETS`` targets (8 in the full
+build, 4 in ``KD_CFG_FORMAL``). The following table lists the cases.
+
+====================================================  =========================================  ==========================================
+Case                                                  Tests                                      Cover points
+====================================================  =========================================  ==========================================
+A join to each target depth                           ``l2s_secondary_lists``,                   ``kd_mshr_cover.g_join[*].join_depth``
+                                                      ``l2s_formal_targets_full``
+Every MSHR busy                                       ``l2s_formal_mshrs_full``,                 ``kd_mshr_cover.all_busy``
+                                                      ``l2slice_mshr_full``
+A join after the epoch advanced under an issued read  ``top_store_join_refetch``,                ``kd_mshr_cover.join_after_advance``
+                                                      ``top_refetch_after_join``
+Store to an absent line allocated without a read      ``l2s_store_no_fetch``                     Checked by the reference model
+Reset with misses outstanding                         ``l2s_reset_mid_traffic``,                 ``kd_mshr_cover.reset_with_misses``
+                                                      ``top_reset``
+====================================================  =========================================  ==========================================
+
+4.2 Write-Back Buffer
+---------------------
+
+The following table lists the cases of the write-back and write-combining
+buffer.
+
+==================================================  =========================================  ==========================================
+Case                                                Tests                                      Cover points
+==================================================  =========================================  ==========================================
+A write-back combined into an entry not yet issued  ``l2s_write_combining``,                   ``kd_evict_cover.combine``
+                                                    ``evict_hot_lines``
+A second write-back of a line behind an issued one  ``evict_hot_lines``, ``l2s_evictions``     ``kd_evict_cover.second_writeback``
+Every entry busy                                    ``evict_busy``, ``l2s_formal_wb_full``     ``kd_evict_cover.all_busy``
+A forward from a write-back entry to a read         ``l2s_writeback_hold``,                    ``kd_evict_cover.forward``,
+                                                    ``evict_fwd_older``                        ``kd_mshr_cover.forward_to_read``,
+                                                                                               ``kd_mshr_cover.forward_taken``
+A forward refused, the read issued later            ``evict_fwd_older``,                       ``kd_evict_cover.forward_refused``,
+                                                    ``l2slice_forward_behind_evict``           ``kd_mshr_cover.forward_refused``
+An epoch advance with entries held                  ``evict_epochs``,                          ``kd_evict_cover.advance_while_busy``
+                                                    ``top_sys_acquire_wb_forward``
+A write of one beat                                 ``l2s_evictions``                          ``kd_axi_cover.write_one_beat``
+Reset with entries held                             ``l2s_reset_mid_traffic``,                 ``kd_evict_cover.reset_with_entries``
+                                                    ``top_reset_drain``
+==================================================  =========================================  ==========================================
+
+4.3 Journal, Releases and Walks
+-------------------------------
+
+The following table lists the release and walk cases (Kaduna-L2 Interface
+Specification, sections 6.4, 9.4 and 11).
+
+===========================================  =========================================  ==========================================
+Case                                         Tests                                      Cover points
+===========================================  =========================================  ==========================================
+A release served by a journal drain          ``l2slice_release_drain``,                 ``kd_journal_cover.release_drain``
+                                             ``top_uc3_sparse_release``
+A release that finds the journal overflowed  ``l2slice_release_overflow``,              ``kd_journal_cover.release_overflowed``,
+                                             ``top_uc6_overflow_low``                   ``kd_journal_cover.journal_overflow``
+Releases of several cores sharing a pass     ``top_uc3_sparse_release``,                ``kd_journal_cover.releases_share_pass``
+                                             ``top_release_counters``
+A release arriving during a walk             ``top_flush_traffic``,                     ``kd_journal_cover.release_during_walk``
+                                             ``l2slice_release_random``
+A watermark drain                            ``l2slice_release_watermark``,             ``kd_journal_cover.watermark_drain``
+                                             ``top_watermark_drain``
+A watermark drain beside a release           ``top_watermark_drain``,                   ``kd_journal_cover.watermark_beside_release``
+                                             ``l2slice_overflow_formal``
+Flush and invalidate walks                   ``l2slice_flush``, ``l2slice_inval``,      ``kd_journal_cover.flush_walk``,
+                                             ``top_inval_traffic``                      ``kd_journal_cover.inval_walk``
+A flush waiting beside a release             ``l2slice_release_random``,                ``kd_journal_cover.flush_beside_release``
+                                             ``top_flush_traffic``
+Commands from the register block             ``csr_command``, ``top_apb``               ``kd_csr_cover.flush_command``,
+                                                                                        ``kd_csr_cover.inval_command``,
+                                                                                        ``kd_csr_cover.commands_overlap``
+Reset in a release pass and in a walk        ``top_reset_drain``,                       ``kd_journal_cover.reset_in_pass``,
+                                             ``top_reset_walk``                         ``kd_journal_cover.reset_in_walk``,
+                                                                                        ``kd_csr_cover.reset_in_command``
+===========================================  =========================================  ==========================================
+
+4.4 Epoch, Scrubber and Acquires
+--------------------------------
+
+The following table lists the acquire cases (Kaduna-L2 Interface
+Specification, sections 5.6 and 11).
+
+==============================================  =========================================  ==========================================
+Case                                            Tests                                      Cover points
+==============================================  =========================================  ==========================================
+An epoch advance                                ``l2slice_acquire``,                       ``kd_epoch_cover.advance``
+                                                ``top_uc4_host_rewrite``
+An acquire held by the wrap guard               ``l2slice_wrap``,                          ``kd_epoch_cover.held_by_wrap_guard``,
+                                                ``top_epoch_wrap_lag``                     ``kd_epoch_cover.urgent_scrub``
+An acquire held by a victim in flight           ``l2slice_random_acquire``,                ``kd_epoch_cover.held_by_victim``
+                                                ``top_sys_acquire_wb_forward``
+A scrub op on a locked way                      ``l2slice_scrub``,                         ``kd_l2tag_cover.scrub_on_locked_way``
+                                                ``l2slice_random_acquire_formal``
+A scrub op held by a busy set                   ``l2slice_scrub``                          ``kd_l2tag_cover.scrub_held_by_set``
+A fill returning after an acquire at the slice  ``top_fill_after_acquire``,                ``kd_mshr_cover.fill_after_acquire``,
+                                                ``l2slice_acquire_fill_sweep``             ``kd_mshr_cover.acquire_beside_fill``
+Reset in a scrub pass                           ``top_reset_mid_scrub``                    ``kd_epoch_cover.reset_in_scrub``
+==============================================  =========================================  ==========================================
+
+4.5 Atomics
+-----------
+
+Workgroup- and device-scope atomics are performed in the slice ALU, and
+system-scope atomics at memory through the far-atomic channel (Kaduna-L2
+Interface Specification, sections 5.5 and 8). The following table gives the
+cover point of each operation at each word size and place.
+
+==========  ====  ==========================================  ==========================================
+Operation   Code  In the slice, 32 and 64 bits                At memory, 32 and 64 bits
+==========  ====  ==========================================  ==========================================
+AMO_ADD     0     ``kd_l2data_cover.g_amo[0].near_32``,       ``kd_far_cover.g_amo[0].far_32``,
+                  ``kd_l2data_cover.g_amo[0].near_64``        ``kd_far_cover.g_amo[0].far_64``
+AMO_AND     1     ``kd_l2data_cover.g_amo[1].near_32``,       ``kd_far_cover.g_amo[1].far_32``,
+                  ``kd_l2data_cover.g_amo[1].near_64``        ``kd_far_cover.g_amo[1].far_64``
+AMO_OR      2     ``kd_l2data_cover.g_amo[2].near_32``,       ``kd_far_cover.g_amo[2].far_32``,
+                  ``kd_l2data_cover.g_amo[2].near_64``        ``kd_far_cover.g_amo[2].far_64``
+AMO_XOR     3     ``kd_l2data_cover.g_amo[3].near_32``,       ``kd_far_cover.g_amo[3].far_32``,
+                  ``kd_l2data_cover.g_amo[3].near_64``        ``kd_far_cover.g_amo[3].far_64``
+AMO_SMIN    4     ``kd_l2data_cover.g_amo[4].near_32``,       ``kd_far_cover.g_amo[4].far_32``,
+                  ``kd_l2data_cover.g_amo[4].near_64``        ``kd_far_cover.g_amo[4].far_64``
+AMO_SMAX    5     ``kd_l2data_cover.g_amo[5].near_32``,       ``kd_far_cover.g_amo[5].far_32``,
+                  ``kd_l2data_cover.g_amo[5].near_64``        ``kd_far_cover.g_amo[5].far_64``
+AMO_UMIN    6     ``kd_l2data_cover.g_amo[6].near_32``,       ``kd_far_cover.g_amo[6].far_32``,
+                  ``kd_l2data_cover.g_amo[6].near_64``        ``kd_far_cover.g_amo[6].far_64``
+AMO_UMAX    7     ``kd_l2data_cover.g_amo[7].near_32``,       ``kd_far_cover.g_amo[7].far_32``,
+                  ``kd_l2data_cover.g_amo[7].near_64``        ``kd_far_cover.g_amo[7].far_64``
+AMO_XCHG    8     ``kd_l2data_cover.g_amo[8].near_32``,       ``kd_far_cover.g_amo[8].far_32``,
+                  ``kd_l2data_cover.g_amo[8].near_64``        ``kd_far_cover.g_amo[8].far_64``
+AMO_CAS     9     ``kd_l2data_cover.g_amo[9].near_32``,       ``kd_far_cover.g_amo[9].far_32``,
+                  ``kd_l2data_cover.g_amo[9].near_64``        ``kd_far_cover.g_amo[9].far_64``
+==========  ====  ==========================================  ==========================================
+
+The operations are exercised by ``top_atomic_ops``, ``l2s_atomic_random``,
+``l2slice_atomic`` and ``top_mix_atomic``. The following table lists the
+other atomic cases.
+
+========================================================  =========================================  ==========================================
+Case                                                      Tests                                      Cover points
+========================================================  =========================================  ==========================================
+A far atomic allocating an MSHR                           ``l2s_atomic_random``,                     ``kd_mshr_cover.far_alloc``
+                                                          ``top_sys_atomic_counter``
+A far atomic while a write-back of its line is in flight  ``l2s_far_writeback``,                     ``kd_mshr_cover.far_behind_writeback``
+                                                          ``top_far_atomic_after_writeback``
+A far result passing the slice ALU                        ``l2s_atomic_random``                      ``kd_l2data_cover.far_result``
+Far request and response held                             ``l2s_far_writeback``,                     ``kd_far_cover.request_held``,
+                                                          ``top_mix_atomic_bp``                      ``kd_far_cover.response_held``
+Reset with a far request in flight                        ``top_atomic_reset``,                      ``kd_far_cover.reset_with_request``
+                                                          ``l2s_formal_atomic_reset``
+========================================================  =========================================  ==========================================
+
+5 Errors
+========
+
+The following table lists every error of the Kaduna-L2 Interface
+Specification, section 10, with its tests and cover points. ``RRESP`` and
+``BRESP`` take the codes EXOKAY (1), SLVERR (2) and DECERR (3), and a read
+error can come on either beat.
+
+=========================================================  =========================================  ==========================================
+Error                                                      Tests                                      Cover points
+=========================================================  =========================================  ==========================================
+Request with scope 3, fence with kind 0, malformed atomic  ``l1d_directed``,                          Checked by the reference model
+                                                           ``top_atomic_malformed``
+Read error on each beat with each code                     ``axi_errors``, ``l2s_rresp_errors``,      ``kd_axi_cover.g_resp[*].read_beat0``,
+                                                           ``top_read_errors``                        ``kd_axi_cover.g_resp[*].read_beat1``,
+                                                                                                      ``kd_mshr_cover.fill_error``
+Write error with each code                                 ``axi_errors``, ``l2s_bresp_errors``,      ``kd_axi_cover.g_resp[*].write``,
+                                                           ``top_release_bresp``                      ``kd_evict_cover.write_error``
+A release completing with ``err`` after a write error      ``top_release_bresp``,                     ``kd_journal_cover.release_error``
+                                                           ``l2slice_release_errors``
+Far-atomic error                                           ``l2s_far_errors``, ``top_far_errors``     ``kd_mshr_cover.far_error``
+Error log and interrupt                                    ``csr_errlog``, ``top_apb``                ``kd_csr_cover.interrupt``
+=========================================================  =========================================  ==========================================
+
+6 Resets
+========
+
+A reset in mid-traffic abandons every accepted request (Kaduna-L2 Interface
+Specification, section 3.3). Each of the following cover points sees the
+reset fall while its unit holds work, and the tests check that the first
+requests after the reset see an empty hierarchy.
+
+=============================  =========================================  ==========================================
+Reset during                   Tests                                      Cover points
+=============================  =========================================  ==========================================
+L1 misses                      ``l1d_reset``, ``top_reset``               ``kd_l1d_cover.reset_with_misses``
+Buffered crossbar requests     ``xbar_reset_*``                           ``kd_xbar_inbuf_cover.reset_with_requests``
+Slice misses                   ``l2s_reset_mid_traffic``                  ``kd_mshr_cover.reset_with_misses``
+AXI reads and writes           ``l2s_reset_mid_traffic``,                 ``kd_axi_cover.reset_with_reads``,
+                               ``axi_random``                             ``kd_axi_cover.reset_with_writes``
+Write-back entries             ``top_reset_drain``                        ``kd_evict_cover.reset_with_entries``
+A release pass and a walk      ``top_reset_drain``, ``top_reset_walk``    ``kd_journal_cover.reset_in_pass``,
+                                                                          ``kd_journal_cover.reset_in_walk``
+A scrub pass                   ``top_reset_mid_scrub``                    ``kd_epoch_cover.reset_in_scrub``
+A far request                  ``top_atomic_reset``                       ``kd_far_cover.reset_with_request``
+A flush or invalidate command  ``csr_midreset``                           ``kd_csr_cover.reset_in_command``
+=============================  =========================================  ==========================================
+
+7 Concurrent Requests
+=====================
+
+The following table maps every case of the Kaduna-L2 Interface
+Specification, section 11, to its tests and cover points.
+
+==============================================  =========================================  ==========================================
+Case                                            Tests                                      Cover points
+==============================================  =========================================  ==========================================
+Two requests of one core to one line            ``top_load_store_adjacent``,               ``kd_mshr_cover.g_join[*].join_depth``
+                                                ``l2s_secondary_lists``
+Requests of several cores to one line           ``top_conflict``, ``top_litmus_*``         ``kd_mshr_cover.g_join[*].join_depth``
+A store behind a load waiting for memory        ``l2s_fill_store_sweep``,                  ``kd_mshr_cover.g_join[*].join_depth``
+                                                ``top_fill_store_sweep``
+A store to a line absent from the L2            ``l2s_store_no_fetch``                     Checked by the reference model
+A fill meeting a write-back of its line         ``top_release_fill_store``,                ``kd_evict_cover.second_writeback``
+                                                ``top_release_evict_race``
+A read of a line with a write-back pending      ``l2s_writeback_hold``                     ``kd_evict_cover.forward``,
+                                                                                           ``kd_evict_cover.forward_refused``
+Two write-backs of one line                     ``l2s_write_combining``                    ``kd_evict_cover.combine``,
+                                                                                           ``kd_evict_cover.second_writeback``
+A system atomic meeting loads and stores        ``l2s_atomic_lists``,                      ``kd_mshr_cover.far_alloc``
+                                                ``top_atomic_target_chain``
+A system atomic meeting a write of its line
+                                                ``l2s_far_writeback``                      ``kd_mshr_cover.far_behind_writeback``
+A system acquire meeting a fill in flight       ``top_acquire_fill_targets``,              ``kd_mshr_cover.fill_after_acquire``,
+                                                ``l2slice_acquire_fill_sweep``             ``kd_mshr_cover.join_after_advance``
+A system release meeting stores of other cores  ``top_release_fill_store``,                ``kd_journal_cover.release_drain``
+                                                ``l2slice_release_random``
+System releases of several cores                ``top_uc3_sparse_release``                 ``kd_journal_cover.releases_share_pass``
+A system acquire meeting a system release       ``top_uc4_host_rewrite``                   Not covered, no slice test sends both
+A command meeting core traffic                  ``top_flush_traffic``,                     ``kd_journal_cover.release_during_walk``,
+                                                ``top_inval_traffic``                      ``kd_journal_cover.flush_beside_release``
+A queue or table of a slice full                ``l2s_formal_mshrs_full``,                 ``kd_mshr_cover.all_busy``,
+                                                ``l2s_formal_wb_full``                     ``kd_evict_cover.all_busy``
+Reset in mid-traffic                                                                       Section 6                                  Section 6
+==============================================  =========================================  ==========================================

@@ -1,0 +1,269 @@
+#!/usr/bin/env python3
+# ============================================================================
+# coverage_report.py
+# Merge test coverage and check it against the targets
+# ============================================================================
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import BUILD_ROOT, ROOT, read_known, read_list  # noqa: E402
+
+LINE_TARGET   = 90.0
+BRANCH_TARGET = 90.0
+HEADER        = "# SystemC::Coverage-3"
+RECORD        = re.compile(r"^C '(.*)' (\d+)$")
+REQUIRED_KEYS = ("f", "l", "t", "page")
+BRANCH_KINDS  = ("if", "else", "elsif", "cond_then", "cond_else")
+OUT_DIR       = os.path.join(ROOT, "build", "coverage")
+COVER_INSTANCE = "u_cover"
+PLAN_NAME     = re.compile(r"``(kd_\w+_cover\.[\w\[\]\.\*]+)``")
+
+
+# ----------------------------------------------------------------------------
+# Inputs
+# ----------------------------------------------------------------------------
+
+def relative(path):
+    return os.path.relpath(path, ROOT) if os.path.isabs(path) else os.path.normpath(path)
+
+
+def read_points(path, problems):
+    points = []
+    with open(path, errors="replace") as handle:
+        lines = handle.read().splitlines()
+    if not lines or lines[0] != HEADER:
+        problems.append(f"{relative(path)}: no coverage header")
+        return points
+    for number, text in enumerate(lines[1:], 2):
+        match = RECORD.match(text)
+        fields = {}
+        if match:
+            for item in match.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+        if not match or any(key not in fields for key in REQUIRED_KEYS) \
+                or not fields["l"].isdigit():
+            problems.append(f"{relative(path)}:{number}: unparsed line")
+            continue
+        fields["count"] = int(match.group(2))
+        fields["f"] = relative(fields["f"])
+        points.append(fields)
+    return points
+
+
+def span(point):
+    lines = set()
+    for part in filter(None, point.get("S", "").split(",")):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines or {int(point["l"])}
+
+
+# One exclusion a line: file:line, kind (line, branch or both) and a reason
+def read_exclusions(path, problems):
+    exclusions = []
+    if not os.path.exists(path):
+        return exclusions
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.split("#", 1)[0].strip()
+            if not text:
+                continue
+            words = text.split(None, 2)
+            where = words[0].rpartition(":") if words else ("", "", "")
+            if len(words) < 3 or not where[2].isdigit() or words[1] not in ("line", "branch", "both"):
+                problems.append(f"{relative(path)}:{number}: cannot parse exclusion")
+                continue
+            exclusions.append({"file": where[0], "line": int(where[2]), "kind": words[1],
+                               "reason": words[2], "used": False,
+                               "where": f"{relative(path)}:{number}"})
+    return exclusions
+
+
+def excluded(exclusions, kind, file, line):
+    for item in exclusions:
+        if item["file"] == file and item["line"] == line and item["kind"] in (kind, "both"):
+            item["used"] = True
+            return True
+    return False
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Merge and check test coverage")
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
+    parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage_exclusions.txt"))
+    parser.add_argument("--waivers", default=os.path.join(ROOT, "dv", "coverage_known.txt"))
+    parser.add_argument("--plan", default=os.path.join(ROOT, "doc", "testplan.rst"))
+    options = parser.parse_args()
+    problems = []
+
+    # Every test of the list must have left data from its current build
+    builds, tests = read_list(options.list)
+    known_failures = read_known(options.known)
+    data_dir = os.path.join(BUILD_ROOT, "coverage")
+    files = []
+    for test in tests:
+        data = os.path.join(data_dir, test["name"] + ".dat")
+        binary = os.path.join(BUILD_ROOT, test["build"], "sim")
+        if not os.path.exists(data):
+            if test["name"] not in known_failures:
+                problems.append(f"{test['name']}: no coverage data, run make test first")
+        elif not os.path.exists(binary) or os.path.getmtime(data) < os.path.getmtime(binary):
+            problems.append(f"{test['name']}: coverage data is older than its build")
+        else:
+            files.append(data)
+    if not files:
+        print("coverage: no coverage data")
+        return 1
+
+    # Merge with verilator_coverage, then read the merged database
+    os.makedirs(OUT_DIR, exist_ok=True)
+    merged = os.path.join(OUT_DIR, "merged.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    result = subprocess.run(["verilator_coverage", "--write", merged] + files,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0 or not os.path.exists(merged):
+        print(result.stdout.strip())
+        print("coverage: verilator_coverage could not merge the data")
+        return 1
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(OUT_DIR, "annotate"),
+                    "--annotate-min", "1", merged],
+                   stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    points = read_points(merged, problems)
+
+    exclusions = read_exclusions(options.exclusions, problems)
+    waivers = read_known(options.waivers)
+
+    # Lines and branches of the design, instances folded together
+    lines = {}
+    branches = {}
+    covers = {}
+    for point in points:
+        kind = point["t"]
+        file = point["f"]
+        if kind == "user":
+            # Named by cover module and the path below its bound instance, so
+            # each index of a generate loop is a point of its own
+            label = point.get("h", "").partition(f".{COVER_INSTANCE}.")[2] or point.get("o", "?")
+            name = point["page"].split("/", 1)[-1] + "." + label
+            covers[name] = covers.get(name, 0) + point["count"]
+            continue
+        if kind not in ("line", "branch"):
+            problems.append(f"{file}:{point['l']}: unexpected coverage type '{kind}'")
+            continue
+        if not file.startswith("rtl/"):
+            continue
+        for number in span(point):
+            key = (file, number)
+            lines[key] = lines.get(key, 0) + point["count"]
+        if kind == "branch" or point.get("o") == "case":
+            if kind == "branch" and point.get("o") not in BRANCH_KINDS:
+                problems.append(f"{file}:{point['l']}: unexpected branch kind '{point.get('o')}'")
+            key = (file, int(point["l"]), point.get("n", ""), point.get("o", ""))
+            branches[key] = branches.get(key, 0) + point["count"]
+
+    units = {}
+    for (file, number), count in lines.items():
+        if excluded(exclusions, "line", file, number):
+            continue
+        unit = units.setdefault(file, [0, 0, 0, 0])
+        unit[0] += 1
+        unit[1] += count > 0
+    for (file, number, _, _), count in branches.items():
+        if excluded(exclusions, "branch", file, number):
+            continue
+        unit = units.setdefault(file, [0, 0, 0, 0])
+        unit[2] += 1
+        unit[3] += count > 0
+
+    # Every design file that is not a package must appear
+    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True)):
+        file = relative(path)
+        if file not in units and not file.endswith("_pkg.sv"):
+            problems.append(f"{file}: no coverage points, the unit is in no test build")
+
+    for item in exclusions:
+        if not item["used"]:
+            problems.append(f"{item['where']}: exclusion matches no coverage point")
+
+    # Per unit, then the total
+    print(f"{'coverage':9} {'unit':34} {'lines':>17} {'branches':>17}")
+    totals = [0, 0, 0, 0]
+    for file in sorted(units):
+        unit = units[file]
+        totals = [a + b for a, b in zip(totals, unit)]
+        print(f"{'coverage':9} {file:34} {unit[1]:6}/{unit[0]:<5} {percent(unit[1], unit[0]):5.1f} %"
+              f" {unit[3]:6}/{unit[2]:<5} {percent(unit[3], unit[2]):5.1f} %")
+    line_total = percent(totals[1], totals[0])
+    branch_total = percent(totals[3], totals[2])
+    print(f"{'coverage':9} {'total rtl/':34} {totals[1]:6}/{totals[0]:<5} {line_total:5.1f} %"
+          f" {totals[3]:6}/{totals[2]:<5} {branch_total:5.1f} %")
+
+    # Cover points of the test plan, each hit or missed. A name in the plan
+    # may hold * for every index of a generate loop.
+    planned = set()
+    if os.path.exists(options.plan):
+        with open(options.plan) as handle:
+            patterns = set(PLAN_NAME.findall(handle.read()))
+        for pattern in sorted(patterns):
+            expression = re.compile(".*".join(re.escape(part) for part in pattern.split("*")) + "$")
+            matched = {name for name in covers if expression.match(name)}
+            if not matched:
+                problems.append(f"{pattern}: named in the test plan, not in any build")
+            planned |= matched
+    else:
+        problems.append(f"{relative(options.plan)}: the test plan is missing")
+    missed = []
+    for name in sorted(covers):
+        state = "hit" if covers[name] else "MISSED"
+        note = ""
+        if not covers[name]:
+            if name in waivers:
+                note = f"  (known: {waivers[name]})"
+            else:
+                missed.append(name)
+        if name not in planned:
+            problems.append(f"{name}: not named in the test plan")
+        print(f"{'cover':9} {name:58} {state:7} {covers[name]:10}{note}")
+    if not covers:
+        problems.append("no cover points in the data")
+
+    # Targets, unless the shortfall is a known issue
+    for label, value, target in (("lines", line_total, LINE_TARGET),
+                                 ("branches", branch_total, BRANCH_TARGET)):
+        if value < target:
+            if f"total.{label}" in waivers:
+                print(f"coverage: {label} {value:.1f} % below {target:.0f} % "
+                      f"(known: {waivers['total.' + label]})")
+            else:
+                problems.append(f"{label} {value:.1f} % below the target of {target:.0f} %")
+    for name in missed:
+        problems.append(f"{name}: cover point missed")
+
+    for problem in problems:
+        print(f"coverage: FAILED, {problem}")
+    hit = sum(1 for count in covers.values() if count)
+    print(f"coverage: lines {line_total:.1f} %, branches {branch_total:.1f} %, "
+          f"cover points {hit} of {len(covers)} hit, {len(files)} tests merged, "
+          f"{'failed' if problems else 'passed'}")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
