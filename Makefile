@@ -44,8 +44,8 @@ elab:
 	done; \
 	exit $$status
 
-# Every test build carries the coverage counters, and every test leaves its
-# own database for make coverage
+# Every test build carries the coverage counters, and each test writes its
+# own database, which make coverage merges
 test:
 	python3 scripts/run_tests.py $(TESTS)
 

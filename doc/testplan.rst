@@ -73,8 +73,8 @@ holds or that a build holds and this plan does not name.
 Cover points are ``cover property`` statements in bind modules under
 ``dv/cover``, one file per design module, bound into that module by name so
 that they see its internal signals. A cover point is named here by its cover
-module and its label, and a name ending in ``[*]`` stands for every index of a
-generate loop (for example every target depth).
+module and its label, and a name ending in ``*`` stands for every point of a
+family (for example ``join_depth_*`` for every target depth).
 
 2 Core Port and L1
 ==================
@@ -123,7 +123,7 @@ build, 4 in ``KD_CFG_FORMAL``). The following table lists the cases.
 ====================================================  =========================================  ==========================================
 Case                                                  Tests                                      Cover points
 ====================================================  =========================================  ==========================================
-A join to each target depth                           ``l2s_secondary_lists``,                   ``kd_mshr_cover.g_join[*].join_depth``
+A join to each target depth                           ``l2s_secondary_lists``,                   ``kd_mshr_cover.join_depth_*``
                                                       ``l2s_formal_targets_full``
 Every MSHR busy                                       ``l2s_formal_mshrs_full``,                 ``kd_mshr_cover.all_busy``
                                                       ``l2slice_mshr_full``
@@ -223,30 +223,30 @@ system-scope atomics at memory through the far-atomic channel (Kaduna-L2
 Interface Specification, sections 5.5 and 8). The following table gives the
 cover point of each operation at each word size and place.
 
-==========  ====  ==========================================  ==========================================
-Operation   Code  In the slice, 32 and 64 bits                At memory, 32 and 64 bits
-==========  ====  ==========================================  ==========================================
-AMO_ADD     0     ``kd_l2data_cover.g_amo[0].near_32``,       ``kd_far_cover.g_amo[0].far_32``,
-                  ``kd_l2data_cover.g_amo[0].near_64``        ``kd_far_cover.g_amo[0].far_64``
-AMO_AND     1     ``kd_l2data_cover.g_amo[1].near_32``,       ``kd_far_cover.g_amo[1].far_32``,
-                  ``kd_l2data_cover.g_amo[1].near_64``        ``kd_far_cover.g_amo[1].far_64``
-AMO_OR      2     ``kd_l2data_cover.g_amo[2].near_32``,       ``kd_far_cover.g_amo[2].far_32``,
-                  ``kd_l2data_cover.g_amo[2].near_64``        ``kd_far_cover.g_amo[2].far_64``
-AMO_XOR     3     ``kd_l2data_cover.g_amo[3].near_32``,       ``kd_far_cover.g_amo[3].far_32``,
-                  ``kd_l2data_cover.g_amo[3].near_64``        ``kd_far_cover.g_amo[3].far_64``
-AMO_SMIN    4     ``kd_l2data_cover.g_amo[4].near_32``,       ``kd_far_cover.g_amo[4].far_32``,
-                  ``kd_l2data_cover.g_amo[4].near_64``        ``kd_far_cover.g_amo[4].far_64``
-AMO_SMAX    5     ``kd_l2data_cover.g_amo[5].near_32``,       ``kd_far_cover.g_amo[5].far_32``,
-                  ``kd_l2data_cover.g_amo[5].near_64``        ``kd_far_cover.g_amo[5].far_64``
-AMO_UMIN    6     ``kd_l2data_cover.g_amo[6].near_32``,       ``kd_far_cover.g_amo[6].far_32``,
-                  ``kd_l2data_cover.g_amo[6].near_64``        ``kd_far_cover.g_amo[6].far_64``
-AMO_UMAX    7     ``kd_l2data_cover.g_amo[7].near_32``,       ``kd_far_cover.g_amo[7].far_32``,
-                  ``kd_l2data_cover.g_amo[7].near_64``        ``kd_far_cover.g_amo[7].far_64``
-AMO_XCHG    8     ``kd_l2data_cover.g_amo[8].near_32``,       ``kd_far_cover.g_amo[8].far_32``,
-                  ``kd_l2data_cover.g_amo[8].near_64``        ``kd_far_cover.g_amo[8].far_64``
-AMO_CAS     9     ``kd_l2data_cover.g_amo[9].near_32``,       ``kd_far_cover.g_amo[9].far_32``,
-                  ``kd_l2data_cover.g_amo[9].near_64``        ``kd_far_cover.g_amo[9].far_64``
-==========  ====  ==========================================  ==========================================
+============  ====  ==================================  ==================================
+Operation     Code  In the slice, 32 and 64 bits        At memory, 32 and 64 bits
+============  ====  ==================================  ==================================
+``AMO_ADD``   0     ``kd_l2data_cover.near_add_32``,    ``kd_far_cover.far_add_32``,
+                    ``kd_l2data_cover.near_add_64``     ``kd_far_cover.far_add_64``
+``AMO_AND``   1     ``kd_l2data_cover.near_and_32``,    ``kd_far_cover.far_and_32``,
+                    ``kd_l2data_cover.near_and_64``     ``kd_far_cover.far_and_64``
+``AMO_OR``    2     ``kd_l2data_cover.near_or_32``,     ``kd_far_cover.far_or_32``,
+                    ``kd_l2data_cover.near_or_64``      ``kd_far_cover.far_or_64``
+``AMO_XOR``   3     ``kd_l2data_cover.near_xor_32``,    ``kd_far_cover.far_xor_32``,
+                    ``kd_l2data_cover.near_xor_64``     ``kd_far_cover.far_xor_64``
+``AMO_SMIN``  4     ``kd_l2data_cover.near_smin_32``,   ``kd_far_cover.far_smin_32``,
+                    ``kd_l2data_cover.near_smin_64``    ``kd_far_cover.far_smin_64``
+``AMO_SMAX``  5     ``kd_l2data_cover.near_smax_32``,   ``kd_far_cover.far_smax_32``,
+                    ``kd_l2data_cover.near_smax_64``    ``kd_far_cover.far_smax_64``
+``AMO_UMIN``  6     ``kd_l2data_cover.near_umin_32``,   ``kd_far_cover.far_umin_32``,
+                    ``kd_l2data_cover.near_umin_64``    ``kd_far_cover.far_umin_64``
+``AMO_UMAX``  7     ``kd_l2data_cover.near_umax_32``,   ``kd_far_cover.far_umax_32``,
+                    ``kd_l2data_cover.near_umax_64``    ``kd_far_cover.far_umax_64``
+``AMO_XCHG``  8     ``kd_l2data_cover.near_xchg_32``,   ``kd_far_cover.far_xchg_32``,
+                    ``kd_l2data_cover.near_xchg_64``    ``kd_far_cover.far_xchg_64``
+``AMO_CAS``   9     ``kd_l2data_cover.near_cas_32``,    ``kd_far_cover.far_cas_32``,
+                    ``kd_l2data_cover.near_cas_64``     ``kd_far_cover.far_cas_64``
+============  ====  ==================================  ==================================
 
 The operations are exercised by ``top_atomic_ops``, ``l2s_atomic_random``,
 ``l2slice_atomic`` and ``top_mix_atomic``. The following table lists the
@@ -279,10 +279,10 @@ Error                                                      Tests                
 =========================================================  =========================================  ==========================================
 Request with scope 3, fence with kind 0, malformed atomic  ``l1d_directed``,                          Checked by the reference model
                                                            ``top_atomic_malformed``
-Read error on each beat with each code                     ``axi_errors``, ``l2s_rresp_errors``,      ``kd_axi_cover.g_resp[*].read_beat0``,
-                                                           ``top_read_errors``                        ``kd_axi_cover.g_resp[*].read_beat1``,
+Read error on each beat with each code                     ``axi_errors``, ``l2s_rresp_errors``,      ``kd_axi_cover.read_beat0_*``,
+                                                           ``top_read_errors``                        ``kd_axi_cover.read_beat1_*``,
                                                                                                       ``kd_mshr_cover.fill_error``
-Write error with each code                                 ``axi_errors``, ``l2s_bresp_errors``,      ``kd_axi_cover.g_resp[*].write``,
+Write error with each code                                 ``axi_errors``, ``l2s_bresp_errors``,      ``kd_axi_cover.write_*``,
                                                            ``top_release_bresp``                      ``kd_evict_cover.write_error``
 A release completing with ``err`` after a write error      ``top_release_bresp``,                     ``kd_journal_cover.release_error``
                                                            ``l2slice_release_errors``
@@ -323,10 +323,10 @@ Specification, section 11, to its tests and cover points.
 ==============================================  =========================================  ==========================================
 Case                                            Tests                                      Cover points
 ==============================================  =========================================  ==========================================
-Two requests of one core to one line            ``top_load_store_adjacent``,               ``kd_mshr_cover.g_join[*].join_depth``
+Two requests of one core to one line            ``top_load_store_adjacent``,               ``kd_mshr_cover.join_depth_*``
                                                 ``l2s_secondary_lists``
-Requests of several cores to one line           ``top_conflict``, ``top_litmus_*``         ``kd_mshr_cover.g_join[*].join_depth``
-A store behind a load waiting for memory        ``l2s_fill_store_sweep``,                  ``kd_mshr_cover.g_join[*].join_depth``
+Requests of several cores to one line           ``top_conflict``, ``top_litmus_*``         ``kd_mshr_cover.join_depth_*``
+A store behind a load waiting for memory        ``l2s_fill_store_sweep``,                  ``kd_mshr_cover.join_depth_*``
                                                 ``top_fill_store_sweep``
 A store to a line absent from the L2            ``l2s_store_no_fetch``                     Checked by the reference model
 A fill meeting a write-back of its line         ``top_release_fill_store``,                ``kd_evict_cover.second_writeback``
@@ -351,3 +351,4 @@ A queue or table of a slice full                ``l2s_formal_mshrs_full``,      
                                                 ``l2s_formal_wb_full``                     ``kd_evict_cover.all_busy``
 Reset in mid-traffic                                                                       Section 6                                  Section 6
 ==============================================  =========================================  ==========================================
+

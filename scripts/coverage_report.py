@@ -14,15 +14,14 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_tests import BUILD_ROOT, ROOT, read_known, read_list  # noqa: E402
 
-LINE_TARGET   = 90.0
-BRANCH_TARGET = 90.0
-HEADER        = "# SystemC::Coverage-3"
-RECORD        = re.compile(r"^C '(.*)' (\d+)$")
-REQUIRED_KEYS = ("f", "l", "t", "page")
-BRANCH_KINDS  = ("if", "else", "elsif", "cond_then", "cond_else")
-OUT_DIR       = os.path.join(ROOT, "build", "coverage")
-COVER_INSTANCE = "u_cover"
-PLAN_NAME     = re.compile(r"``(kd_\w+_cover\.[\w\[\]\.\*]+)``")
+LINE_TARGET    = 90.0
+BRANCH_TARGET  = 90.0
+HEADER         = "# SystemC::Coverage-3"
+RECORD         = re.compile(r"^C '(.*)' (\d+)$")
+REQUIRED_KEYS  = ("f", "l", "t", "page")
+BRANCH_KINDS   = ("if", "else", "cond_then", "cond_else")
+OUT_DIR        = os.path.join(ROOT, "build", "coverage")
+PLAN_NAME      = re.compile(r"``(kd_\w+_cover\.[\w*]+)``")
 
 
 # ----------------------------------------------------------------------------
@@ -158,10 +157,11 @@ def main():
         kind = point["t"]
         file = point["f"]
         if kind == "user":
-            # Named by cover module and the path below its bound instance, so
-            # each index of a generate loop is a point of its own
-            label = point.get("h", "").partition(f".{COVER_INSTANCE}.")[2] or point.get("o", "?")
-            name = point["page"].split("/", 1)[-1] + "." + label
+            # Verilator folds the indices of a generate loop into one point,
+            # so a cover point inside a loop cannot be reported by index
+            if "__BRA__*__KET__" in point.get("h", ""):
+                problems.append(f"{file}:{point['l']}: cover point in a generate loop")
+            name = point["page"].split("/", 1)[-1] + "." + point.get("o", "?")
             covers[name] = covers.get(name, 0) + point["count"]
             continue
         if kind not in ("line", "branch"):
@@ -172,7 +172,9 @@ def main():
         for number in span(point):
             key = (file, number)
             lines[key] = lines.get(key, 0) + point["count"]
-        if kind == "branch" or point.get("o") == "case":
+        # Case items and the first arm of an else-if chain are line points
+        # in Verilator, but they are branches here
+        if kind == "branch" or point.get("o") in ("case", "elsif"):
             if kind == "branch" and point.get("o") not in BRANCH_KINDS:
                 problems.append(f"{file}:{point['l']}: unexpected branch kind '{point.get('o')}'")
             key = (file, int(point["l"]), point.get("n", ""), point.get("o", ""))
@@ -216,7 +218,7 @@ def main():
           f" {totals[3]:6}/{totals[2]:<5} {branch_total:5.1f} %")
 
     # Cover points of the test plan, each hit or missed. A name in the plan
-    # may hold * for every index of a generate loop.
+    # may end in * for a family of points.
     planned = set()
     if os.path.exists(options.plan):
         with open(options.plan) as handle:

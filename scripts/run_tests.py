@@ -36,6 +36,8 @@ DEFAULT_CXX_OPT = "-O1"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/cover/coverage.vlt"]
 COVER_DIR = os.path.join(ROOT, "dv", "cover")
 PASS_LINE = "TEST PASSED"
+# Builds start in this order of their top module, the largest first
+BUILD_ORDER = {"tb_kd_top": 0, "tb_l2slice": 1, "tb_l2slice_bringup": 2, "tb_l1d": 3, "tb_kd_csr": 4}
 ERROR_MARKS = ("%Error", "$error")
 
 
@@ -238,53 +240,74 @@ def main():
     os.makedirs(os.path.join(BUILD_ROOT, "logs"), exist_ok=True)
     os.makedirs(os.path.join(BUILD_ROOT, "coverage"), exist_ok=True)
 
-    # Each build compiles with two jobs, so half as many builds run at once.
-    # A single build takes every job.
-    needed = sorted({test["build"] for test in tests})
+    # Each build compiles with two jobs and counts as two of the jobs, so half
+    # as many builds run at once. A single build takes every job. The
+    # testbench coroutine of the larger benches takes up to 6 GB to compile,
+    # which caps the builds at once by memory as well.
+    needed = {test["build"] for test in tests}
     build_jobs = options.jobs if len(needed) == 1 else min(2, options.jobs)
-    built = {}
-    build_cpu = test_cpu = 0.0
-    # The testbench coroutine of the larger benches takes up to 6 GB to compile
     memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
     build_slots = max(1, min(options.jobs // build_jobs, memory // (6 << 30)))
-    with concurrent.futures.ThreadPoolExecutor(build_slots) as pool:
-        futures = {pool.submit(compile_build, name, builds[name], build_jobs, options.coverage): name
-                   for name in needed}
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            built[name], seconds, cpu = future.result()
-            build_cpu += cpu
-            state = "built" if built[name] else "BUILD FAILED"
-            print(f"{state:14} {name:32} {seconds:7.1f} s  {cpu:7.1f} s cpu", flush=True)
 
+    # The top-level and slice builds take longest, so they start first, and
+    # the tests of a build start as soon as it is built
+    waiting = sorted(needed, key=lambda name: (BUILD_ORDER.get(builds[name]["top"], 9), name))
+    queued = []
+    running = {}
+    busy = 0
+    build_cpu = test_cpu = 0.0
     passed = failed = known_count = 0
     costs = []
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        futures = {}
-        for test in tests:
-            if built[test["build"]]:
-                futures[pool.submit(run_test, test, options.timeout, options.coverage)] = test
-            else:
-                done = concurrent.futures.Future()
-                done.set_result(("build failed", 0.0, 0.0))
-                futures[done] = test
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            reason, seconds, cpu = future.result()
-            test_cpu += cpu
-            if test["name"] in known:
-                known_count += 1
-                state = "known failure" if reason else "known, passed"
-                reason = reason or "remove it from the known failures"
-            elif reason:
-                failed += 1
-                state = "FAIL"
-            else:
-                passed += 1
-                state = "pass"
-            detail = f"  ({reason})" if reason else ""
-            costs.append((cpu, seconds, test["name"], test["build"]))
-            print(f"{state:14} {test['name']:32} {seconds:7.1f} s{detail}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(options.jobs + build_slots) as pool:
+        while waiting or queued or running:
+            builds_running = sum(1 for kind, _ in running.values() if kind == "build")
+            while waiting and builds_running < build_slots and busy + build_jobs <= max(options.jobs, build_jobs):
+                name = waiting.pop(0)
+                future = pool.submit(compile_build, name, builds[name], build_jobs, options.coverage)
+                running[future] = ("build", name)
+                busy += build_jobs
+                builds_running += 1
+            while queued and busy < options.jobs:
+                test = queued.pop(0)
+                running[pool.submit(run_test, test, options.timeout, options.coverage)] = ("test", test)
+                busy += 1
+            finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                kind, item = running.pop(future)
+                if kind == "build":
+                    busy -= build_jobs
+                    ok, seconds, cpu = future.result()
+                    build_cpu += cpu
+                    state = "built" if ok else "BUILD FAILED"
+                    print(f"{state:14} {item:32} {seconds:7.1f} s  {cpu:7.1f} s cpu", flush=True)
+                    mine = [test for test in tests if test["build"] == item]
+                    if ok:
+                        queued += mine
+                    else:
+                        for test in mine:
+                            failed += test["name"] not in known
+                            known_count += test["name"] in known
+                            state = "known failure" if test["name"] in known else "FAIL"
+                            print(f"{state:14} {test['name']:32} {0.0:7.1f} s  (build failed)",
+                                  flush=True)
+                    continue
+                busy -= 1
+                test = item
+                reason, seconds, cpu = future.result()
+                test_cpu += cpu
+                if test["name"] in known:
+                    known_count += 1
+                    state = "known failure" if reason else "known, passed"
+                    reason = reason or "remove it from the known failures"
+                elif reason:
+                    failed += 1
+                    state = "FAIL"
+                else:
+                    passed += 1
+                    state = "pass"
+                detail = f"  ({reason})" if reason else ""
+                costs.append((cpu, seconds, test["name"], test["build"]))
+                print(f"{state:14} {test['name']:32} {seconds:7.1f} s{detail}", flush=True)
 
     # CPU per test goes into a table, and the costliest are named here. The
     # pass lines keep their format because the mutant runner parses them.

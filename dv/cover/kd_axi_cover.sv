@@ -22,14 +22,24 @@ module kd_axi_cover
   // Error responses, EXOKAY (1), SLVERR (2) and DECERR (3)
   // --------------------------------------------------------------------------
 
-  for (genvar code = 1; code < 4; code++) begin : g_resp
-    read_beat0: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      r_take_i && !r_last_i && r_resp_i == 2'(code));
-    read_beat1: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      r_take_i && r_last_i && r_resp_i == 2'(code));
-    write: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      b_take_i && b_resp_i == 2'(code));
-  end
+  read_beat0_exokay: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    r_take_i && !r_last_i && r_resp_i == 2'd1);
+  read_beat0_slverr: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    r_take_i && !r_last_i && r_resp_i == 2'd2);
+  read_beat0_decerr: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    r_take_i && !r_last_i && r_resp_i == 2'd3);
+  read_beat1_exokay: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    r_take_i && r_last_i && r_resp_i == 2'd1);
+  read_beat1_slverr: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    r_take_i && r_last_i && r_resp_i == 2'd2);
+  read_beat1_decerr: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    r_take_i && r_last_i && r_resp_i == 2'd3);
+  write_exokay: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    b_take_i && b_resp_i == 2'd1);
+  write_slverr: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    b_take_i && b_resp_i == 2'd2);
+  write_decerr: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    b_take_i && b_resp_i == 2'd3);
 
   // --------------------------------------------------------------------------
   // Bursts and reset

@@ -32,11 +32,21 @@ module kd_mshr_cover
   // Target lists
   // --------------------------------------------------------------------------
 
-  // A join that makes the list depth + 1 targets long
-  for (genvar depth = 1; depth < L2_TARGETS; depth++) begin : g_join
-    join_depth: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_i && cmd_i.cmd == MSHR_JOIN && cmd_tail_i == target_count_t'(depth));
-  end
+  // A join that makes the list that many targets long
+  join_depth_2: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 1);
+  join_depth_3: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 2);
+  join_depth_4: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 3);
+  join_depth_5: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 4);
+  join_depth_6: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 5);
+  join_depth_7: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 6);
+  join_depth_8: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 7);
 
   join_after_advance: cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_JOIN && cmd_issued_i && !cmd_current_i);
