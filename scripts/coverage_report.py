@@ -64,7 +64,8 @@ def span(point):
     return lines or {int(point["l"])}
 
 
-# One exclusion a line: file:line, kind (line, branch or both) and a reason
+# One exclusion a line: file:line or file:first-last, the kind (line, branch
+# or both) and a reason
 def read_exclusions(path, problems):
     exclusions = []
     if not os.path.exists(path):
@@ -75,11 +76,13 @@ def read_exclusions(path, problems):
             if not text:
                 continue
             words = text.split(None, 2)
-            where = words[0].rpartition(":") if words else ("", "", "")
-            if len(words) < 3 or not where[2].isdigit() or words[1] not in ("line", "branch", "both"):
+            where = re.match(r"^(rtl/\S+\.sv):(\d+)(?:-(\d+))?$", words[0]) if words else None
+            if len(words) < 3 or not where or words[1] not in ("line", "branch", "both"):
                 problems.append(f"{relative(path)}:{number}: cannot parse exclusion")
                 continue
-            exclusions.append({"file": where[0], "line": int(where[2]), "kind": words[1],
+            first = int(where.group(2))
+            exclusions.append({"file": where.group(1), "first": first,
+                               "last": int(where.group(3) or first), "kind": words[1],
                                "reason": words[2], "used": False,
                                "where": f"{relative(path)}:{number}"})
     return exclusions
@@ -87,7 +90,8 @@ def read_exclusions(path, problems):
 
 def excluded(exclusions, kind, file, line):
     for item in exclusions:
-        if item["file"] == file and item["line"] == line and item["kind"] in (kind, "both"):
+        if item["file"] == file and item["first"] <= line <= item["last"] \
+                and item["kind"] in (kind, "both"):
             item["used"] = True
             return True
     return False
@@ -141,9 +145,6 @@ def main():
         print(result.stdout.strip())
         print("coverage: verilator_coverage could not merge the data")
         return 1
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(OUT_DIR, "annotate"),
-                    "--annotate-min", "1", merged],
-                   stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
     points = read_points(merged, problems)
 
     exclusions = read_exclusions(options.exclusions, problems)
@@ -180,19 +181,33 @@ def main():
             key = (file, int(point["l"]), point.get("n", ""), point.get("o", ""))
             branches[key] = branches.get(key, 0) + point["count"]
 
+    # Every miss goes to a list with its source line
     units = {}
-    for (file, number), count in lines.items():
+    misses = []
+    for (file, number), count in sorted(lines.items()):
         if excluded(exclusions, "line", file, number):
             continue
         unit = units.setdefault(file, [0, 0, 0, 0])
         unit[0] += 1
         unit[1] += count > 0
-    for (file, number, _, _), count in branches.items():
+        if not count:
+            misses.append((file, number, "line"))
+    for (file, number, column, arm), count in sorted(branches.items()):
         if excluded(exclusions, "branch", file, number):
             continue
         unit = units.setdefault(file, [0, 0, 0, 0])
         unit[2] += 1
         unit[3] += count > 0
+        if not count:
+            misses.append((file, number, f"branch {arm} at column {column}"))
+    with open(os.path.join(OUT_DIR, "missed.txt"), "w") as handle:
+        sources = {}
+        for file, number, what in sorted(misses):
+            if file not in sources:
+                with open(os.path.join(ROOT, file), errors="replace") as source:
+                    sources[file] = source.read().split("\n")
+            text = sources[file][number - 1].strip() if number <= len(sources[file]) else ""
+            handle.write(f"{file}:{number}  {what}  {text}\n")
 
     # Every design file that is not a package must appear
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True)):

@@ -38,6 +38,10 @@ COVER_DIR = os.path.join(ROOT, "dv", "cover")
 PASS_LINE = "TEST PASSED"
 # Builds start in this order of their top module, the largest first
 BUILD_ORDER = {"tb_kd_top": 0, "tb_l2slice": 1, "tb_l2slice_bringup": 2, "tb_l1d": 3, "tb_kd_csr": 4}
+# Peak memory of one build in GiB by top module, with two compile jobs. The
+# testbench coroutine of the larger benches takes up to 6 GiB alone.
+BUILD_MEMORY = {"tb_kd_top": 8, "tb_l2slice": 6, "tb_l2slice_bringup": 6}
+BUILD_MEMORY_DEFAULT = 2
 ERROR_MARKS = ("%Error", "$error")
 
 
@@ -162,7 +166,9 @@ def compile_build(name, build, build_jobs, coverage):
                                    env=dict(os.environ, **cache_env))
         _, status, usage = os.wait4(process.pid, 0)
     cpu = usage.ru_utime + usage.ru_stime
-    return os.waitstatus_to_exitcode(status) == 0, time.time() - started, cpu
+    # ru_maxrss is the peak of the largest single process, the compiler of
+    # the largest file, in KiB
+    return os.waitstatus_to_exitcode(status) == 0, time.time() - started, cpu, usage.ru_maxrss
 
 
 def run_test(test, timeout, coverage):
@@ -201,6 +207,7 @@ def run_test(test, timeout, coverage):
         if expired:
             log.write(f"\ntimeout after {timeout} s\n")
     cpu = usage.ru_utime + usage.ru_stime
+    peak = usage.ru_maxrss
     with open(log_path, errors="replace") as log:
         output = log.read().split("\n", 1)[-1]
     lines = [line.strip() for line in output.splitlines()]
@@ -214,7 +221,7 @@ def run_test(test, timeout, coverage):
         reason = "no pass line"
     else:
         reason = ""
-    return reason, time.time() - started, cpu
+    return reason, time.time() - started, cpu, peak
 
 
 # ----------------------------------------------------------------------------
@@ -241,13 +248,15 @@ def main():
     os.makedirs(os.path.join(BUILD_ROOT, "coverage"), exist_ok=True)
 
     # Each build compiles with two jobs and counts as two of the jobs, so half
-    # as many builds run at once. A single build takes every job. The
-    # testbench coroutine of the larger benches takes up to 6 GB to compile,
-    # which caps the builds at once by memory as well.
+    # as many builds run at once. A single build takes every job. Builds at
+    # once are held to three quarters of the memory as well, by their peak.
     needed = {test["build"] for test in tests}
     build_jobs = options.jobs if len(needed) == 1 else min(2, options.jobs)
-    memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
-    build_slots = max(1, min(options.jobs // build_jobs, memory // (6 << 30)))
+    build_slots = max(1, options.jobs // build_jobs)
+    memory_budget = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") * 3 / 4 / (1 << 30)
+
+    def build_memory(name):
+        return BUILD_MEMORY.get(builds[name]["top"], BUILD_MEMORY_DEFAULT)
 
     # The top-level and slice builds take longest, so they start first, and
     # the tests of a build start as soon as it is built
@@ -260,13 +269,20 @@ def main():
     costs = []
     with concurrent.futures.ThreadPoolExecutor(options.jobs + build_slots) as pool:
         while waiting or queued or running:
-            builds_running = sum(1 for kind, _ in running.values() if kind == "build")
-            while waiting and builds_running < build_slots and busy + build_jobs <= max(options.jobs, build_jobs):
-                name = waiting.pop(0)
+            compiling = [name for kind, name in running.values() if kind == "build"]
+            while waiting and len(compiling) < build_slots \
+                    and busy + build_jobs <= max(options.jobs, build_jobs):
+                # The first waiting build that fits in memory, or any when none runs
+                fits = [name for name in waiting
+                        if not compiling or sum(map(build_memory, compiling + [name])) <= memory_budget]
+                if not fits:
+                    break
+                name = fits[0]
+                waiting.remove(name)
                 future = pool.submit(compile_build, name, builds[name], build_jobs, options.coverage)
                 running[future] = ("build", name)
                 busy += build_jobs
-                builds_running += 1
+                compiling.append(name)
             while queued and busy < options.jobs:
                 test = queued.pop(0)
                 running[pool.submit(run_test, test, options.timeout, options.coverage)] = ("test", test)
@@ -276,10 +292,11 @@ def main():
                 kind, item = running.pop(future)
                 if kind == "build":
                     busy -= build_jobs
-                    ok, seconds, cpu = future.result()
+                    ok, seconds, cpu, peak = future.result()
                     build_cpu += cpu
                     state = "built" if ok else "BUILD FAILED"
-                    print(f"{state:14} {item:32} {seconds:7.1f} s  {cpu:7.1f} s cpu", flush=True)
+                    print(f"{state:14} {item:32} {seconds:7.1f} s  {cpu:7.1f} s cpu"
+                          f"  {peak / (1 << 20):5.1f} GiB peak", flush=True)
                     mine = [test for test in tests if test["build"] == item]
                     if ok:
                         queued += mine
@@ -293,7 +310,7 @@ def main():
                     continue
                 busy -= 1
                 test = item
-                reason, seconds, cpu = future.result()
+                reason, seconds, cpu, peak = future.result()
                 test_cpu += cpu
                 if test["name"] in known:
                     known_count += 1
@@ -306,17 +323,17 @@ def main():
                     passed += 1
                     state = "pass"
                 detail = f"  ({reason})" if reason else ""
-                costs.append((cpu, seconds, test["name"], test["build"]))
+                costs.append((cpu, seconds, test["name"], test["build"], peak))
                 print(f"{state:14} {test['name']:32} {seconds:7.1f} s{detail}", flush=True)
 
     # CPU per test goes into a table, and the costliest are named here. The
     # pass lines keep their format because the mutant runner parses them.
     costs.sort(reverse=True)
     with open(os.path.join(BUILD_ROOT, "test_cpu.tsv"), "w") as table:
-        table.write("test\tbuild\twall_s\tcpu_s\n")
-        for cpu, seconds, name, build in costs:
-            table.write(f"{name}\t{build}\t{seconds:.1f}\t{cpu:.1f}\n")
-    for cpu, seconds, name, build in costs[:8]:
+        table.write("test\tbuild\twall_s\tcpu_s\tpeak_mib\n")
+        for cpu, seconds, name, build, peak in costs:
+            table.write(f"{name}\t{build}\t{seconds:.1f}\t{cpu:.1f}\t{peak // 1024}\n")
+    for cpu, seconds, name, build, _ in costs[:8]:
         print(f"{'cpu':14} {name:32} {cpu:7.1f} s on {build}")
     print(f"cpu: builds {build_cpu:.1f} s, tests {test_cpu:.1f} s")
     if known_count:
