@@ -62,24 +62,41 @@ MUTANT_JOBS  ?= $(shell python3 -c "import os; print(max(1, min(os.cpu_count(), 
 mutants:
 	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
-# The proofs run beside the other checks, because each is one process. The
-# test summary is repeated last, since the steps after it print more.
+# The proofs run beside the other checks, because each is one process, in a
+# detached shell that records its own times. Each step prints its wall and
+# CPU time (user and system of its processes), and the test summary is
+# repeated last, since the steps after it print more.
 CI_STEPS := lint elab $(if $(MUTANT_UNITS),mutants) test coverage
 
 ci:
-	@mkdir -p build; \
-	$(MAKE) --no-print-directory formal > build/ci_formal.log 2>&1 & formal_pid=$$!; \
-	status=0; failed=""; \
+	@mkdir -p build; rm -f build/ci_formal.done; \
+	cpu() { awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
+	                       printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $$1; }; \
+	ci_start=$$(date +%s); \
+	( ( start=$$(date +%s); $(MAKE) --no-print-directory formal > build/ci_formal.log 2>&1; rc=$$?; \
+	    times > build/ci_formal_times; echo "$$rc $$(( $$(date +%s) - start ))" > build/ci_formal.done ) & ); \
+	status=0; failed=""; report=""; \
 	for step in $(CI_STEPS); do \
+	  start=$$(date +%s); times > build/ci_times; before=$$(cpu build/ci_times); \
 	  if [ $$step = test ]; then \
 	    $(MAKE) --no-print-directory test 2>&1 | tee build/ci_test.log; result=$${PIPESTATUS[0]}; \
 	  else \
 	    $(MAKE) --no-print-directory $$step; result=$$?; \
 	  fi; \
 	  [ $$result -eq 0 ] || { status=1; failed="$$failed $$step"; }; \
+	  times > build/ci_times; \
+	  report="$$report$$(printf 'ci      %-8s %6d s wall %7d s cpu' $$step $$(( $$(date +%s) - start )) \
+	                     $$(( $$(cpu build/ci_times) - before )))\n"; \
 	done; \
-	wait $$formal_pid || { status=1; failed="$$failed formal"; }; \
+	while [ ! -e build/ci_formal.done ]; do sleep 5; done; \
+	read -r formal_rc formal_wall < build/ci_formal.done; \
+	[ "$$formal_rc" -eq 0 ] || { status=1; failed="$$failed formal"; }; \
 	cat build/ci_formal.log; \
+	printf "$$report"; \
+	printf 'ci      %-8s %6d s wall %7d s cpu, beside the steps above\n' formal $$formal_wall \
+	       $$(cpu build/ci_formal_times); \
+	printf 'ci      %-8s %6d s wall %7d s cpu\n' total $$(( $$(date +%s) - ci_start )) \
+	       $$(( $$(cpu build/ci_times) + $$(cpu build/ci_formal_times) )); \
 	echo "ci: failed steps:$${failed:- none}"; \
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci_test.log | tail -n 1; \
 	exit $$status
