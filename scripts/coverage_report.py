@@ -225,8 +225,12 @@ def main():
     for file in sorted(units):
         unit = units[file]
         totals = [a + b for a, b in zip(totals, unit)]
+        below = [label for label, hit, total, target in
+                 (("lines", unit[1], unit[0], LINE_TARGET), ("branches", unit[3], unit[2], BRANCH_TARGET))
+                 if percent(hit, total) < target]
+        note = f"  ({' and '.join(below)} below target)" if below else ""
         print(f"{'coverage':9} {file:34} {unit[1]:6}/{unit[0]:<5} {percent(unit[1], unit[0]):5.1f} %"
-              f" {unit[3]:6}/{unit[2]:<5} {percent(unit[3], unit[2]):5.1f} %")
+              f" {unit[3]:6}/{unit[2]:<5} {percent(unit[3], unit[2]):5.1f} %{note}")
     line_total = percent(totals[1], totals[0])
     branch_total = percent(totals[3], totals[2])
     print(f"{'coverage':9} {'total rtl/':34} {totals[1]:6}/{totals[0]:<5} {line_total:5.1f} %"
@@ -272,6 +276,14 @@ def main():
                 problems.append(f"{label} {value:.1f} % below the target of {target:.0f} %")
     for name in missed:
         problems.append(f"{name}: cover point missed")
+    for name in waivers:
+        if name.startswith("total."):
+            if name not in ("total.lines", "total.branches"):
+                problems.append(f"{name}: no such figure in the known list")
+        elif name not in covers:
+            problems.append(f"{name}: in the known list, not in any build")
+        elif covers[name]:
+            print(f"coverage: {name} is hit now, remove it from the known list")
 
     for problem in problems:
         print(f"coverage: FAILED, {problem}")
