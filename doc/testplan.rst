@@ -195,25 +195,35 @@ Reset in a release pass and in a walk        ``top_reset_drain``,               
 4.4 Epoch, Scrubber and Acquires
 --------------------------------
 
-The following table lists the acquire cases (Kaduna-L2 Interface
-Specification, sections 5.6 and 11).
+A system acquire that finds a fill stamp since the last advance advances the
+epoch at once when the wrap guard is open and no victim is in flight, and it
+is parked otherwise until a delayed advance answers it. An acquire without a
+stamp only clears the current bits. The following table lists the acquire
+cases (Kaduna-L2 Interface Specification, sections 5.6 and 11).
 
-==============================================  =========================================  ==========================================
-Case                                            Tests                                      Cover points
-==============================================  =========================================  ==========================================
-An epoch advance                                ``l2slice_acquire``,                       ``kd_epoch_cover.advance``
-                                                ``top_uc4_host_rewrite``
-An acquire held by the wrap guard               ``l2slice_wrap``,                          ``kd_epoch_cover.held_by_wrap_guard``,
-                                                ``top_epoch_wrap_lag``                     ``kd_epoch_cover.urgent_scrub``
-An acquire held by a victim in flight           ``l2slice_random_acquire``,                ``kd_epoch_cover.held_by_victim``
-                                                ``top_sys_acquire_wb_forward``
-A scrub op on a locked way                      ``l2slice_scrub``,                         ``kd_l2tag_cover.scrub_on_locked_way``
-                                                ``l2slice_random_acquire_formal``
-A scrub op held by a busy set                   ``l2slice_scrub``                          ``kd_l2tag_cover.scrub_held_by_set``
-A fill returning after an acquire at the slice  ``top_fill_after_acquire``,                ``kd_mshr_cover.fill_after_acquire``,
-                                                ``l2slice_acquire_fill_sweep``             ``kd_mshr_cover.acquire_beside_fill``
-Reset in a scrub pass                           ``top_reset_mid_scrub``                    ``kd_epoch_cover.reset_in_scrub``
-==============================================  =========================================  ==========================================
+===============================================  =========================================  ==========================================
+Case                                             Tests                                      Cover points
+===============================================  =========================================  ==========================================
+An advance at an acquire after a fill stamp      ``l2slice_acquire``,                       ``kd_epoch_cover.advance_at_acquire``
+                                                 ``top_uc4_host_rewrite``
+An acquire with no stamp since the last advance  ``l2slice_acquire_no_advance``,            ``kd_epoch_cover.acquire_without_stamp``
+                                                 ``l2slice_noadvance_fill_sweep``
+An acquire parked, and one behind it             ``l2slice_acquire_park``,                  ``kd_epoch_cover.acquire_parked``,
+                                                 ``l2slice_parked_acquire_stream``          ``kd_epoch_cover.acquire_behind_parked``
+A delayed advance that answers parked acquires   ``l2slice_acquire_park``,                  ``kd_epoch_cover.delayed_advance``
+                                                 ``l2slice_delayed_advance_victim``
+A parked acquire held by the wrap guard          ``l2slice_wrap``, ``top_epoch_wrap_lag``   ``kd_epoch_cover.held_by_wrap_guard``,
+                                                                                            ``kd_epoch_cover.urgent_scrub``
+A parked acquire held by a victim in flight      ``l2slice_delayed_advance_victim``,        ``kd_epoch_cover.held_by_victim``
+                                                 ``top_sys_acquire_wb_forward``
+A scrub op on a locked way                       ``l2slice_scrub``,                         ``kd_l2tag_cover.scrub_on_locked_way``
+                                                 ``l2slice_random_acquire_formal``
+A scrub op held by a busy set                    ``l2slice_scrub``                          ``kd_l2tag_cover.scrub_held_by_set``
+A fill returning after an acquire at the slice   ``top_fill_after_acquire``,                ``kd_mshr_cover.fill_after_acquire``,
+                                                 ``l2slice_acquire_fill_sweep``             ``kd_mshr_cover.acquire_beside_fill``
+Reset in a scrub pass or with acquires parked    ``top_reset_mid_scrub``,                   ``kd_epoch_cover.reset_in_scrub``,
+                                                 ``top_reset_mid_acquire``                  ``kd_epoch_cover.reset_with_parked``
+===============================================  =========================================  ==========================================
 
 4.5 Atomics
 -----------
