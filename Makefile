@@ -109,6 +109,50 @@ synth:
 	python3 scripts/syn_report.py $(SYN_WORK)/timing.rpt
 
 # ----------------------------------------------------------------------------
+# Layout of the reduced build
+# ----------------------------------------------------------------------------
+
+# One block per unit, smallest first. kd_l2tag holds kd_l2action, kd_l2data
+# holds kd_atomic, kd_mshr holds kd_far and kd_l1d holds kd_l1_mshr.
+PNR_BLOCKS ?= kd_epoch kd_scope kd_axi kd_journal kd_evict kd_mshr kd_l2tag kd_l2data kd_l1d
+PNR_WORK   ?= build/pnr
+PNR_CORES  ?= 3
+PNR_MAKE    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$block.mk WORK_HOME=$(abspath $(PNR_WORK))/$$block \
+              NUM_CORES=$(PNR_CORES)
+PNR_RESULTS = $(abspath $(PNR_WORK))/$$block/results/asap7/$$block/base
+
+.PHONY: pnr pnr-report
+
+# Every block starts afresh, for the reason given at synth. A block that
+# fails still lets the others run, and the report then fails on its missing
+# figures.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	@for block in $(PNR_BLOCKS); do \
+	  mkdir -p $(PNR_WORK)/$$block; \
+	  rm -rf $(PNR_WORK)/$$block/{results,logs,reports,objects}; \
+	  echo "pnr: $$block"; \
+	  TMPDIR=/tmp $(PNR_MAKE) finish > $(PNR_WORK)/$$block/flow.log 2>&1 || \
+	    echo "pnr: $$block stopped, see $(PNR_WORK)/$$block/flow.log"; \
+	  $(MAKE) --no-print-directory pnr-signoff PNR_BLOCK=$$block; \
+	 done
+	$(MAKE) --no-print-directory pnr-report
+
+# Timing of each corner on the routed block
+.PHONY: pnr-signoff
+pnr-signoff:
+	@block=$(PNR_BLOCK); \
+	 libs() { $(PNR_MAKE) print-$$1_LIB_FILES | sed -n "s/^$$1_LIB_FILES: //p"; }; \
+	 test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr: $$block has no routed database"; exit 0; }; \
+	 KD_RESULTS=$(PNR_RESULTS) KD_WC_LIBS="$$(libs WC)" KD_BC_LIBS="$$(libs BC)" \
+	   openroad -no_init -no_splash -exit syn/pnr/signoff.tcl > $(PNR_WORK)/$$block/signoff.rpt 2>&1 || \
+	   echo "pnr: signoff of $$block failed, see $(PNR_WORK)/$$block/signoff.rpt"
+
+pnr-report:
+	python3 scripts/pnr_report.py --work $(PNR_WORK) $(PNR_BLOCKS)
+
+# ----------------------------------------------------------------------------
 # Protocol models (outside CI)
 # ----------------------------------------------------------------------------
 

@@ -1,0 +1,12 @@
+# ============================================================================
+# kd_epoch.mk
+# Layout of kd_epoch in the reduced build
+# ============================================================================
+
+KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export DESIGN_NAME = kd_epoch
+
+KD_DIE_SIDE = 30.24
+
+include $(KD_ROOT)/syn/pnr/common.mk

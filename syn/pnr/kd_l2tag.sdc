@@ -1,0 +1,1 @@
+source $::env(KD_BUDGET_TCL)
