@@ -24,6 +24,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 # Arrival at an input (set_input_delay -max), by the sending side:
 #   reg     driven straight from a flop: clock-to-output of about 60 ps at
 #           the slow corner plus repeaters over a unit-sized distance
+#   near    a small function of the sender's flops, such as a count or a
+#           pointer compare, a few gates deep
 #   logic   logic after the sender's flop: a path that crosses the boundary
 #           is split evenly, and a tenth of the cycle is left for the wire
 #   lookup  the address of a combinational lookup, chosen by a select after
@@ -35,6 +37,7 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 #
 # Required time at an output (set_output_delay -max), by the receiving side:
 #   reg     the receiver registers the port: setup and wire
+#   near    a few gates before the receiver's flop
 #   logic   logic before the receiver's flop, the other half of the split
 #   lookup  the receiver answers combinationally and the answer returns to
 #           this block, which registers it after a little logic
@@ -45,6 +48,7 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 # boundary, 40 % in the answering block and 30 % back in the asker.
 array set kd_arrival_fraction {
   reg    0.15
+  near   0.25
   logic  0.45
   lookup 0.30
   answer 0.70
@@ -52,6 +56,7 @@ array set kd_arrival_fraction {
 }
 array set kd_required_fraction {
   reg    0.10
+  near   0.25
   logic  0.45
   lookup 0.70
   answer 0.30

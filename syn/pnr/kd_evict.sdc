@@ -12,8 +12,10 @@ source $::env(KD_BUDGET_TCL)
 # Reset from the synchronizer flop in kd_top
 kd_input reg rst_ni
 
-# Victim from kd_l2data D2, gated by the D2 advance
-kd_input logic {alloc_valid_i alloc_i*}
+# Victim from kd_l2data D2: the line comes from the D2 registers, and its
+# valid is gated by the D2 advance
+kd_input logic alloc_valid_i
+kd_input reg   alloc_i*
 
 # Line of the op in the kd_l2tag P1 register
 kd_input reg lookup_addr_i*

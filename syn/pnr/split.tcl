@@ -130,13 +130,16 @@ foreach net [$block getNets] {
 # Cut budgets
 # ----------------------------------------------------------------------------
 
-# The worst path through a cut net is scaled to the cycle less a wire
-# allowance, and the net's arrival on that scaled path splits it between the
-# two blocks. Each block thus keeps its share of the unit's slack, and the
-# receiving block also carries the wire between them.
+# The worst path through a cut net is split between the two blocks in
+# proportion to the delay each side has on it. Each side's delay counts a
+# port buffer more, so a side with almost no logic (a net that goes straight
+# into a flop) still gets time for the buffer and its wire, and the path is
+# then scaled to the cycle less the wire between the blocks. A block thus
+# keeps its share of the unit's slack, and a path that is cut twice stays
+# consistent.
 set period    1876.0
 set wire      [expr {$period * 0.04}]
-set min_input [expr {$period * 0.01}]
+set overhead  [expr {$period * 0.03}]
 
 set budgets [dict create]
 report_worst_slack -max
@@ -153,10 +156,10 @@ dict for {name info} $net_info {
     set input_delay  [expr {$period * 0.45}]
     set output_delay [expr {$period * 0.45}]
   } else {
-    set path   [expr {max($period - $slack, 1.0)}]
-    set scale  [expr {($period - $wire) / $path}]
-    set input_delay  [expr {$arrival * $scale + $wire}]
-    set output_delay [expr {($path - $arrival) * $scale + $wire}]
+    set path   [expr {max($period - $slack, $arrival)}]
+    set scale  [expr {($period - $wire) / ($path + 2 * $overhead)}]
+    set input_delay  [expr {($arrival + $overhead) * $scale + $wire}]
+    set output_delay [expr {($path - $arrival + $overhead) * $scale + $wire}]
   }
   dict set budgets $cut_name [list $input_delay $output_delay]
 }

@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+# ============================================================================
+# syn_gates.py
+# Reset check of the routed block netlists in Icarus
+# ============================================================================
+
+import argparse
+import os
+import pathlib
+import re
+import subprocess
+import sys
+
+# Control outputs are the handshake, credit, status and stall outputs, chosen
+# by the ending of their names. Every bit of such an output must be known
+# from the first cycle after reset until the end of the run.
+CONTROL_ENDINGS = (
+    "valid_o",
+    "ready_o",
+    "credit_o",
+    "hit_o",
+    "busy_o",
+    "done_o",
+    "stall_o",
+    "clear_o",
+    "urgent_o",
+    "free_o",
+    "current_o",
+)
+
+# Inputs of one bit are the neighbours' valid, ready and pulse signals and
+# are held low, as every neighbour keeps them low in and after reset. Wider
+# inputs are payloads and are left unknown, except the configuration inputs
+# that a neighbour drives from reset registers or ties off.
+CONFIG_INPUTS = ("slice_id_i", "journal_limit_i", "journal_watermark_i")
+CLOCK = "clk_i"
+RESET = "rst_ni"
+
+RESET_CYCLES = 4
+RUN_CYCLES = 300
+
+PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);")
+
+
+def fail(message):
+    print(f"syn_gates: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+# ----------------------------------------------------------------------------
+# Netlists
+# ----------------------------------------------------------------------------
+
+
+def top_ports(netlist, top):
+    text = netlist.read_text(errors="replace")
+    start = re.search(rf"^module\s+{re.escape(top)}\b", text, re.M)
+    if not start:
+        fail(f"no module {top} in {netlist}")
+    end = text.index("endmodule", start.end())
+    ports = []
+    for line in text[start.end():end].splitlines():
+        match = PORT.match(line)
+        if match:
+            direction, high, low, names = match.groups()
+            width = abs(int(high) - int(low)) + 1 if high is not None else 1
+            for name in names.split(","):
+                ports.append((direction, name.strip(), width))
+    if not ports:
+        fail(f"no ports of {top} in {netlist}")
+    return ports
+
+
+def block_sources(work, unit):
+    base = lambda block: work / block / "results" / "asap7" / block / "base" / "6_final.v"
+    single = base(unit)
+    if single.is_file():
+        return [single], single
+    wrapper = work / unit / "split" / f"{unit}_split.v"
+    if not wrapper.is_file():
+        fail(f"no routed netlist of {unit}")
+    parts = []
+    index = 0
+    while (work / unit / "split" / f"{unit}_p{index}.v").is_file():
+        netlist = base(f"{unit}_p{index}")
+        if not netlist.is_file():
+            fail(f"no routed netlist of {unit}_p{index}")
+        parts.append(netlist)
+        index += 1
+    return parts + [wrapper], wrapper
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+
+
+def is_control(name):
+    return name.endswith(CONTROL_ENDINGS)
+
+
+def write_bench(path, top, ports):
+    lines = ["`timescale 1ns / 1ps", "", "module tb_gates;", ""]
+    connections = []
+    controls = []
+    for direction, name, width in ports:
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        if direction == "input":
+            if name == CLOCK:
+                lines.append(f"  reg {name} = 1'b0;")
+            elif name == RESET:
+                lines.append(f"  reg {name} = 1'b0;")
+            elif width == 1 or name in CONFIG_INPUTS:
+                lines.append(f"  reg {vector}{name} = '0;")
+            else:
+                lines.append(f"  reg {vector}{name} = 'x;")
+        else:
+            lines.append(f"  wire {vector}{name};")
+            if is_control(name):
+                controls.append((name, width))
+        connections.append(f"    .{name}({name})")
+    if not controls:
+        fail(f"{top} has no control outputs")
+    lines += ["", f"  {top} dut (", ",\n".join(connections), "  );", ""]
+    lines += [
+        f"  always #1 {CLOCK} = ~{CLOCK};",
+        "",
+        "  integer cycle;",
+        "  integer unknown;",
+        "",
+        "  initial begin",
+        "    unknown = 0;",
+        f"    repeat ({RESET_CYCLES}) @(posedge {CLOCK});",
+        f"    #0.5 {RESET} = 1'b1;",
+        f"    for (cycle = 1; cycle <= {RUN_CYCLES}; cycle = cycle + 1) begin",
+        f"      @(negedge {CLOCK});",
+    ]
+    for name, width in controls:
+        lines += [
+            f"      if ((^{name}) === 1'bx) begin",
+            "        if (unknown < 50)",
+            f"          $display(\"unknown %s = %b in cycle %0d\", \"{name}\", {name}, cycle);",
+            "        unknown = unknown + 1;",
+            "      end",
+        ]
+    lines += [
+        "    end",
+        f"    $display(\"controls {len(controls)} bits {sum(w for _, w in controls)}"
+        f" cycles {RUN_CYCLES} unknown %0d\", unknown);",
+        "    $finish;",
+        "  end",
+        "",
+        "endmodule",
+    ]
+    path.write_text("\n".join(lines) + "\n")
+    return controls
+
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, help="layout work folder, one folder per block")
+    parser.add_argument("--out", required=True, help="folder for the benches and logs")
+    parser.add_argument("--cells", required=True, help="folder of the platform's cell models")
+    parser.add_argument("--macros", required=True, help="folder of the macro models")
+    parser.add_argument("blocks", nargs="+", help="layout blocks, parts named <unit>_p<n>")
+    args = parser.parse_args()
+
+    # The parts of a cut unit are simulated together under the unit's ports
+    units = []
+    for block in args.blocks:
+        unit = re.sub(r"_p\d+$", "", block)
+        if unit not in units:
+            units.append(unit)
+
+    work = pathlib.Path(args.work)
+    cells = sorted(pathlib.Path(args.cells).glob("*RVT*.v")) + [pathlib.Path(args.cells) / "empty.v"]
+    macros = sorted(pathlib.Path(args.macros).glob("*.sv"))
+    if len(cells) < 2 or not macros:
+        fail("cell or macro models missing")
+
+    failures = []
+    print(f"{'unit':<12} {'controls':>8} {'bits':>6} {'unknown':>8}  result")
+    for unit in units:
+        out = pathlib.Path(args.out) / unit
+        out.mkdir(parents=True, exist_ok=True)
+        sources, top_file = block_sources(work, unit)
+        ports = top_ports(top_file, unit)
+        bench = out / "tb_gates.v"
+        controls = write_bench(bench, unit, ports)
+        binary = out / "sim.vvp"
+        compile_log = out / "compile.log"
+        command = ["iverilog", "-g2012", "-o", str(binary), "-s", "tb_gates",
+                   *map(str, cells), *map(str, macros), *map(str, sources), str(bench)]
+        with open(compile_log, "w") as log:
+            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+        if status:
+            print(f"{unit:<12} {len(controls):>8} {'':>6} {'':>8}  compile failed, see {compile_log}")
+            failures.append(unit)
+            continue
+        run = subprocess.run(["vvp", "-n", str(binary)], capture_output=True, text=True)
+        (out / "sim.log").write_text(run.stdout + run.stderr)
+        summary = re.search(r"controls (\d+) bits (\d+) cycles (\d+) unknown (\d+)", run.stdout)
+        if run.returncode or not summary:
+            print(f"{unit:<12} {len(controls):>8} {'':>6} {'':>8}  run failed, see {out / 'sim.log'}")
+            failures.append(unit)
+            continue
+        unknown = int(summary.group(4))
+        result = "known" if unknown == 0 else f"unknown outputs, see {out / 'sim.log'}"
+        print(f"{unit:<12} {summary.group(1):>8} {summary.group(2):>6} {unknown:>8}  {result}")
+        if unknown:
+            failures.append(unit)
+
+    if failures:
+        fail(f"failed: {' '.join(failures)}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,11 @@
+# ============================================================================
+# kd_evict_p2.mk
+# Layout of part 2 of kd_evict in the reduced build
+# ============================================================================
+
+KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+KD_UNIT = kd_evict
+KD_PART = 2
+
+include $(KD_ROOT)/syn/pnr/part.mk
