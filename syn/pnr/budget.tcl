@@ -16,52 +16,51 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 # Budgets
 # ----------------------------------------------------------------------------
 
-# A block port is one end of a path that crosses into a neighbouring unit. The
-# neighbour's share of the cycle is the port delay, chosen by what the
-# neighbour does on its side of the boundary. The figures are fractions of
-# the period.
+# A path that crosses from a sending unit into a receiving unit is split at
+# the boundary. The split point is the time, as a fraction of the period, by
+# which the sender must have driven the port, and it is chosen once per
+# signal from the logic on both sides. The sender's SDC gives the port an
+# output delay of the rest of the period, and the receiver's SDC gives it an
+# input delay of the split point plus a wire allowance, so both blocks are
+# checked against the same split and the wire between them is paid once.
 #
-# Arrival at an input (set_input_delay -max), by the sending side:
-#   reg     driven straight from a flop: clock-to-output of about 60 ps at
-#           the slow corner plus repeaters over a unit-sized distance
-#   near    a small function of the sender's flops, such as a count or a
-#           pointer compare, a few gates deep
-#   logic   logic after the sender's flop: a path that crosses the boundary
-#           is split evenly, and a tenth of the cycle is left for the wire
-#   lookup  the address of a combinational lookup, chosen by a select after
-#           the sender's flop
-#   answer  the answer of a lookup that this block asked in the same cycle,
-#           so the sender's share covers this block's select as well
-#   ext     a port of kd_top, where the neighbour outside keeps 30 %, the
-#           figure of the full-chip constraints
+# Split points:
+#   reg     the sender drives the port from a flop, one gate at most after
+#           it: clock insertion delay, clock-to-output of up to 150 ps at the
+#           slow corner with a loaded flop, and its buffers
+#   near    a few gates after the sender's flops, such as a count, a
+#           pointer compare or a state decode
+#   lookup  the address of a lookup, picked by a select after the sender's
+#           flops, answered combinationally by the receiver
+#   mid     a signal that has crossed one unit boundary already and passes a
+#           gate or two in the sender
+#   logic   logic on both sides, split about evenly
+#   late    deep logic in the sender, or a signal gated by the stall of the
+#           lookup pipeline, registered after a few gates by the receiver
+#   last    a late signal passed on through one more gate, registered by the
+#           receiver
+#   answer  the answer of a lookup, returning to the unit that asked, which
+#           keeps the last 30 % of the cycle
+#   ext     a port of kd_top, where the neighbour outside the block keeps
+#           30 % of the cycle on either side, the figure of the full-chip
+#           constraints
 #
-# Required time at an output (set_output_delay -max), by the receiving side:
-#   reg     the receiver registers the port: setup and wire
-#   near    a few gates before the receiver's flop
-#   logic   logic before the receiver's flop, the other half of the split
-#   lookup  the receiver answers combinationally and the answer returns to
-#           this block, which registers it after a little logic
-#   answer  the answer of a lookup, whose asker has some logic left
-#   ext     a port of kd_top, as for inputs
-#
-# A lookup thus spends 30 % of the cycle in the asking block before the
-# boundary, 40 % in the answering block and 30 % back in the asker.
-array set kd_arrival_fraction {
+# Where the slice top adds a gate between two units, the receiver's split is
+# the later one. A lookup spends 30 % of the cycle in the asking unit before
+# the boundary, 30 % in the answering unit and 30 % back in the asker, and
+# each crossing has 5 % of the cycle for the wire.
+array set kd_split_fraction {
   reg    0.15
   near   0.25
-  logic  0.45
   lookup 0.30
-  answer 0.70
-  ext    0.30
-}
-array set kd_required_fraction {
-  reg    0.10
-  near   0.25
+  mid    0.35
   logic  0.45
-  lookup 0.70
-  answer 0.30
-  ext    0.30
+  late   0.65
+  answer 0.65
+  last   0.75
 }
+set kd_wire_fraction     0.05
+set kd_external_fraction 0.30
 
 # The shortest sender is a flop with no logic, about 19 ps clock-to-output at
 # the fast corner (1 % of the cycle). The receiver's flop hold time is taken
@@ -102,8 +101,12 @@ proc kd_ports {patterns} {
 }
 
 proc kd_input {class patterns} {
-  global clock_period kd_arrival_fraction kd_min_arrival
-  set max_delay [expr {$clock_period * $kd_arrival_fraction($class)}]
+  global clock_period kd_split_fraction kd_wire_fraction kd_external_fraction kd_min_arrival
+  if {$class eq "ext"} {
+    set max_delay [expr {$clock_period * $kd_external_fraction}]
+  } else {
+    set max_delay [expr {$clock_period * ($kd_split_fraction($class) + $kd_wire_fraction)}]
+  }
   set ports [kd_ports $patterns]
   if {[llength $ports] == 0} {
     return
@@ -113,8 +116,12 @@ proc kd_input {class patterns} {
 }
 
 proc kd_output {class patterns} {
-  global clock_period kd_required_fraction kd_min_required
-  set max_delay [expr {$clock_period * $kd_required_fraction($class)}]
+  global clock_period kd_split_fraction kd_external_fraction kd_min_required
+  if {$class eq "ext"} {
+    set max_delay [expr {$clock_period * $kd_external_fraction}]
+  } else {
+    set max_delay [expr {$clock_period * (1.0 - $kd_split_fraction($class))}]
+  }
   set ports [kd_ports $patterns]
   if {[llength $ports] == 0} {
     return

@@ -12,14 +12,14 @@ source $::env(KD_BUDGET_TCL)
 # Reset from the synchronizer flop in kd_top
 kd_input reg rst_ni
 
-# From the send register of kd_mshr, one gate at most after it
+# From the send register of kd_mshr
 kd_input reg {rd_req_valid_i rd_req_i*}
 
-# From kd_mshr, the fill ready of the kd_l2tag P1 arbitration passed through
-kd_input logic fill_ready_i
+# From kd_mshr, the fill ready of the kd_l2tag P1 arbitration passed on
+kd_input last fill_ready_i
 
-# From the output register and read select of the kd_evict write queue
-kd_input logic {wr_req_valid_i wr_req_i*}
+# Head of the kd_evict write queue
+kd_input near {wr_req_valid_i wr_req_i*}
 
 # AXI4 master port of kd_top
 kd_input ext {m_axi_aw_ready_i m_axi_w_ready_i m_axi_ar_ready_i}
@@ -29,11 +29,11 @@ kd_input ext {m_axi_b_valid_i m_axi_b_i* m_axi_r_valid_i m_axi_r_i*}
 # Outputs
 # ----------------------------------------------------------------------------
 
-# Into the read issue and fill forwarding of kd_mshr
-kd_output logic {rd_req_ready_o fill_valid_o fill_o*}
+# Queue readies and the head of the fill queue, decoded from flops
+kd_output near {rd_req_ready_o wr_req_ready_o fill_valid_o fill_o*}
 
-# Into the write queue and entry retirement of kd_evict
-kd_output logic {wr_req_ready_o wr_rsp_valid_o wr_rsp_o*}
+# Registered write response into kd_evict
+kd_output reg {wr_rsp_valid_o wr_rsp_o*}
 
 # AXI4 master port of kd_top
 kd_output ext {m_axi_aw_valid_o m_axi_aw_o* m_axi_w_valid_o m_axi_w_o*}

@@ -12,8 +12,8 @@ source $::env(KD_BUDGET_TCL)
 # Reset from the synchronizer flop in kd_top
 kd_input reg rst_ni
 
-# Victim from kd_l2data D2: the line comes from the D2 registers, and its
-# valid is gated by the D2 advance
+# Victim from kd_l2data D2: the valid is gated by the D2 advance, the line
+# comes from the D2 registers
 kd_input logic alloc_valid_i
 kd_input reg   alloc_i*
 
@@ -26,30 +26,37 @@ kd_input lookup check_addr_i*
 # From the send register of kd_mshr
 kd_input reg {fwd_req_valid_i fwd_req_i*}
 
-# From kd_epoch, an acquire advance or the journal's invalidate pulse
-kd_input logic epoch_adv_i
+# Current-bit clear of kd_epoch
+kd_input last epoch_adv_i
 
-# From kd_axi: the queue ready is logic, the write response is registered
-kd_input logic wr_req_ready_i
-kd_input reg   {wr_rsp_valid_i wr_rsp_i*}
+# From kd_axi: the queue ready is decoded from flops, the write response is
+# registered
+kd_input near wr_req_ready_i
+kd_input reg  {wr_rsp_valid_i wr_rsp_i*}
 
 # ----------------------------------------------------------------------------
 # Outputs
 # ----------------------------------------------------------------------------
 
 # Credit return into the write-back credit counter of the slice
-kd_output logic alloc_credit_o
+kd_output near alloc_credit_o
 
 # Answers of the P1 lookup of kd_l2tag and the read-issue check of kd_mshr
 kd_output answer {lookup_hit_o lookup_o* check_hit_o}
 
-# Into the forward handshake and fill selection of kd_mshr
-kd_output logic {fwd_req_ready_o fwd_rsp_valid_o fwd_rsp_o* fwd_rsp_ok_o}
+# Forward ready, behind the line compare of a victim in the same cycle
+kd_output late fwd_req_ready_o
 
-# Into the write queues of kd_axi
-kd_output logic {wr_req_valid_o wr_req_o*}
+# Forwarded line: flags from flops, data from the register-file read
+kd_output reg  {fwd_rsp_valid_o fwd_rsp_ok_o}
+kd_output near fwd_rsp_o*
 
-# Into kd_journal, the slice error events and the write-back counter
-kd_output logic {busy_o* done_valid_o done_o* done_addr_o*}
+# Head of the write queue into kd_axi
+kd_output near {wr_req_valid_o wr_req_o*}
+
+# Entry flags into kd_journal, widely loaded inside, and the write response
+# passed on to kd_journal and the slice events with the line picked by its id
+kd_output near  {busy_o* done_valid_o done_o*}
+kd_output logic done_addr_o*
 
 kd_check_ports

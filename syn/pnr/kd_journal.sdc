@@ -18,36 +18,38 @@ kd_input reg slice_id_i*
 # Registers and command pulses of kd_csr
 kd_input reg {journal_limit_i* journal_watermark_i* flush_req_i inval_req_i}
 
-# From kd_l2tag: the P4 append and scan results and the P1 arbitration
-kd_input logic {append_valid_i append_set_i* append_way_i*}
-kd_input logic {scan_valid_i scan_set_i* scan_ways_i* maint_ready_i}
+# From kd_l2tag: P4 append and scan results and the P1 ready, gated by the
+# stall, and the count of ops in P1 to P3, one adder after its valid flops
+kd_input late {append_valid_i scan_valid_i maint_ready_i}
+kd_input reg  {append_set_i* append_way_i* ops_ahead_i*}
+kd_input near {scan_set_i* scan_ways_i*}
 
-# Sum of the kd_l2tag P1 to P3 valid flops
-kd_input near ops_ahead_i*
+# From kd_l2data D2, the valids gated by the D2 advance
+kd_input logic {release_valid_i maint_done_i}
+kd_input reg   {release_src_i* release_tag_i*}
 
-# From kd_l2data D2, gated by the D2 advance
-kd_input logic {release_valid_i release_src_i* release_tag_i* maint_done_i}
+# Ingress pointer compare and response queue room of the slice top
+kd_input near {core_waiting_i ack_ready_i}
 
-# Ingress pointer compare and response queue ready of the slice top
-kd_input near  core_waiting_i
-kd_input logic ack_ready_i
-
-# Write-back credit counter of the slice, and the kd_evict entry flags and
-# retirement, which kd_evict passes from the kd_axi response register
-kd_input reg {wb_credits_i* wb_busy_i* wb_done_valid_i wb_done_i*}
+# Write-back credit counter of the slice, kd_evict entry flags and the write
+# response that kd_evict passes on
+kd_input reg  wb_credits_i*
+kd_input near {wb_busy_i* wb_done_valid_i wb_done_i*}
 
 # ----------------------------------------------------------------------------
 # Outputs
 # ----------------------------------------------------------------------------
 
-# Walk status to kd_csr through the slice port, and the current-bit clear
-# into kd_epoch
-kd_output logic {walk_busy_o mshr_clear_o}
+# Walk status to kd_csr through the slice port, and the invalidate pulse
+# passed on to kd_epoch
+kd_output near {walk_busy_o mshr_clear_o}
 
 # Into the P1 arbitration of kd_l2tag
 kd_output logic {maint_valid_o maint_op_o*}
 
-# Into the response queue select of the slice top
-kd_output logic {ack_valid_o ack_o*}
+# Acknowledgement into the response queue of the slice top: the valid also
+# holds off the data responses of kd_l2data, the payload is only written
+kd_output near ack_valid_o
+kd_output late ack_o*
 
 kd_check_ports

@@ -12,63 +12,72 @@ source $::env(KD_BUDGET_TCL)
 # Reset from the synchronizer flop in kd_top
 kd_input reg rst_ni
 
-# Line of the op in the kd_l2tag P1 register and the entry viewed in P2
-kd_input reg {lookup_addr_i* info_id_i*}
+# Line of the op in the kd_l2tag P1 register, and the entry viewed in P2
+kd_input reg  lookup_addr_i*
+kd_input near info_id_i*
 
-# Command of kd_l2tag, decided in P4
-kd_input logic {cmd_valid_i cmd_i*}
+# Command of kd_l2tag from its P4 registers, applied when the stall is low
+kd_input late cmd_valid_i
+kd_input reg  cmd_i*
 
 # Merge mask from kd_l2data D2: the valid is gated by the D2 advance, the
 # entry and mask come from the D2 registers
 kd_input logic mask_valid_i
 kd_input reg   {mask_id_i* mask_i*}
 
-# Ready terms of the kd_l2tag P1 arbitration
-kd_input logic {fill_ready_i target_ready_i far_ready_i}
+# Ready terms of the kd_l2tag P1 arbitration, gated by the stall
+kd_input late {fill_ready_i target_ready_i far_ready_i}
 
 # From kd_axi: the read ready and the head of the fill queue
-kd_input logic {rd_req_ready_i mem_fill_valid_i mem_fill_i*}
+kd_input near {rd_req_ready_i mem_fill_valid_i mem_fill_i*}
 
 # Answer of the kd_evict check of the line that this block picked
 kd_input answer check_hit_i
 
-# From kd_evict: the forward ready is logic, the forwarded line comes from
-# its registers and register-file read
-kd_input logic {fwd_req_ready_i fwd_rsp_valid_i fwd_rsp_i* fwd_rsp_ok_i}
+# From kd_evict: the forward ready behind its victim compare, the forwarded
+# line from its flops and register-file read
+kd_input late fwd_req_ready_i
+kd_input reg  {fwd_rsp_valid_i fwd_rsp_ok_i}
+kd_input near fwd_rsp_i*
 
 # Far-atomic port of kd_top
 kd_input ext {far_req_ready_i far_rsp_valid_i far_rsp_i*}
 
-# From kd_epoch, an acquire advance or the journal's invalidate pulse
-kd_input logic epoch_adv_i
+# Current-bit clear of kd_epoch
+kd_input last epoch_adv_i
 
 # ----------------------------------------------------------------------------
 # Outputs
 # ----------------------------------------------------------------------------
 
-# Answers of the kd_l2tag P1 lookup and P2 view, registered there
-kd_output answer {lookup_hit_o lookup_id_o* lookup_locked_o* info_o*}
+# Answers of the kd_l2tag P1 lookup, registered there
+kd_output answer {lookup_hit_o lookup_id_o* lookup_locked_o*}
 
-# Entry flags read by the kd_l2tag P3 action and P4
-kd_output logic {free_o* current_o*}
+# View of the entry that kd_l2tag names in P2, and the entry flags
+kd_output logic info_o*
+kd_output near  free_o*
+kd_output reg   current_o*
 
 # Into the kd_l2tag P1 arbitration
-kd_output logic {fill_valid_o fill_op_o* target_valid_o target_op_o* far_valid_o far_op_o*}
+kd_output near  target_valid_o
+kd_output logic {fill_valid_o fill_op_o* target_op_o* far_valid_o far_op_o*}
 
 # Into kd_axi: the read request from the send register, and the fill ready
-# passed from kd_l2tag
-kd_output logic {rd_req_valid_o rd_req_o* mem_fill_ready_o}
+# of kd_l2tag passed on
+kd_output reg  {rd_req_valid_o rd_req_o*}
+kd_output last mem_fill_ready_o
 
 # Line of the picked entry, answered by kd_evict in the same cycle
 kd_output lookup check_addr_o*
 
-# Forward request into kd_evict
-kd_output logic {fwd_req_valid_o fwd_req_o*}
+# Forward request into kd_evict, from the send register
+kd_output reg {fwd_req_valid_o fwd_req_o*}
 
 # Far-atomic port of kd_top
 kd_output ext {far_req_valid_o far_req_o* far_rsp_ready_o}
 
-# Into the error events of the slice top
-kd_output near {far_err_valid_o far_err_addr_o*}
+# Far error into the error events of the slice top, behind the far response
+# of kd_top and the line picked by its id
+kd_output logic {far_err_valid_o far_err_addr_o*}
 
 kd_check_ports

@@ -20,12 +20,12 @@ kd_input reg {enable_i inval_all_i}
 # Core request port of kd_top
 kd_input ext {core_req_valid_i core_req_i*}
 
-# From kd_l1d: ready terms of its request, clear, message and fence response
-# stages, the message ready passing the crossbar ready through
-kd_input logic {l1_req_ready_i inval_ready_i msg_ready_i fence_rsp_ready_i}
+# From kd_l1d: request ready from its queue count, clear, fence response and
+# acknowledgement terms decoded from its flops
+kd_input near {l1_req_ready_i inval_ready_i fence_rsp_ready_i ack_valid_i ack_err_i}
 
-# From kd_l1d: the fence acknowledgement at the head of the response buffer
-kd_input logic {ack_valid_i ack_err_i}
+# From kd_l1d, the crossbar ready passed through
+kd_input mid msg_ready_i
 
 # From kd_l1d: registered copies of the core response
 kd_input reg {rsp_valid_i rsp_kind_i* rsp_slice_i*}
@@ -37,11 +37,13 @@ kd_input reg {rsp_valid_i rsp_kind_i* rsp_slice_i*}
 # Core request ready of kd_top
 kd_output ext core_req_ready_o
 
-# Into the request, clear, message and fence response stages of kd_l1d
-kd_output logic {l1_req_valid_o l1_req_o* inval_valid_o msg_valid_o msg_o*}
-kd_output logic {fence_rsp_valid_o fence_rsp_id_o* fence_rsp_err_o}
+# The core request passed to kd_l1d, gated by the fence state
+kd_output logic {l1_req_valid_o l1_req_o*}
 
-# Into the release counters of kd_csr
-kd_output logic {rel_done_o rel_cycles_o*}
+# Clear, message and fence completion, decoded from the fence state
+kd_output near {inval_valid_o msg_valid_o msg_o* fence_rsp_valid_o fence_rsp_id_o* fence_rsp_err_o}
+
+# Release counters of kd_csr
+kd_output reg {rel_done_o rel_cycles_o*}
 
 kd_check_ports
