@@ -117,6 +117,7 @@ synth:
 PNR_BLOCKS ?= kd_epoch kd_scope kd_axi kd_journal kd_evict kd_mshr kd_l2tag kd_l2data kd_l1d
 PNR_WORK   ?= build/pnr
 PNR_CORES  ?= 3
+PNR_RESPLIT ?= 1
 PNR_MAKE    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$block.mk WORK_HOME=$(abspath $(PNR_WORK))/$$block \
               NUM_CORES=$(PNR_CORES)
@@ -127,13 +128,14 @@ PNR_RESULTS = $(abspath $(PNR_WORK))/$$block/results/asap7/$$block/base
 # Every block starts afresh, for the reason given at synth. A block named
 # <unit>_p<n> is part n of a unit too large for one run, and part 0 first
 # synthesizes the unit and cuts it into as many parts as syn/pnr holds part
-# files for. A block that fails still lets the others run, and the report
-# then fails on its missing figures.
+# files for. An empty PNR_RESPLIT keeps a cut that is already there. A block
+# that fails still lets the others run, and the report then fails on its
+# missing figures.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@for block in $(PNR_BLOCKS); do \
 	  unit=$${block%_p[0-9]*}; \
-	  if [[ $$unit != $$block && ( $$block == *_p0 || ! -f $(PNR_WORK)/$$unit/split/$$block.v ) ]]; then \
+	  if [[ $$unit != $$block && ( ( $$block == *_p0 && -n "$(PNR_RESPLIT)" ) || ! -f $(PNR_WORK)/$$unit/split/$$block.v ) ]]; then \
 	    $(MAKE) --no-print-directory pnr-split PNR_UNIT=$$unit || continue; \
 	  fi; \
 	  mkdir -p $(PNR_WORK)/$$block; \

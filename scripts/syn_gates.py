@@ -12,8 +12,11 @@ import subprocess
 import sys
 
 # Control outputs are the handshake, credit, status and stall outputs, chosen
-# by the ending of their names. Every bit of such an output must be known
-# from the first cycle after reset until the end of the run.
+# by the ending of their names: every 1-bit output ending in one of
+# CONTROL_ENDINGS, and the per-entry flag vectors of CONTROL_VECTORS. Payloads
+# that happen to share an ending (done_o of kd_evict is a write response) are
+# wider than one bit and are left out. Every bit of a control output must be
+# known from the first cycle after reset until the end of the run.
 CONTROL_ENDINGS = (
     "valid_o",
     "ready_o",
@@ -24,9 +27,11 @@ CONTROL_ENDINGS = (
     "stall_o",
     "clear_o",
     "urgent_o",
-    "free_o",
-    "current_o",
+    "replay_o",
+    "pass_o",
+    "take_o",
 )
+CONTROL_VECTORS = ("busy_o", "free_o", "current_o")
 
 # Inputs of one bit are the neighbours' valid, ready and pulse signals and
 # are held low, as every neighbour keeps them low in and after reset. Wider
@@ -95,8 +100,8 @@ def block_sources(work, unit):
 # ----------------------------------------------------------------------------
 
 
-def is_control(name):
-    return name.endswith(CONTROL_ENDINGS)
+def is_control(name, width):
+    return (width == 1 and name.endswith(CONTROL_ENDINGS)) or name in CONTROL_VECTORS
 
 
 def write_bench(path, top, ports):
@@ -116,7 +121,7 @@ def write_bench(path, top, ports):
                 lines.append(f"  reg {vector}{name} = 'x;")
         else:
             lines.append(f"  wire {vector}{name};")
-            if is_control(name):
+            if is_control(name, width):
                 controls.append((name, width))
         connections.append(f"    .{name}({name})")
     if not controls:

@@ -276,13 +276,44 @@ for {set part 0} {$part < $parts} {incr part} {
     if {[dict get $part_of [$inst getName]] != $part} {
       continue
     }
+    # A bus pin of a macro is connected as one concatenation, most
+    # significant bit first, with an open output bit on a wire of its own
     set connections {}
+    set buses       [dict create]
     foreach iterm [$inst getITerms] {
-      set net [$iterm getNet]
-      if {$net eq "NULL" || [$net getSigType] in {POWER GROUND}} {
+      set net  [$iterm getNet]
+      set pin  [[$iterm getMTerm] getName]
+      if {[[$iterm getMTerm] getSigType] in {POWER GROUND}} {
         continue
       }
-      lappend connections ".[[$iterm getMTerm] getName]([dict get $local [$net getName]])"
+      if {$net eq "NULL" || [$net getSigType] in {POWER GROUND}} {
+        set ref {}
+      } else {
+        set ref [dict get $local [$net getName]]
+      }
+      if {[regexp {^(.*)\[(\d+)\]$} $pin -> base index]} {
+        dict set buses $base $index [list $ref [$iterm isOutputSignal]]
+      } elseif {$ref ne ""} {
+        lappend connections ".$pin\($ref\)"
+      }
+    }
+    dict for {base bits} $buses {
+      set high [tcl::mathfunc::max {*}[dict keys $bits]]
+      set parts_of_bus {}
+      for {set index $high} {$index >= 0} {incr index -1} {
+        lassign [expr {[dict exists $bits $index] ? [dict get $bits $index] : [list {} 0]}] ref output
+        if {$ref eq ""} {
+          if {$output} {
+            set ref [escaped "[$inst getName]_open_${base}_$index"]
+            lappend wires $ref
+            puts $handle "  wire $ref;"
+          } else {
+            set ref "1'b0"
+          }
+        }
+        lappend parts_of_bus $ref
+      }
+      lappend connections ".$base\(\{[join $parts_of_bus {, }]\}\)"
     }
     puts $handle "  [[$inst getMaster] getName] [escaped [$inst getName]] ([join $connections {, }]);"
   }
