@@ -108,6 +108,25 @@ synth:
 	  openroad -no_init -no_splash -exit $(CURDIR)/scripts/syn_timing.tcl > timing.rpt 2>&1
 	python3 scripts/syn_report.py $(SYN_WORK)/timing.rpt
 
+# The whole kd_top is too large to flatten. synth-hier keeps each unit
+# module whole, synthesizes each unique one once and times the top with the
+# wiring between the units. The netlist is timed as written, without the
+# pre-placement buffering of synth.
+SYNH_WORK    = build/syn/$(SYN_DESIGN)_hier
+SYNH_NETLIST = results/asap7/$(SYN_DESIGN)/base/1_2_yosys.v
+
+.PHONY: synth-hier
+synth-hier:
+	@test -n "$(FLOW_HOME)" || { echo "synth-hier: FLOW_HOME is not set" >&2; exit 1; }
+	mkdir -p $(SYNH_WORK)
+	cd $(SYNH_WORK) && $(FLOW_MAKE) WORK_HOME=. SYNTH_HIERARCHICAL=1 clean_synth > /dev/null
+	cd $(SYNH_WORK) && TMPDIR=/tmp $(FLOW_MAKE) WORK_HOME=. SYNTH_HIERARCHICAL=1 ./$(SYNH_NETLIST)
+	cd $(SYNH_WORK) && SYN_NETLIST=$(SYNH_NETLIST) SYN_TOP=$(SYN_DESIGN) \
+	  SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_LIBS="$$($(FLOW_MAKE) WORK_HOME=. print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit $(CURDIR)/scripts/syn_hier_timing.tcl > timing.rpt 2>&1
+	python3 scripts/syn_report.py $(SYNH_WORK)/timing.rpt
+
 # ----------------------------------------------------------------------------
 # Layout of the reduced build
 # ----------------------------------------------------------------------------

@@ -33,3 +33,12 @@ KD_BLOCK ?= $(DESIGN_NAME)
 
 export SDC_FILE      = $(KD_ROOT)/syn/pnr/$(KD_BLOCK).sdc
 export KD_BUDGET_TCL = $(KD_ROOT)/syn/pnr/budget.tcl
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+
+# Hold is repaired on parasitics estimated before detailed routing, and the
+# extracted ones moved the fast-corner hold of a macro address path by a few
+# picoseconds, so hold is repaired to a margin of 20 ps.
+export HOLD_SLACK_MARGIN ?= 20
