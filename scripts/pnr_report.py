@@ -23,6 +23,9 @@ SIGNOFF_KEYS = (
 )
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
+PATH_SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((VIOLATED|MET)\)")
+# A driving pin of the data path: fanout, delay, time, edge, pin, cell
+PATH_CELL = re.compile(r"^\s*\d+\s+-?\d+\.\d+\s+-?\d+\.\d+\s+[v^]\s+\S+/\S+ \((\S+)\)$")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
@@ -68,6 +71,36 @@ def read_drc(logs, reports):
     return violations
 
 
+def read_failing_paths(path):
+    """Violating paths of the sign-off report: corner, check, start, end, slack, depth."""
+    failing = []
+    section = None
+    lines = path.read_text(errors="replace").splitlines()
+    start = end = None
+    cells = []
+    for line in lines:
+        words = line.split()
+        if line.startswith("paths_begin"):
+            section = (words[1], "setup" if words[2] == "max" else "hold")
+        elif line.startswith("paths_end"):
+            section = None
+        elif section and line.startswith("Startpoint:"):
+            start, end, cells = words[1], None, []
+        elif section and line.startswith("Endpoint:"):
+            end = words[1]
+        elif section and PATH_CELL.match(line):
+            cells.append(PATH_CELL.match(line).group(1))
+        elif section and PATH_SLACK.match(line):
+            slack = float(PATH_SLACK.match(line).group(1))
+            # The launching flop is no logic level
+            if cells and cells[0].startswith("DFF"):
+                cells = cells[1:]
+            if slack < 0:
+                logic = [cell for cell in cells if not cell.startswith(("BUF", "INV", "HB"))]
+                failing.append((*section, start, end, slack, len(cells), len(logic)))
+    return failing
+
+
 def read_run(logs):
     seconds = 0.0
     peak_kb = 0
@@ -102,6 +135,7 @@ def main():
     print("-" * len(header))
 
     failures = []
+    failing_paths = []
     for block in args.blocks:
         base = pathlib.Path("asap7") / block / "base"
         run = work / block
@@ -127,6 +161,10 @@ def main():
         result = "; ".join(problems) if problems else "clean"
         if problems:
             failures.append(f"{block}: {result}")
+        if min(slacks) < 0:
+            for corner, check, start, end, slack, depth, logic in read_failing_paths(run / "signoff.rpt"):
+                failing_paths.append(f"{block:<12} {corner} {check:<5} {slack:8.1f}  depth {depth:>2} "
+                                     f"({logic:>2} logic)  {start} -> {end}")
 
         print(f"{block:<12} {int(figures['cells']):>7} {int(figures['macros']):>6} "
               f"{figures['cell_area']:>10.1f} {figures['die_area']:>9.1f} "
@@ -138,6 +176,11 @@ def main():
     print("Slack in ps against the 1,876 ps clock, WC = slow corner, BC = fast corner.")
     print("Area is the standard-cell and macro area, minutes and peak memory are summed")
     print("and taken over the flow steps.")
+    if failing_paths:
+        print()
+        print("Failing paths (worst per path group, depth counts the cells on the data path):")
+        for line in failing_paths:
+            print(f"  {line}")
     if failures:
         print()
         for failure in failures:
