@@ -152,6 +152,7 @@ PNR_RESULTS = $(abspath $(PNR_WORK))/$$block/results/asap7/$$block/base
 # missing figures.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	python3 scripts/syn_budget_check.py
 	@for block in $(PNR_BLOCKS); do \
 	  unit=$${block%_p[0-9]*}; \
 	  if [[ $$unit != $$block && ( ( $$block == *_p0 && -n "$(PNR_RESPLIT)" ) || ! -f $(PNR_WORK)/$$unit/split/$$block.v ) ]]; then \
