@@ -12,6 +12,17 @@ set clock_period 1876
 
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
 
+# Port delays are given against a virtual clock that stands for the clock
+# pins of the neighbouring units. Its source latency is their insertion
+# delay, as measured on the first blocks after clock tree synthesis: about
+# 140 ps at the slow corner and 75 ps or more at the fast corner, taken as
+# 60 ps so that hold keeps some margin. Without -source the latency would be
+# dropped once the clocks are propagated, and every input would then need
+# hold buffers for the whole insertion delay of this block.
+create_clock -name io_clock -period $clock_period
+set_clock_latency -source -max 140 [get_clocks io_clock]
+set_clock_latency -source -min 60 [get_clocks io_clock]
+
 # ----------------------------------------------------------------------------
 # Budgets
 # ----------------------------------------------------------------------------
@@ -26,8 +37,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 #
 # Split points:
 #   reg     the sender drives the port from a flop, one gate at most after
-#           it: clock insertion delay, clock-to-output of up to 150 ps at the
-#           slow corner with a loaded flop, and its buffers
+#           it: clock-to-output of up to 150 ps at the slow corner with a
+#           loaded flop, and its buffers
 #   near    a few gates after the sender's flops, such as a count, a
 #           pointer compare or a state decode
 #   lookup  the address of a lookup, picked by a select after the sender's
@@ -63,9 +74,9 @@ set kd_wire_fraction     0.05
 set kd_external_fraction 0.30
 
 # The shortest sender is a flop with no logic, about 19 ps clock-to-output at
-# the fast corner (1 % of the cycle). The receiver's flop hold time is taken
-# up by the zero minimum external delay at outputs, so a block never relies
-# on wire delay outside itself for hold.
+# the fast corner (1 % of the cycle) after its clock latency. The receiver's
+# flop hold time is taken up by the zero minimum external delay at outputs,
+# so a block never relies on wire delay outside itself for hold.
 set kd_min_arrival  [expr {$clock_period * 0.01}]
 set kd_min_required 0
 
@@ -111,8 +122,8 @@ proc kd_input {class patterns} {
   if {[llength $ports] == 0} {
     return
   }
-  set_input_delay -clock core_clock -max $max_delay $ports
-  set_input_delay -clock core_clock -min $kd_min_arrival $ports
+  set_input_delay -clock io_clock -max $max_delay $ports
+  set_input_delay -clock io_clock -min $kd_min_arrival $ports
 }
 
 proc kd_output {class patterns} {
@@ -126,8 +137,8 @@ proc kd_output {class patterns} {
   if {[llength $ports] == 0} {
     return
   }
-  set_output_delay -clock core_clock -max $max_delay $ports
-  set_output_delay -clock core_clock -min $kd_min_required $ports
+  set_output_delay -clock io_clock -max $max_delay $ports
+  set_output_delay -clock io_clock -min $kd_min_required $ports
 }
 
 # Every port but the clock must have a budget, so a port left out of a block
@@ -154,13 +165,13 @@ proc kd_check_ports {} {
 proc kd_cut_input {name max_delay} {
   global kd_min_arrival
   set ports [kd_ports [list $name]]
-  set_input_delay -clock core_clock -max $max_delay $ports
-  set_input_delay -clock core_clock -min $kd_min_arrival $ports
+  set_input_delay -clock io_clock -max $max_delay $ports
+  set_input_delay -clock io_clock -min $kd_min_arrival $ports
 }
 
 proc kd_cut_output {name max_delay} {
   global kd_min_required
   set ports [kd_ports [list $name]]
-  set_output_delay -clock core_clock -max $max_delay $ports
-  set_output_delay -clock core_clock -min $kd_min_required $ports
+  set_output_delay -clock io_clock -max $max_delay $ports
+  set_output_delay -clock io_clock -min $kd_min_required $ports
 }
