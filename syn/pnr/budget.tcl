@@ -14,14 +14,15 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 
 # Port delays are given against a virtual clock that stands for the clock
 # pins of the neighbouring units. Its source latency is their insertion
-# delay, as measured on the first blocks after clock tree synthesis: about
-# 140 ps at the slow corner and 75 ps or more at the fast corner, taken as
-# 60 ps so that hold keeps some margin. Without -source the latency would be
-# dropped once the clocks are propagated, and every input would then need
-# hold buffers for the whole insertion delay of this block.
+# delay, about 140 ps at the slow corner and 75 ps at the fast corner on the
+# first blocks after clock tree synthesis. One value of 100 ps is used for
+# both, because a port is one end of a path whose other end sees the same
+# reference, and a spread between early and late latency would be charged
+# twice to every path that passes through a block. Without -source the
+# latency would be dropped once the clocks are propagated, and every input
+# would then need hold buffers for the whole insertion delay of this block.
 create_clock -name io_clock -period $clock_period
-set_clock_latency -source -max 140 [get_clocks io_clock]
-set_clock_latency -source -min 60 [get_clocks io_clock]
+set_clock_latency -source 100 [get_clocks io_clock]
 
 # ----------------------------------------------------------------------------
 # Budgets
