@@ -26,6 +26,7 @@ CONTROL_ENDINGS = (
     "done_o",
     "stall_o",
     "clear_o",
+    "current_o",
     "urgent_o",
     "replay_o",
     "pass_o",
