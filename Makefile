@@ -143,6 +143,102 @@ synth:
 	  openroad -no_init -no_splash -exit $(CURDIR)/scripts/syn_timing.tcl > timing.rpt 2>&1
 	python3 scripts/syn_report.py $(SYN_WORK)/timing.rpt
 
+# The whole kd_top is too large to flatten. synth-hier keeps each unit
+# module whole, synthesizes each unique one once and times the top with the
+# wiring between the units. The netlist is timed as written, without the
+# pre-placement buffering of synth.
+SYNH_WORK    = build/syn/$(SYN_DESIGN)_hier
+SYNH_NETLIST = results/asap7/$(SYN_DESIGN)/base/1_2_yosys.v
+
+.PHONY: synth-hier
+synth-hier:
+	@test -n "$(FLOW_HOME)" || { echo "synth-hier: FLOW_HOME is not set" >&2; exit 1; }
+	mkdir -p $(SYNH_WORK)
+	cd $(SYNH_WORK) && $(FLOW_MAKE) WORK_HOME=. SYNTH_HIERARCHICAL=1 clean_synth > /dev/null
+	cd $(SYNH_WORK) && TMPDIR=/tmp $(FLOW_MAKE) WORK_HOME=. SYNTH_HIERARCHICAL=1 ./$(SYNH_NETLIST)
+	cd $(SYNH_WORK) && SYN_NETLIST=$(SYNH_NETLIST) SYN_TOP=$(SYN_DESIGN) \
+	  SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_LIBS="$$($(FLOW_MAKE) WORK_HOME=. print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit $(CURDIR)/scripts/syn_hier_timing.tcl > timing.rpt 2>&1
+	python3 scripts/syn_report.py $(SYNH_WORK)/timing.rpt
+
+# ----------------------------------------------------------------------------
+# Layout of the reduced build
+# ----------------------------------------------------------------------------
+
+# One block per unit, smallest first. kd_l2tag holds kd_l2action, kd_l2data
+# holds kd_atomic, kd_mshr holds kd_far and kd_l1d holds kd_l1_mshr.
+PNR_BLOCKS ?= kd_epoch kd_scope kd_axi kd_journal kd_evict kd_mshr kd_l2tag kd_l2data kd_l1d
+PNR_WORK   ?= build/pnr
+PNR_CORES  ?= 3
+PNR_RESPLIT ?= 1
+PNR_MAKE    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$block.mk WORK_HOME=$(abspath $(PNR_WORK))/$$block \
+              NUM_CORES=$(PNR_CORES)
+PNR_RESULTS = $(abspath $(PNR_WORK))/$$block/results/asap7/$$block/base
+
+.PHONY: pnr pnr-report
+
+# Every block starts afresh, for the reason given at synth. A block named
+# <unit>_p<n> is part n of a unit too large for one run, and part 0 first
+# synthesizes the unit and cuts it into as many parts as syn/pnr holds part
+# files for. An empty PNR_RESPLIT keeps a cut that is already there. A block
+# that fails still lets the others run, and the report then fails on its
+# missing figures.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	python3 scripts/syn_budget_check.py
+	@for block in $(PNR_BLOCKS); do \
+	  unit=$${block%_p[0-9]*}; \
+	  if [[ $$unit != $$block && ( ( $$block == *_p0 && -n "$(PNR_RESPLIT)" ) || ! -f $(PNR_WORK)/$$unit/split/$$block.v ) ]]; then \
+	    $(MAKE) --no-print-directory pnr-split PNR_UNIT=$$unit || continue; \
+	  fi; \
+	  mkdir -p $(PNR_WORK)/$$block; \
+	  rm -rf $(PNR_WORK)/$$block/{results,logs,reports,objects}; \
+	  echo "pnr: $$block"; \
+	  TMPDIR=/tmp $(PNR_MAKE) finish > $(PNR_WORK)/$$block/flow.log 2>&1 || \
+	    echo "pnr: $$block stopped, see $(PNR_WORK)/$$block/flow.log"; \
+	  $(MAKE) --no-print-directory pnr-signoff PNR_BLOCK=$$block; \
+	 done
+	$(MAKE) --no-print-directory pnr-report
+
+# Synthesis of a whole unit and its cut into parts
+.PHONY: pnr-split
+pnr-split:
+	@block=$(PNR_UNIT); \
+	 parts=$$(ls syn/pnr/$(PNR_UNIT)_p[0-9]*.mk | wc -l); \
+	 echo "pnr: synthesis of $(PNR_UNIT) and its cut into $$parts parts"; \
+	 mkdir -p $(PNR_WORK)/$$block; \
+	 rm -rf $(PNR_WORK)/$$block/{results,logs,reports,objects,split}; \
+	 TMPDIR=/tmp $(PNR_MAKE) synth > $(PNR_WORK)/$$block/flow.log 2>&1 || \
+	   { echo "pnr: synthesis of $$block failed, see $(PNR_WORK)/$$block/flow.log"; exit 1; }; \
+	 KD_UNIT=$$block KD_PARTS=$$parts KD_SPLIT_DIR=$(abspath $(PNR_WORK))/$$block/split \
+	 KD_UNIT_ODB=$(PNR_RESULTS)/1_synth.odb KD_UNIT_SDC=$(CURDIR)/syn/pnr/$$block.sdc \
+	 KD_BUDGET_TCL=$(CURDIR)/syn/pnr/budget.tcl \
+	 KD_WC_LIBS="$$($(PNR_MAKE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	   openroad -no_init -no_splash -exit syn/pnr/split.tcl > $(PNR_WORK)/$$block/split.log 2>&1 || \
+	   { echo "pnr: cut of $$block failed, see $(PNR_WORK)/$$block/split.log"; exit 1; }
+
+# Timing of each corner on the routed block
+.PHONY: pnr-signoff
+pnr-signoff:
+	@block=$(PNR_BLOCK); \
+	 libs() { $(PNR_MAKE) print-$$1_LIB_FILES | sed -n "s/^$$1_LIB_FILES: //p"; }; \
+	 test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr: $$block has no routed database"; exit 0; }; \
+	 KD_RESULTS=$(PNR_RESULTS) KD_WC_LIBS="$$(libs WC)" KD_BC_LIBS="$$(libs BC)" \
+	   openroad -no_init -no_splash -exit syn/pnr/signoff.tcl > $(PNR_WORK)/$$block/signoff.rpt 2>&1 || \
+	   echo "pnr: signoff of $$block failed, see $(PNR_WORK)/$$block/signoff.rpt"
+
+pnr-report:
+	python3 scripts/pnr_report.py --work $(PNR_WORK) $(PNR_BLOCKS)
+
+# Reset check of the routed netlists, the parts of a cut unit joined again
+.PHONY: gates
+gates:
+	@test -n "$(FLOW_HOME)" || { echo "gates: FLOW_HOME is not set" >&2; exit 1; }
+	python3 scripts/syn_gates.py --work $(PNR_WORK) --out build/gates \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --macros dv/macros $(PNR_BLOCKS)
+
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)
 # ----------------------------------------------------------------------------

@@ -1,0 +1,62 @@
+# ============================================================================
+# kd_evict.sdc
+# Port budgets of kd_evict in the reduced slice
+# ============================================================================
+
+source $::env(KD_BUDGET_TCL)
+
+# ----------------------------------------------------------------------------
+# Inputs
+# ----------------------------------------------------------------------------
+
+# Reset from the synchronizer flop in kd_top
+kd_input reg rst_ni
+
+# Victim from kd_l2data D2: the valid is gated by the D2 advance, the line
+# comes from the D2 registers
+kd_input logic alloc_valid_i
+kd_input reg   alloc_i*
+
+# Line of the op in the kd_l2tag P1 register
+kd_input reg lookup_addr_i*
+
+# Line of the entry that kd_mshr picked, selected from its 48 entries
+kd_input lookup check_addr_i*
+
+# From the send register of kd_mshr
+kd_input reg {fwd_req_valid_i fwd_req_i*}
+
+# Current-bit clear of kd_epoch
+kd_input last epoch_adv_i
+
+# From kd_axi: the queue ready is decoded from flops, the write response is
+# registered
+kd_input near wr_req_ready_i
+kd_input reg  {wr_rsp_valid_i wr_rsp_i*}
+
+# ----------------------------------------------------------------------------
+# Outputs
+# ----------------------------------------------------------------------------
+
+# Credit return into the write-back credit counter of the slice
+kd_output near alloc_credit_o
+
+# Answers of the P1 lookup of kd_l2tag and the read-issue check of kd_mshr
+kd_output answer {lookup_hit_o lookup_o* check_hit_o}
+
+# Forward ready, behind the line compare of a victim in the same cycle
+kd_output late fwd_req_ready_o
+
+# Forwarded line: flags from flops, data from the register-file read
+kd_output reg  {fwd_rsp_valid_o fwd_rsp_ok_o}
+kd_output near fwd_rsp_o*
+
+# Head of the write queue into kd_axi
+kd_output near {wr_req_valid_o wr_req_o*}
+
+# Entry flags into kd_journal, widely loaded inside, and the write response
+# passed on to kd_journal and the slice events with the line picked by its id
+kd_output near  {busy_o* done_valid_o done_o*}
+kd_output logic done_addr_o*
+
+kd_check_ports

@@ -1,0 +1,44 @@
+# ============================================================================
+# kd_l1d.sdc
+# Port budgets of kd_l1d with kd_l1_mshr in the core group
+# ============================================================================
+
+source $::env(KD_BUDGET_TCL)
+
+# ----------------------------------------------------------------------------
+# Inputs
+# ----------------------------------------------------------------------------
+
+# Reset from the synchronizer flop in kd_top
+kd_input reg rst_ni
+
+# Core request passed through kd_scope
+kd_input logic {req_valid_i req_i*}
+
+# Clear, message and fence completion of kd_scope, decoded from its state
+kd_input near {inval_valid_i msg_valid_i msg_i* fence_rsp_valid_i fence_rsp_id_i* fence_rsp_err_i}
+
+# Crossbar: the input-buffer ready is decoded from its count, the response
+# is registered
+kd_input near xreq_ready_i
+kd_input reg  {xrsp_valid_i xrsp_i*}
+
+# ----------------------------------------------------------------------------
+# Outputs
+# ----------------------------------------------------------------------------
+
+# Into kd_scope: ready and acknowledgement terms decoded from flops, and the
+# crossbar ready passed through
+kd_output near {req_ready_o inval_ready_o fence_rsp_ready_o ack_valid_o ack_err_o}
+kd_output mid  msg_ready_o
+
+# Registered core response, to kd_top and kd_scope
+kd_output ext {core_rsp_valid_o core_rsp_o*}
+kd_output reg rsp_slice_o*
+
+# Into the crossbar input buffer and response credit counter, the request
+# selected between the L1 queue and the fence messages of kd_scope
+kd_output mid {xreq_valid_o xreq_o*}
+kd_output reg xrsp_credit_o
+
+kd_check_ports
