@@ -998,17 +998,37 @@ Interface Specification, section 9.6).
 5.9.7 Epoch Width
 ~~~~~~~~~~~~~~~~~
 
-``EPOCH_W`` stays at 4 bits in the full build. Widening it was allowed only if
-use case 4 still waited on the guard once acquires no longer replay and
-advance only after a stamp. With both changes, a burst of acquires from all
-eight cores at a kernel boundary costs at most one advance per slice, because
-the acquires that arrive after the first advance find the stamp flag clear
-unless a fill came between them, and acquires that meet a closed guard share
-one advance. A wait on the guard then holds only the acquiring cores and not
-the requests of other cores. The guard closes only when 15 advances, each
-after a fill since the one before, fall within one scrub pass of 517 cycles.
-Each added bit would cost 8,192 tag bits per slice in the full build and a
-wider E compare in P2, and the tag entry would no longer fit 32 bits.
+``EPOCH_W`` stays at 4 bits in the full build. Widening was allowed only if use
+case 4 still waited on the guard once acquires no longer replayed and advanced
+only after a stamp. With both changes, a burst of acquires from all eight cores
+at a kernel boundary costs at most one advance per slice, because the acquires
+after the first find the stamp flag clear unless an S line was filled between
+them, and acquires that meet a closed guard share one advance. A wait on the
+guard holds only the acquiring cores, while the requests of other cores keep
+at least every other pipeline slot.
+
+In use case 4 every line is S after the system copies, so nearly every fill
+stamps and nearly every acquire advances. The guard then closes when scrub
+passes, which run in idle slots, fall behind the advances. A wider epoch would
+only postpone that, so a pass that falls half the span behind is pressed
+instead (section 5.9.5). The following table gives the acquire latency of use
+case 4 as the core sees it, from the fence's acceptance to its response, which
+includes the wait for the core's earlier loads.
+
+=====================================================  ===================  ============
+Design                                                 Mean (cycles)        Longest
+=====================================================  ===================  ============
+Acquire replayed at the ingress head, every acquire    631                  554 under
+advances                                                                    traffic
+Parked acquires, stamp rule, pressed passes            394                  1,210
+=====================================================  ===================  ============
+
+Both are 303 system acquires of ``top_uc4_host_rewrite`` (``make test``). With
+the new design 103 acquires took longer than 512 cycles. How much of that is
+the guard and how much the core's own loads has not been measured per slice.
+Each added epoch bit would cost 8,192 tag bits per slice in the full build, a
+wider E compare in P2, and a change of the tag entry type that every slice
+unit carries, which is why the width was kept.
 
 5.10 Atomics
 ------------
