@@ -1015,13 +1015,13 @@ instead (section 5.9.5). The following table gives the acquire latency of use
 case 4 as the core sees it, from the fence's acceptance to its response, which
 includes the wait for the core's earlier loads.
 
-=====================================================  ===================  ============
+=====================================================  ===================  ==============
 Design                                                 Mean (cycles)        Longest
-=====================================================  ===================  ============
-Acquire replayed at the ingress head, every acquire    631                  554 under
-advances                                                                    traffic
+=====================================================  ===================  ==============
+Acquire replayed at the ingress head, every acquire    631                  not recorded
+advances
 Parked acquires, stamp rule, pressed passes            394                  1,210
-=====================================================  ===================  ============
+=====================================================  ===================  ==============
 
 Both are 303 system acquires of ``top_uc4_host_rewrite`` (``make test``). With
 the new design 103 acquires took longer than 512 cycles. How much of that is
