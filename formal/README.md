@@ -35,20 +35,20 @@ every trace of the stated number of cycles, reset included.
 
 | Proof              | Design                | Property                                               | Engine            | Reach             | Wall | CPU |
 |--------------------|-----------------------|--------------------------------------------------------|-------------------|-------------------|------|-----|
-| `kd_dirty_once`    | `kd_l2slice`          | No dirty byte lost or written twice                     | abc bmc3          | 32 cycles         | 328  | 228 |
-| `kd_release_bound` | `kd_l2slice`          | A release into an idle slice is answered within 16 cycles | abc bmc3        | 26 cycles         | 487  | 387 |
-| `kd_slice_order`   | `kd_l2slice`          | Same-address order of one source                        | abc bmc3          | 26 cycles         | 233  | 141 |
-| `kd_epoch_fresh`   | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices | 20 cycles | 68 | 61 |
-| `kd_fence_bound`   | `kd_core_group`       | A fence is answered within 3 cycles once ready          | smtbmc yices      | 16 cycles         | 91   | 97  |
-| `kd_journal_bound` | `kd_journal`          | A release pass ends within 64 cycles of its start       | abc bmc3          | 70 cycles         | 67   | 67  |
-| `kd_xbar_order`    | `kd_xbar`             | Per-source request order, no loss or duplication        | smtbmc yices      | 10 cycles         | 39   | 38  |
-| `kd_l1d_fill`      | `kd_l1d`              | No fill older than the core's last acquire              | smtbmc yices, induction | unbounded (k = 2) | 19 | 22 |
-| `kd_scope_bound`   | `kd_scope`            | A fence completes within 2 cycles once ready            | abc pdr           | unbounded         | 3    | 3   |
+| `kd_dirty_once`    | `kd_l2slice`          | No dirty byte lost or written twice                     | abc bmc3          | 32 cycles         | 257  | 209 |
+| `kd_release_bound` | `kd_l2slice`          | A release into an idle slice is answered within 16 cycles | abc bmc3        | 26 cycles         | 83   | 57  |
+| `kd_slice_order`   | `kd_l2slice`          | Same-address order of one source                        | abc bmc3          | 26 cycles         | 148  | 123 |
+| `kd_epoch_fresh`   | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices | 20 cycles | 46   | 45  |
+| `kd_fence_bound`   | `kd_core_group`       | A fence is answered within 3 cycles once ready          | smtbmc yices      | 16 cycles         | 116  | 102 |
+| `kd_journal_bound` | `kd_journal`          | A release pass ends within 64 cycles of its start       | abc bmc3          | 70 cycles         | 94   | 80  |
+| `kd_xbar_order`    | `kd_xbar`             | Per-source request order, no loss or duplication        | smtbmc yices      | 10 cycles         | 54   | 45  |
+| `kd_l1d_fill`      | `kd_l1d`              | No fill older than the core's last acquire              | smtbmc yices, induction | unbounded (k = 2) | 29   | 26  |
+| `kd_scope_bound`   | `kd_scope`            | A fence completes within 2 cycles once ready            | abc pdr           | unbounded         | 12   | 7   |
 
 Times are seconds from one `make formal` run on the shared 8-core machine,
-which other jobs kept loaded to a load average of about 10. The proofs took 1,044 CPU seconds together, above
-the 900 seconds aimed at, and `make formal` ended after about 14 minutes. The
-mutant equivalence of section 8 runs after them.
+which other jobs kept loaded to a load average of about 10. The proofs took 695 CPU seconds together, against the 900
+seconds aimed at, and `make formal` ended after about 6 minutes, the mutant
+equivalence of section 8 included.
 
 `kd_evict_once` (`kd_evict` and `kd_axi`, 15 cycles) is no longer in the list,
 because it took 1,228 seconds, more than the whole budget of the other proofs.
@@ -192,7 +192,7 @@ therefore not established for the real slice.
 ## 5 Not Proved
 
 * No slice proof is unbounded, and the bounded ones reach only the first
-  30 to 35 cycles after reset with two requests (section 3). Release and walk
+  26 to 32 cycles after reset with one or two requests (section 3). Release and walk
   completion after a store (`ReleaseWrites_A`, `WalkWrites_A`), loads that
   miss in the order proof, and releases behind a pass are not reached.
 * Atomics, system acquires and the far-atomic channel are not driven in the
