@@ -13,13 +13,16 @@ module kd_csr_cover (
   input logic irq_i
 );
 
-  flush_command: cover property (@(posedge clk_i) disable iff (!rst_ni) flush_req_i);
-  inval_command: cover property (@(posedge clk_i) disable iff (!rst_ni) inval_req_i);
-  commands_overlap: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    flush_busy_i && inval_busy_i);
-  interrupt: cover property (@(posedge clk_i) disable iff (!rst_ni) irq_i);
-  reset_in_command: cover property (@(posedge clk_i)
-    !rst_ni && $past(rst_ni) && $past(flush_busy_i || inval_busy_i));
+  flush_command :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flush_req_i);
+  inval_command :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) inval_req_i);
+  commands_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flush_busy_i && inval_busy_i);
+  interrupt :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_i);
+  reset_in_command :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(flush_busy_i || inval_busy_i));
 
 endmodule
 

@@ -22,27 +22,32 @@ module kd_epoch_cover (
   // System acquires
   // --------------------------------------------------------------------------
 
-  advance_at_acquire: cover property (@(posedge clk_i) disable iff (!rst_ni) acquire_advance_i);
-  acquire_without_stamp: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    acquire_i && !park_i && !stamp_i);
-  acquire_parked: cover property (@(posedge clk_i) disable iff (!rst_ni) acquire_i && park_i);
-  acquire_behind_parked: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    acquire_i && parked_i);
-  delayed_advance: cover property (@(posedge clk_i) disable iff (!rst_ni) delayed_advance_i);
-  held_by_wrap_guard: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    parked_i && !guard_open_i);
-  held_by_victim: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  advance_at_acquire :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acquire_advance_i);
+  acquire_without_stamp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acquire_i && !park_i && !stamp_i);
+  acquire_parked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acquire_i && park_i);
+  acquire_behind_parked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) acquire_i && parked_i);
+  delayed_advance :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) delayed_advance_i);
+  held_by_wrap_guard :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) parked_i && !guard_open_i);
+  held_by_victim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     parked_i && guard_open_i && !victims_clear_i);
-  urgent_scrub: cover property (@(posedge clk_i) disable iff (!rst_ni) urgent_i);
+  urgent_scrub :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) urgent_i);
 
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
 
-  reset_in_scrub: cover property (@(posedge clk_i)
-    !rst_ni && $past(rst_ni) && $past(pass_active_i));
-  reset_with_parked: cover property (@(posedge clk_i)
-    !rst_ni && $past(rst_ni) && $past(parked_i));
+  reset_in_scrub :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(pass_active_i));
+  reset_with_parked :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(parked_i));
 
 endmodule
 

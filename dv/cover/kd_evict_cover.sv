@@ -22,22 +22,27 @@ module kd_evict_cover
   // Entries
   // --------------------------------------------------------------------------
 
-  combine: cover property (@(posedge clk_i) disable iff (!rst_ni) combine_i);
-  second_writeback: cover property (@(posedge clk_i) disable iff (!rst_ni) behind_issued_i);
-  all_busy: cover property (@(posedge clk_i) disable iff (!rst_ni) all_busy_i);
+  combine :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) combine_i);
+  second_writeback :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) behind_issued_i);
+  all_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) all_busy_i);
 
   // --------------------------------------------------------------------------
   // Forwards, errors, epoch and reset
   // --------------------------------------------------------------------------
 
-  forward: cover property (@(posedge clk_i) disable iff (!rst_ni) forward_i && forward_ok_i);
-  forward_refused: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    forward_i && !forward_ok_i);
-  write_error: cover property (@(posedge clk_i) disable iff (!rst_ni) write_error_i);
-  advance_while_busy: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    epoch_adv_i && busy_i);
-  reset_with_entries: cover property (@(posedge clk_i)
-    !rst_ni && $past(rst_ni) && $past(busy_i));
+  forward :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_i && forward_ok_i);
+  forward_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_i && !forward_ok_i);
+  write_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_error_i);
+  advance_while_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) epoch_adv_i && busy_i);
+  reset_with_entries :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(busy_i));
 
 endmodule
 

@@ -43,34 +43,41 @@ module kd_journal_cover
   // Releases
   // --------------------------------------------------------------------------
 
-  release_drain: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  release_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     start_i && release_waiting_i && !start_walk_i);
-  release_overflowed: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  release_overflowed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     start_i && release_waiting_i && overflow_i);
-  releases_share_pass: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i && releases_several_i);
-  release_during_walk: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    release_i && pass_busy_i && walk_i);
-  release_error: cover property (@(posedge clk_i) disable iff (!rst_ni) ack_i && ack_err_i);
+  releases_share_pass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && releases_several_i);
+  release_during_walk :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_i && pass_busy_i && walk_i);
+  release_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ack_i && ack_err_i);
 
   // --------------------------------------------------------------------------
   // Watermark, overflow and commands
   // --------------------------------------------------------------------------
 
-  watermark_drain: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  watermark_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     start_i && watermark_i && !release_waiting_i && !flush_wait_i && !inval_wait_i);
-  watermark_beside_release: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    watermark_pass_q && release_i);
-  journal_overflow: cover property (@(posedge clk_i) disable iff (!rst_ni) append_drop_i);
-  flush_walk: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i && flush_wait_i && !inval_wait_i);
-  inval_walk: cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && inval_wait_i);
-  flush_beside_release: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  watermark_beside_release :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) watermark_pass_q && release_i);
+  journal_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) append_drop_i);
+  flush_walk :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && flush_wait_i && !inval_wait_i);
+  inval_walk :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && inval_wait_i);
+  flush_beside_release :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     start_i && flush_wait_i && release_waiting_i);
-  reset_in_pass: cover property (@(posedge clk_i)
-    !rst_ni && $past(rst_ni) && $past(pass_busy_i && !walk_i));
-  reset_in_walk: cover property (@(posedge clk_i)
-    !rst_ni && $past(rst_ni) && $past(pass_busy_i && walk_i));
+  reset_in_pass :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(pass_busy_i && !walk_i));
+  reset_in_walk :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(pass_busy_i && walk_i));
 
 endmodule
 

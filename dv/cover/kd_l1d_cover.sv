@@ -20,15 +20,21 @@ module kd_l1d_cover (
   // Fills and misses
   // --------------------------------------------------------------------------
 
-  fill_after_acquire: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  fill_after_acquire :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     fill_start_i && !fill_current_i && !fill_err_i);
-  fill_error: cover property (@(posedge clk_i) disable iff (!rst_ni) fill_start_i && fill_err_i);
-  join_open: cover property (@(posedge clk_i) disable iff (!rst_ni) join_i);
-  join_list_full: cover property (@(posedge clk_i) disable iff (!rst_ni) join_full_i);
-  read_without_mshr: cover property (@(posedge clk_i) disable iff (!rst_ni) no_alloc_i);
-  clear_with_misses: cover property (@(posedge clk_i) disable iff (!rst_ni) inval_i && misses_i);
-  reset_with_misses: cover property (@(posedge clk_i)
-    !rst_ni && $past(rst_ni) && $past(misses_i));
+  fill_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fill_start_i && fill_err_i);
+  join_open :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) join_i);
+  join_list_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) join_full_i);
+  read_without_mshr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) no_alloc_i);
+  clear_with_misses :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) inval_i && misses_i);
+  reset_with_misses :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(misses_i));
 
 endmodule
 

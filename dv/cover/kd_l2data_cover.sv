@@ -18,49 +18,70 @@ module kd_l2data_cover
   // Operations performed in the slice, each at both sizes
   // --------------------------------------------------------------------------
 
-  near_add_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_add_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_ADD && size_i == AMO_SIZE_32);
-  near_add_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_add_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_ADD && size_i == AMO_SIZE_64);
-  near_and_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_and_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_AND && size_i == AMO_SIZE_32);
-  near_and_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_and_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_AND && size_i == AMO_SIZE_64);
-  near_or_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_or_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_OR && size_i == AMO_SIZE_32);
-  near_or_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_or_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_OR && size_i == AMO_SIZE_64);
-  near_xor_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_xor_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_XOR && size_i == AMO_SIZE_32);
-  near_xor_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_xor_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_XOR && size_i == AMO_SIZE_64);
-  near_smin_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_smin_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_SMIN && size_i == AMO_SIZE_32);
-  near_smin_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_smin_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_SMIN && size_i == AMO_SIZE_64);
-  near_smax_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_smax_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_SMAX && size_i == AMO_SIZE_32);
-  near_smax_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_smax_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_SMAX && size_i == AMO_SIZE_64);
-  near_umin_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_umin_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_UMIN && size_i == AMO_SIZE_32);
-  near_umin_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_umin_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_UMIN && size_i == AMO_SIZE_64);
-  near_umax_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_umax_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_UMAX && size_i == AMO_SIZE_32);
-  near_umax_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_umax_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_UMAX && size_i == AMO_SIZE_64);
-  near_xchg_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_xchg_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_XCHG && size_i == AMO_SIZE_32);
-  near_xchg_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_xchg_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_XCHG && size_i == AMO_SIZE_64);
-  near_cas_32: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_cas_32 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_CAS && size_i == AMO_SIZE_32);
-  near_cas_64: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  near_cas_64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_go_i && near_i && amo_i == AMO_CAS && size_i == AMO_SIZE_64);
 
   // A far result passes the ALU to reach the line
-  far_result: cover property (@(posedge clk_i) disable iff (!rst_ni) atomic_go_i && !near_i);
+  far_result :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) atomic_go_i && !near_i);
 
 endmodule
 

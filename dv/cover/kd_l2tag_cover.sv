@@ -10,8 +10,10 @@ module kd_l2tag_cover (
   input logic scrub_held_i
 );
 
-  scrub_on_locked_way: cover property (@(posedge clk_i) disable iff (!rst_ni) scrub_locked_i);
-  scrub_held_by_set: cover property (@(posedge clk_i) disable iff (!rst_ni) scrub_held_i);
+  scrub_on_locked_way :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) scrub_locked_i);
+  scrub_held_by_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) scrub_held_i);
 
 endmodule
 

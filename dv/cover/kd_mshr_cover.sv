@@ -33,60 +33,70 @@ module kd_mshr_cover
   // --------------------------------------------------------------------------
 
   // A join that makes the list that many targets long
-  join_depth_2: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  join_depth_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 1);
-  join_depth_3: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  join_depth_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 2);
-  join_depth_4: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  join_depth_4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 3);
-  join_depth_5: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  join_depth_5 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 4);
-  join_depth_6: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  join_depth_6 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 5);
-  join_depth_7: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  join_depth_7 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 6);
-  join_depth_8: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  join_depth_8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_JOIN && int'(cmd_tail_i) == 7);
 
-  join_after_advance: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  join_after_advance :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_JOIN && cmd_issued_i && !cmd_current_i);
 
-  all_busy: cover property (@(posedge clk_i) disable iff (!rst_ni) free_i == '0);
+  all_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_i == '0);
 
   // --------------------------------------------------------------------------
   // Fills and forwards
   // --------------------------------------------------------------------------
 
-  fill_after_acquire: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_take_i && !fill_current_i);
-  fill_error: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_take_i && fill_err_i);
-  acquire_beside_fill: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    epoch_adv_i && fill_take_i);
-  forward_to_read: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    forward_go_i);
-  forward_taken: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    forward_ok_i);
-  forward_refused: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    forward_refused_i);
+  fill_after_acquire :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fill_take_i && !fill_current_i);
+  fill_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fill_take_i && fill_err_i);
+  acquire_beside_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) epoch_adv_i && fill_take_i);
+  forward_to_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_go_i);
+  forward_taken :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_ok_i);
+  forward_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_refused_i);
 
   // --------------------------------------------------------------------------
   // Far atomics
   // --------------------------------------------------------------------------
 
-  far_alloc: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  far_alloc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_i.cmd == MSHR_ALLOC && cmd_i.far_atomic);
-  far_behind_writeback: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    far_check_i && far_blocked_i);
-  far_error: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    far_rsp_take_i && far_rsp_err_i);
+  far_behind_writeback :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) far_check_i && far_blocked_i);
+  far_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) far_rsp_take_i && far_rsp_err_i);
 
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
 
-  reset_with_misses: cover property (@(posedge clk_i)
-    !rst_ni && $past(rst_ni) && $past(free_i != '1));
+  reset_with_misses :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(free_i != '1));
 
 endmodule
 

@@ -11,10 +11,12 @@ module kd_xbar_inbuf_cover (
   input logic busy_i
 );
 
-  buffer_full: cover property (@(posedge clk_i) disable iff (!rst_ni) full_i);
-  heads_to_several_outputs: cover property (@(posedge clk_i) disable iff (!rst_ni) heads_i);
-  reset_with_requests: cover property (@(posedge clk_i)
-    !rst_ni && $past(rst_ni) && $past(busy_i));
+  buffer_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) full_i);
+  heads_to_several_outputs :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) heads_i);
+  reset_with_requests :
+  cover property (@(posedge clk_i) !rst_ni && $past(rst_ni) && $past(busy_i));
 
 endmodule
 
