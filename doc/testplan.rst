@@ -186,7 +186,7 @@ A flush waiting beside a release             ``l2slice_release_random``,        
                                              ``top_flush_traffic``
 Commands from the register block             ``csr_command``, ``top_apb``               ``kd_csr_cover.flush_command``,
                                                                                         ``kd_csr_cover.inval_command``,
-                                                                                        ``kd_csr_cover.commands_overlap``
+                                                                                        ``kd_csr_cover.command_while_busy``
 Reset in a release pass and in a walk        ``top_reset_drain``,                       ``kd_journal_cover.reset_in_pass``,
                                              ``top_reset_walk``                         ``kd_journal_cover.reset_in_walk``,
                                                                                         ``kd_csr_cover.reset_in_command``

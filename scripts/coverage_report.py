@@ -12,7 +12,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import BUILD_ROOT, ROOT, read_known, read_list  # noqa: E402
+from run_tests import BUILD_ROOT, ROOT, read_known, read_list, source_files  # noqa: E402
 
 LINE_TARGET    = 90.0
 BRANCH_TARGET  = 90.0
@@ -209,11 +209,17 @@ def main():
             text = sources[file][number - 1].strip() if number <= len(sources[file]) else ""
             handle.write(f"{file}:{number}  {what}  {text}\n")
 
-    # Every design file that is not a package must appear
+    # Every design file must be in a test build. A file of continuous
+    # assignments and instances only has no line or branch to count.
+    built_files = {os.path.normpath(item) for build in builds.values()
+                   for item in source_files(build["files"])}
+    empty = []
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True)):
         file = relative(path)
-        if file not in units and not file.endswith("_pkg.sv"):
-            problems.append(f"{file}: no coverage points, the unit is in no test build")
+        if file not in built_files:
+            problems.append(f"{file}: the unit is in no test build")
+        elif file not in units and not file.endswith("_pkg.sv"):
+            empty.append(file)
 
     for item in exclusions:
         if not item["used"]:
@@ -231,6 +237,8 @@ def main():
         note = f"  ({' and '.join(below)} below target)" if below else ""
         print(f"{'coverage':9} {file:34} {unit[1]:6}/{unit[0]:<5} {percent(unit[1], unit[0]):5.1f} %"
               f" {unit[3]:6}/{unit[2]:<5} {percent(unit[3], unit[2]):5.1f} %{note}")
+    for file in empty:
+        print(f"{'coverage':9} {file:34} {'no statements':>17} {'no branches':>17}")
     line_total = percent(totals[1], totals[0])
     branch_total = percent(totals[3], totals[2])
     print(f"{'coverage':9} {'total rtl/':34} {totals[1]:6}/{totals[0]:<5} {line_total:5.1f} %"

@@ -38,9 +38,10 @@ COVER_DIR = os.path.join(ROOT, "dv", "cover")
 PASS_LINE = "TEST PASSED"
 # Builds start in this order of their top module, the largest first
 BUILD_ORDER = {"tb_kd_top": 0, "tb_l2slice": 1, "tb_l2slice_bringup": 2, "tb_l1d": 3, "tb_kd_csr": 4}
-# Peak memory of one build in GiB by top module, with two compile jobs. The
-# testbench coroutine of the larger benches takes up to 6 GiB alone.
-BUILD_MEMORY = {"tb_kd_top": 8, "tb_l2slice": 6, "tb_l2slice_bringup": 6}
+# Peak memory of one build in GiB by top module, with two compile jobs, as
+# measured with margin. The testbench coroutine of the slice bring-up bench
+# takes 9.2 GiB alone in the formal and reduced builds.
+BUILD_MEMORY = {"tb_kd_top": 4, "tb_l2slice_bringup": 10}
 BUILD_MEMORY_DEFAULT = 2
 ERROR_MARKS = ("%Error", "$error")
 
