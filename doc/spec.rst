@@ -412,8 +412,7 @@ Priority  Source                                        Note
 4         Release drain and walk operations             Held under the write-back hold
 5         Core requests from the ingress FIFO
 6         Scrubber                                      Takes turns with core requests while
-                                                        an acquire is parked on the closed
-                                                        guard (section 5.9.5)
+                                                        urgent (section 5.9.5)
 ========  ============================================  ====================================
 
 The following table lists the stages.
@@ -441,7 +440,9 @@ that it hit, because a load that misses allocates its MSHR only in P4. A store
 to the line that followed it closely would otherwise find no MSHR, be applied
 before the fill and be answered before the load (Kaduna-L2 Protocol Models,
 section 7.7). ``kd_l2tag`` counts every op in P1 to P4 as a writer, which
-meets this rule.
+meets this rule. A system acquire and the delayed advance of section 5.9.3
+read and write no set, so they neither wait on the check nor count as
+writers.
 
 The victim is the first invalid way, or else the tree-PLRU choice among the
 unlocked ways. A way is locked while an MSHR holds it or a write-back read of
@@ -766,7 +767,8 @@ invalidate.
 The slice epoch (``EPOCH_W`` bits) is held in ``kd_epoch``. A clean S line is
 fresh only while its E equals the slice epoch, so one increment of the epoch
 makes every clean S line stale at once. A system acquire (``XOP_SYS_ACQ``)
-passes the ingress and P0 to P3 like a core request and always passes P3. It
+passes the ingress and P0 to P3 like a core request, without the
+set-conflict check, and always passes P3. It
 is never replayed, so the requests behind it go on. At P3 ``kd_epoch`` serves
 it in one of the three ways that the following table gives, checked in
 order.
@@ -802,9 +804,12 @@ after it only in an S line with F set and E equal to the slice epoch, or
 through an MSHR or write-back entry whose current bit is set. Only a fill sets
 F, and it writes E in the same tag write. The stamp flag of ``kd_epoch``
 records that such a line may exist. It is set by every fill op that passes P3
-(``stamp_o`` of ``kd_l2tag``), whether or not its F will be set, and it is
-cleared by every advance. An acquire and a fill are never in P3 together, so
-the set and the clear never meet.
+and installs an S line that may be full (``stamp_o`` of ``kd_l2tag``), which
+is a fill without ``err`` for an entry that is S and whose fill is fresh for
+system scope (section 5.4). The current bit that finally decides F is read
+only at P4 and is not waited for. The flag is cleared by every advance. An
+acquire and a fill are never in P3 together, so the set and the clear never
+meet.
 
 While the flag is clear, no S line with F set holds the slice epoch. The fills
 of every earlier advance cycle took E from an epoch that has since advanced,
@@ -813,9 +818,12 @@ scrub pass has not visited. A current clear without an advance is then enough:
 every clean S line is already stale, and the current bits are all that could
 make an older read look fresh. Stores, atomics, far results, scrub ops and
 misses that allocate write E from the slice epoch only together with F clear,
-so they do not set the flag. A victim is written back full and S only when its
-line is full and fresh (section 5.5), which needs a fill since the last
-advance, so a write-back entry never needs a flag of its own.
+so they do not set the flag. A fill of a non-S line does not set it either,
+because a non-S line becomes S only through a system request, which clears F
+(section 5.1) or joins the entry first, and the set-conflict check keeps such
+a request and the fill of its line apart. A victim is written back full and S
+only when its line is full and fresh (section 5.5), which needs a fill since
+the last advance, so a write-back entry never needs a flag of its own.
 
 The flag is set at P3 and not at P4, where the fill writes its tag, so that an
 acquire right behind a fill sees it. The fill that samples its current bit one
@@ -931,8 +939,7 @@ The scrubber walks the sets in passes of one op per set (``SOURCE_SCRUB``,
 with the set in the line address and a zero tag). A pass begins when no pass
 is running and the epoch differs from the floor, and it records the epoch of
 that cycle as its start. Scrub ops have the lowest priority of the pipeline
-unless an acquire is parked on the closed guard (section 5.9.5), and they are
-never replayed. At P3 a scrub op compares the E of every valid S way of its
+unless the scrubber is urgent (section 5.9.5), and they are never replayed. At P3 a scrub op compares the E of every valid S way of its
 set with the slice epoch, and at P4 it writes back the whole row. The
 following table gives the action for a valid S way whose E differs from the
 slice epoch. Other ways, non-S lines included, are left as they are.
@@ -959,9 +966,12 @@ Counted in advances, every S line with F set then has an E between the floor
 and the epoch, so E equals the epoch only for a line filled since the last
 advance. The guard is closed when an advance would make the epoch equal to
 the floor (modulo 2\ :sup:`EPOCH_W`). An acquire that must advance while the
-guard is closed is parked. While an acquire is parked and the guard is
-closed, ``scrub_urgent_o`` is high, and a scrub op goes above core requests
-in every cycle after one in which no scrub op was taken. Scrub ops and core
+guard is closed is parked. The scrubber is urgent (``scrub_urgent_o``) while
+an acquire is parked and the guard is closed, and also while a pass runs and
+the epoch is at least 2\ :sup:`EPOCH_W - 1` advances (8 in the full build)
+ahead of the floor, so passes keep up with frequent advances and the guard
+seldom closes. While the scrubber is urgent, a scrub op goes above core
+requests in every cycle after one in which no scrub op was taken. Scrub ops and core
 requests then take turns, so the requests behind a parked acquire keep at
 least every other pipeline slot and the pass still ends. A pass that is
 running always began above the floor, so its end opens the guard. A
@@ -988,17 +998,37 @@ Interface Specification, section 9.6).
 5.9.7 Epoch Width
 ~~~~~~~~~~~~~~~~~
 
-``EPOCH_W`` stays at 4 bits in the full build. Widening it was allowed only if
-use case 4 still waited on the guard once acquires no longer replay and
-advance only after a stamp. With both changes, a burst of acquires from all
-eight cores at a kernel boundary costs at most one advance per slice, because
-the acquires that arrive after the first advance find the stamp flag clear
-unless a fill came between them, and acquires that meet a closed guard share
-one advance. A wait on the guard then holds only the acquiring cores and not
-the requests of other cores. The guard closes only when 15 advances, each
-after a fill since the one before, fall within one scrub pass of 517 cycles.
-Each added bit would cost 8,192 tag bits per slice in the full build and a
-wider E compare in P2, and the tag entry would no longer fit 32 bits.
+``EPOCH_W`` stays at 4 bits in the full build. Widening was allowed only if use
+case 4 still waited on the guard once acquires no longer replayed and advanced
+only after a stamp. With both changes, a burst of acquires from all eight cores
+at a kernel boundary costs at most one advance per slice, because the acquires
+after the first find the stamp flag clear unless an S line was filled between
+them, and acquires that meet a closed guard share one advance. A wait on the
+guard holds only the acquiring cores, while the requests of other cores keep
+at least every other pipeline slot.
+
+In use case 4 every line is S after the system copies, so nearly every fill
+stamps and nearly every acquire advances. The guard then closes when scrub
+passes, which run in idle slots, fall behind the advances. A wider epoch would
+only postpone that, so a pass that falls half the span behind is pressed
+instead (section 5.9.5). The following table gives the acquire latency of use
+case 4 as the core sees it, from the fence's acceptance to its response, which
+includes the wait for the core's earlier loads.
+
+=====================================================  ===================  ==============
+Design                                                 Mean (cycles)        Longest
+=====================================================  ===================  ==============
+Acquire replayed at the ingress head, every acquire    631                  not recorded
+advances
+Parked acquires, stamp rule, pressed passes            394                  1,210
+=====================================================  ===================  ==============
+
+Both are 303 system acquires of ``top_uc4_host_rewrite`` (``make test``). With
+the new design 103 acquires took longer than 512 cycles. How much of that is
+the guard and how much the core's own loads has not been measured per slice.
+Each added epoch bit would cost 8,192 tag bits per slice in the full build, a
+wider E compare in P2, and a change of the tag entry type that every slice
+unit carries, which is why the width was kept.
 
 5.10 Atomics
 ------------
@@ -1550,7 +1580,8 @@ Port                   Dir  Type             Description
 ``ack_ready_i``        in   logic            The response queue takes it
 ``ack_o``              out  ``kd_xrsp_t``    ``XRSP_FENCE`` to the parked core with its tag
 ``scrub_valid_o``      out  logic            A scrub op is offered
-``scrub_urgent_o``     out  logic            An acquire is parked on the closed guard
+``scrub_urgent_o``     out  logic            An acquire is parked on the closed guard, or a
+                                             running pass is half the epoch span behind
 ``scrub_ready_i``      in   logic            Scrub op taken into P1
 ``scrub_op_o``         out  ``kd_l2_op_t``   Scrub op, set in the line address
 ``scrub_done_i``       in   logic            A scrub op left P4
