@@ -131,9 +131,15 @@ synth-hier:
 # Layout of the reduced build
 # ----------------------------------------------------------------------------
 
-# One block per unit, smallest first. kd_l2tag holds kd_l2action, kd_l2data
-# holds kd_atomic, kd_mshr holds kd_far and kd_l1d holds kd_l1_mshr.
-PNR_BLOCKS ?= kd_epoch kd_scope kd_axi kd_journal kd_evict kd_mshr kd_l2tag kd_l2data kd_l1d
+# One block per unit, smallest first, and the parts of kd_evict, which is
+# cut in three. kd_l2tag holds kd_l2action, kd_l2data holds kd_atomic,
+# kd_mshr holds kd_far and kd_l1d holds kd_l1_mshr. The units of PNR_NOT_RUN
+# are each far above the 25,000 cells that one run may hold (kd_mshr has
+# 205,171), have no cut set up yet, and make the report fail as not run. The
+# slice top's ingress and response queues (kd_l2slice without its units) are
+# among them.
+PNR_BLOCKS  ?= kd_epoch kd_scope kd_journal kd_axi kd_evict_p0 kd_evict_p1 kd_evict_p2
+PNR_NOT_RUN ?= kd_l2tag kd_l2data kd_mshr kd_l1d kd_l2slice
 PNR_WORK   ?= build/pnr
 PNR_CORES  ?= 3
 PNR_RESPLIT ?= 1
@@ -195,7 +201,7 @@ pnr-signoff:
 	   echo "pnr: signoff of $$block failed, see $(PNR_WORK)/$$block/signoff.rpt"
 
 pnr-report:
-	python3 scripts/pnr_report.py --work $(PNR_WORK) $(PNR_BLOCKS)
+	python3 scripts/pnr_report.py --work $(PNR_WORK) --not-run "$(PNR_NOT_RUN)" $(PNR_BLOCKS)
 
 # Reset check of the routed netlists, the parts of a cut unit joined again
 .PHONY: gates
