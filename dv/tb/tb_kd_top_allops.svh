@@ -252,8 +252,18 @@ longint      stall_full           [ CORES] [          2];
 longint      stall_other          [ CORES] [          2];
 longint      stall_valid          [ CORES] [          2];
 
+// +allops_trace prints every port error and system release
+bit          allops_trace;
+
+initial begin
+  allops_trace = $test$plusargs("allops_trace");
+end
+
 function automatic void note_port_error(int unsigned slice, line_addr_t line, kd_err_e kind);
   kd_tb_port_error_t event_record;
+  if (allops_trace) begin
+    $display("[%0d] trace: slice %0d %s of line 0x%09h", env.cycle, slice, kind.name(), line);
+  end
   event_record.cycle = env.cycle;
   event_record.slice = slice;
   event_record.line  = line;
@@ -450,6 +460,10 @@ always @(posedge clk_i or negedge rst_ni) begin
           if (entry.request.op == OP_FENCE && entry.request.scope == SCOPE_SYS
               && entry.request.fence inside {FENCE_REL, FENCE_ACQREL}) begin
             allops_releases_open--;
+            if (allops_trace) begin
+              $display("[%0d] trace: core %0d release accepted %0d answered, err %0d", env.cycle,
+                       core, entry.accepted, core_rsp[core].err);
+            end
           end
           allops_open[core][core_rsp[core].id].open = 1'b0;
         end
