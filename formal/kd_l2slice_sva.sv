@@ -235,6 +235,8 @@ bind kd_l2slice kd_l2slice_sva u_proof_sva (
 
 /* verilator lint_on UNUSEDSIGNAL */
 
+// The ghost is cleared by acquires only. An invalidate command clears the
+// current bits too, but leaves the epoch, and its walk removes the lines.
 bind kd_l2slice kd_epoch_fresh_sva u_epoch_fresh_sva (
   .clk_i          (clk_i),
   .rst_ni         (rst_ni),
@@ -244,6 +246,6 @@ bind kd_l2slice kd_epoch_fresh_sva u_epoch_fresh_sva (
   .fill_write_i   (u_tag.tag_we && u_tag.p4_valid_q && u_tag.p4_action_q.fill),
   .fill_way_i     (u_tag.p4_action_q.way),
   .fill_new_i     (mshr_current[u_tag.p4_action_q.cmd.id]),
-  .clear_current_i(clear_current),
+  .clear_current_i(u_epoch.advance || u_epoch.acquire_clear),
   .epoch_i        (epoch)
 );

@@ -272,12 +272,19 @@ table lists how the bind module makes the choices that the proofs leave free.
 The files are listed in `dv/tb/tb.f`, `dv/unit/l2slice_tb/l2slice_tb.f` and
 `dv/unit/l2slice/tb_l2slice_bringup.f`.
 
-With the bind in place, the top-level tests of the formal build with
-releases, flushes and random traffic (`formal_*release*`, `formal_flush_traffic`,
-`formal_mix`, `formal_mix_atomic`, `formal_uc4_host_rewrite`) and the slice
-and bring-up tests of the formal build pass, apart from the results given in
-the known failures. The full build and the reduced build were linted with
-the bind but not run.
+The first version of the bind was run with the top-level tests of the
+formal build `formal_*release*`, `formal_flush_traffic`, `formal_mix`,
+`formal_mix_atomic` and `formal_uc4_host_rewrite`, and with the formal-build
+tests of the slice and bring-up benches. Three kinds of failure came up, and
+each was a checker fault: a load after a write refused by memory reads the
+older value, a bench sends several acquires of one core at once, and a
+malformed atomic is answered with err ahead of older requests. The checkers
+were changed for each, and the two release tests with refused writes then
+passed. With the final checkers, 41 of those 44 tests passed, and the three
+that failed (`l2slice_release_formal`, `formal_release_bresp`,
+`formal_release_bresp_mix`) tripped `kd_epoch_fresh_sva` after an
+invalidate command, which clears the current bits without an acquire. The
+ghost is now cleared by acquires only, as in the proof. SIMRERUN
 
 ## 8 Mutant Equivalence
 
