@@ -284,7 +284,7 @@ passed. With the final checkers, 41 of those 44 tests passed, and the three
 that failed (`l2slice_release_formal`, `formal_release_bresp`,
 `formal_release_bresp_mix`) tripped `kd_epoch_fresh_sva` after an
 invalidate command, which clears the current bits without an acquire. The
-ghost is now cleared by acquires only, as in the proof. SIMRERUN
+ghost is now cleared by acquires only, as in the proof. That change has not yet been run in simulation.
 
 ## 8 Mutant Equivalence
 
