@@ -284,7 +284,11 @@ passed. With the final checkers, 41 of those 44 tests passed, and the three
 that failed (`l2slice_release_formal`, `formal_release_bresp`,
 `formal_release_bresp_mix`) tripped `kd_epoch_fresh_sva` after an
 invalidate command, which clears the current bits without an acquire. The
-ghost is now cleared by acquires only, as in the proof. That change has not yet been run in simulation.
+ghost is now cleared by acquires only, as in the proof. The three tests, the formal-build acquire tests of the bring-up
+bench, `formal_uc4_host_rewrite` and `formal_epoch_wrap_lag` then passed
+(10 of 10). The other tests of the earlier run were not rerun after that
+change, and no test of the full or reduced build has been run with the bind,
+which was only linted there.
 
 ## 8 Mutant Equivalence
 
