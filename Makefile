@@ -109,9 +109,10 @@ synth:
 	python3 scripts/syn_report.py $(SYN_WORK)/timing.rpt
 
 # The whole kd_top is too large to flatten. synth-hier keeps each unit
-# module whole, synthesizes each unique one once and times the top with the
-# wiring between the units. The netlist is timed as written, without the
-# pre-placement buffering of synth.
+# module whole and times the top with the wiring between the units, as
+# written and without the pre-placement buffering of synth. The slang front
+# end elaborates a module per instance, so every instance of a unit is still
+# synthesized on its own.
 SYNH_WORK    = build/syn/$(SYN_DESIGN)_hier
 SYNH_NETLIST = results/asap7/$(SYN_DESIGN)/base/1_2_yosys.v
 
