@@ -12,8 +12,9 @@ module kd_l2slice_sva
   import kd_pkg::*;
 #(
   // Release bound in simulation, where memory answers far more slowly than
-  // in the proof environment
-  parameter int unsigned RELEASE_BOUND = 4000
+  // in the proof environment. A release that falls back to the tag walk may
+  // write back every way of the slice, so the bound grows with its size.
+  parameter int unsigned RELEASE_BOUND = 4000 + 4 * L2_SETS * L2_WAYS
 ) (
   input logic clk_i,
   input logic rst_ni,
