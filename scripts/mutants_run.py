@@ -145,6 +145,19 @@ def prove(row):
     return result, detail, time.time() - started, usage.ru_utime + usage.ru_stime
 
 
+def write_results(path, rows, results):
+    """Write the results so far into the table, so a stopped run keeps them."""
+    for row in rows:
+        result = results.get(row["id"])
+        if result in ("killed", "nobuild", "gone") or \
+                (result == "survived" and row["status"] != "waived"):
+            row["status"] = result
+    with open(path) as handle:
+        header = [line for line in handle.read().splitlines() if line.startswith("#")]
+    with open(path, "w") as handle:
+        handle.write("\n".join(header + [format_row(row) for row in rows]) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the mutants of the table")
     parser.add_argument("units", nargs="*", help="units to run, all when none is given")
@@ -213,6 +226,8 @@ def main():
                 elif result == "pass":
                     result = "survived"
             results[row["id"]] = result
+            if options.update:
+                write_results(options.table, rows, results)
             print(f"{row['id']:6} {row['unit']:10} {test:30} {result:10} {seconds:6.1f} s {cpu:7.1f} s cpu"
                   f"  {row['file']}:{row['line']}  {detail}", flush=True)
         for build, future in baseline.items():
@@ -229,17 +244,6 @@ def main():
     print(f"cpu {sum(cpu_total.values()):.0f} s: mutants {cpu_total['mutant']:.0f} s in {len(simulated)} copies,"
           f" clean runs {cpu_total['baseline']:.0f} s in {len(baseline)} copies,"
           f" proofs {cpu_total['proof']:.0f} s")
-
-    if options.update:
-        for row in selected:
-            result = results[row["id"]]
-            if result in ("killed", "nobuild", "gone") or \
-                    (result == "survived" and row["status"] != "waived"):
-                row["status"] = result
-        with open(options.table) as handle:
-            header = [line for line in handle.read().splitlines() if line.startswith("#")]
-        with open(options.table, "w") as handle:
-            handle.write("\n".join(header + [format_row(row) for row in rows]) + "\n")
 
     print(f"{counts['killed']} killed, {counts['survived']} survived")
     unresolved = counts["survived"] - waived + counts["timeout"] + counts["untested"] + counts["error"]
