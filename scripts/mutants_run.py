@@ -16,7 +16,7 @@ import time
 
 from mutants_draw import ROOT, TABLE, format_row, read_table
 
-COPIED = ("rtl", "dv", "scripts", "lint")
+COPIED = ("rtl", "dv", "formal", "scripts", "lint")
 WORK = os.path.join(ROOT, "build", "mutants")
 CACHE = os.path.join(ROOT, "build", "ccache")
 RETIRED = ("gone", "nobuild")
