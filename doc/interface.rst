@@ -715,12 +715,13 @@ APB access to an unmapped address    ``PSLVERR``                                
 
 A slice does not know whose bytes a failed write carried, so it tells every
 core, in its next release acknowledgement to that core. Several failures
-before that acknowledgement give one ``err``. A release that covers bytes of the failed
-write waits for its response and is always told. A write that fails while
-another release of a core is in progress may be reported to that release or
-to the next one. An error response does not stop the block. Later requests
-are served normally, and a later load of a line whose read failed reads
-memory again.
+before that acknowledgement give one ``err``. A release that covers bytes of
+the failed write waits for its response and is always told. A write that
+fails after a release of a core was accepted is reported to that release, to
+the next release of the core, or to both, because the slice may have
+acknowledged the first one before the failure. An error response does not
+stop the block. Later requests are served normally, and a later load of a line
+whose read failed reads memory again.
 
 11 Concurrent Requests
 ======================

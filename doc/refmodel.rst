@@ -194,10 +194,10 @@ section 6.4. Memory is the image that the AXI memory updates at each
 
 A failed write makes the next system release of every core complete with
 ``err``. The testbench therefore requires ``err`` when a write failed between
-the core's previous release response and this release's acceptance, and it
-accepts ``err`` only when a write failed after a point 16 cycles before the
-previous response, which covers the cycles that the acknowledgement takes to
-reach the core.
+the core's previous release response and this release's acceptance. It
+accepts ``err`` only when a write failed after the previous release of the
+core was accepted, less 16 cycles, because a slice may acknowledge that
+release before a failure that comes while it still runs elsewhere.
 
 6.2 Failed Writes
 -----------------

@@ -659,6 +659,38 @@ task automatic allops_command(bit invalidate, ref int unsigned counts[2]);
   counts[invalidate]++;
 endtask
 
+task automatic set_thresholds(int unsigned limit, int unsigned watermark);
+  threshold_written();
+  allops_limit     = limit;
+  allops_watermark = watermark;
+  csr_write(CSR_JOURNAL_LIM, APB_DATA_W'(limit));
+  csr_write(CSR_JOURNAL_WMK, APB_DATA_W'(watermark));
+  csr_expect("JOURNAL_LIMIT", CSR_JOURNAL_LIM, APB_DATA_W'(limit));
+  csr_expect("JOURNAL_WATERMARK", CSR_JOURNAL_WMK, APB_DATA_W'(watermark));
+endtask
+
+// Right after a flush-all the journal is empty, and with the watermark at
+// zero no drain runs until a release. Every core then stores its own
+// journal lines at system scope, more lines per slice than LIMIT, so the
+// journal overflows and the releases that follow walk the tags.
+task automatic journal_overflow(kd_tb_random random, int unsigned kernel);
+  allops_quiet_from = env.cycle;
+  repeat (2) @(negedge clk_i);
+  for (int unsigned core = 0; core < CORES; core++) begin
+    line_addr_t lines[$];
+    kd_tb_op_t  ops  [$];
+    journal_lines(core, lines);
+    foreach (lines[position]) begin
+      ops.push_back(store_op(lines[position], SCOPE_SYS, sparse_mask(random), random.line_data()));
+    end
+    set_queue(core, ops);
+  end
+  wait_idle($sformatf("system stores over the journal limit after kernel %0d", kernel));
+  for (int unsigned core = 0; core < CORES; core++) begin
+    release_from(core);
+  end
+endtask
+
 function automatic void host_bytes(kd_tb_random random, line_addr_t line,
                                    logic [LINE_BYTES/8-1:0] words);
   byte_mask_t mask;
@@ -715,6 +747,11 @@ function automatic void allops_lines(kd_tb_random random, ref line_addr_t shared
   end
 endfunction
 
+// Lines of one core spread over every slice
+function automatic void journal_lines(int unsigned core, ref line_addr_t lines[$]);
+  spread_lines((AllopsJournal + SLICES - 1) / SLICES, 64'hc_0000 + 64'(core) * 64'h100, lines);
+endfunction
+
 function automatic void start_allops(kd_tb_random random, line_addr_t shared[$],
                                      line_addr_t buffers[$], logic [LINE_BYTES/8-1:0] words[$],
                                      int unsigned requests, int unsigned stream_base);
@@ -726,8 +763,7 @@ function automatic void start_allops(kd_tb_random random, line_addr_t shared[$],
     stream.gpu_words    = words;
     private_lines(core, stream.private_lines);
     stream.private_lines = stream.private_lines[0:AllopsPrivate-1];
-    spread_lines((AllopsJournal + SLICES - 1) / SLICES, 64'hc_0000 + 64'(core) * 64'h100,
-                 stream.journal_lines);
+    journal_lines(core, stream.journal_lines);
     env.streams[core] = stream;
   end
 endfunction
@@ -819,7 +855,9 @@ task automatic test_allops(int unsigned requests);
     for (int unsigned core = 0; core < CORES; core++) begin
       release_from(core);
     end
+    set_thresholds(1 + random.below(3), 0);
     allops_command(1'b0, commands);
+    journal_overflow(random, kernel);
     for (int unsigned count = 0; count < AllopsShared / 4; count++) begin
       line_addr_t line;
       line = shared[random.below(shared.size())];
@@ -893,7 +931,7 @@ task automatic test_allops(int unsigned requests);
   end
   require("system releases", env.releases.size(), 4 * CORES);
   require("epoch wraps", advances / (1 << EPOCH_W), 2);
-  require("journal overflows", allops_overflows, 1);
+  require("journal overflows", allops_overflows, kernels);
   require("host writes", host_writes, 2);
   require("flush-all commands", commands[0], kernels + 1);
   require("invalidate-all commands", commands[1], 1);

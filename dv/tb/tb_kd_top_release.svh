@@ -201,14 +201,16 @@ endfunction
 // Memory is checked at the response. A slice marks every core when one of
 // its writes fails, and the next release acknowledgement to a marked core
 // carries err. A failure between the core's previous release response and
-// this release's acceptance must therefore give err, and err needs a
-// failure since about the previous response.
+// this release's acceptance must therefore give err. A failure while the
+// previous release ran may come after that slice's acknowledgement, so err
+// needs a failure since the previous release was accepted.
 function automatic void release_answered(int core, int accepted, bit err);
   kd_tb_release_t answer;
   string          verdict;
   bit             may_fail;
   bit             must_fail;
   int             previous;
+  int             opened;
 
   answer.core     = core;
   answer.accepted = accepted;
@@ -224,11 +226,20 @@ function automatic void release_answered(int core, int accepted, bit err);
         ));
   end
 
-  previous  = release_last_answer[core];
+  previous = release_last_answer[core];
+  opened   = previous;
+  for (int position = env.releases.size() - 2; position >= 0; position--) begin
+    if (env.releases[position].core == core) begin
+      if (env.releases[position].answered == previous) begin
+        opened = env.releases[position].accepted;
+      end
+      break;
+    end
+  end
   may_fail  = 1'b0;
   must_fail = 1'b0;
   foreach (env.write_errors[position]) begin
-    may_fail |= env.write_errors[position].cycle > previous - ErrorMargin;
+    may_fail |= env.write_errors[position].cycle > opened - ErrorMargin;
     must_fail |= env.write_errors[position].cycle > previous
         && env.write_errors[position].cycle < accepted;
   end
