@@ -526,7 +526,8 @@ end
 // Bit k set needs an error of kind k since the last clear, and an error of
 // kind k more than the logging latency after the clear and before the read
 // needs bit k. The address names one of the errors that may have arrived
-// first after the clear.
+// first after the clear. The clear is taken a cycle after its APB edge, and
+// an error logged at that edge still counts.
 task automatic check_error_log(string what, bit clear);
   logic   [APB_DATA_W-1:0] status;
   logic   [APB_DATA_W-1:0] low;
@@ -551,7 +552,7 @@ task automatic check_error_log(string what, bit clear);
   foreach (allops_errors[position]) begin
     kd_tb_port_error_t failure;
     failure = allops_errors[position];
-    if (failure.cycle > allops_clear_cycle - int'(ErrorLatency)) begin
+    if (failure.cycle >= allops_clear_cycle - int'(ErrorLatency) - 2) begin
       seen[failure.kind] = 1'b1;
     end
     if (failure.cycle > allops_clear_cycle + int'(ErrorLatency)
@@ -585,7 +586,7 @@ task automatic check_error_log(string what, bit clear);
     foreach (allops_errors[position]) begin
       kd_tb_port_error_t failure;
       failure = allops_errors[position];
-      if (failure.cycle > allops_clear_cycle - int'(ErrorLatency)
+      if (failure.cycle >= allops_clear_cycle - int'(ErrorLatency) - 2
           && (first_after == NEVER || failure.cycle <= first_after + int'(ErrorLatency))
           && paddr_t'({failure.line, OFFSET_W'(0)}) == logged
           && int'(high[10:8]) == int'(failure.kind)) begin
