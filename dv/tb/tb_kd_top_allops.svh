@@ -252,11 +252,50 @@ longint      stall_full           [ CORES] [          2];
 longint      stall_other          [ CORES] [          2];
 longint      stall_valid          [ CORES] [          2];
 
-// +allops_trace prints every port error and system release
+// +allops_trace prints every port error and system release, and
+// +trace_line=<hex> every request and transfer of one line
 bit          allops_trace;
+bit          trace_one;
+line_addr_t  trace_line;
 
 initial begin
   allops_trace = $test$plusargs("allops_trace");
+  trace_one    = $value$plusargs("trace_line=%h", trace_line);
+end
+
+always @(posedge clk_i) begin
+  if (rst_ni && trace_one) begin
+    for (int core = 0; core < CORES; core++) begin
+      if (core_req_valid[core] && core_req_ready[core] && core_req[core].addr == trace_line) begin
+        $display("[%0d] line: core %0d id 0x%02h op %0d scope %0d amo %0d be 0x%016h data 0x%0128h",
+                 env.cycle, core, core_req[core].id, core_req[core].op, core_req[core].scope,
+                 core_req[core].amo, core_req[core].be, core_req[core].data);
+      end
+      if (core_rsp_valid[core] && allops_open[core][core_rsp[core].id].open
+          && allops_open[core][core_rsp[core].id].request.addr == trace_line) begin
+        $display("[%0d] line: core %0d id 0x%02h answered err %0d data 0x%0128h", env.cycle, core,
+                 core_rsp[core].id, core_rsp[core].err, core_rsp[core].data);
+      end
+    end
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (aw_valid[slice] && aw_ready[slice] && (aw[slice].addr >> OFFSET_W) == trace_line) begin
+        $display("[%0d] line: AW id %0d addr 0x%010h len %0d", env.cycle, aw[slice].id,
+                 aw[slice].addr, aw[slice].len);
+      end
+      if (w_valid[slice] && w_ready[slice]) begin
+        $display("[%0d] line: slice %0d W strb 0x%08h data 0x%064h", env.cycle, slice,
+                 w[slice].strb, w[slice].data);
+      end
+      if (ar_valid[slice] && ar_ready[slice] && (ar[slice].addr >> OFFSET_W) == trace_line) begin
+        $display("[%0d] line: AR id %0d", env.cycle, ar[slice].id);
+      end
+      if (far_req_valid[slice] && far_req_ready[slice]
+          && (far_req[slice].addr >> OFFSET_W) == trace_line) begin
+        $display("[%0d] line: far request id %0d addr 0x%010h amo %0d", env.cycle,
+                 far_req[slice].id, far_req[slice].addr, far_req[slice].amo);
+      end
+    end
+  end
 end
 
 function automatic void note_port_error(int unsigned slice, line_addr_t line, kd_err_e kind);
