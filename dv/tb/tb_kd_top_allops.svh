@@ -1052,6 +1052,86 @@ task automatic test_release_error_rule();
 endtask
 
 // --------------------------------------------------------------------------
+// Error log latency
+// --------------------------------------------------------------------------
+
+// One read, write and far error each, with ERR_STATUS polled over APB from
+// the request on. The bit must be set within 8 cycles of the port transfer
+// that reports the error, here the first failing R beat, the B response or
+// the far response. A poll takes 3 cycles, and the bit is seen an edge after
+// it is set.
+task automatic test_error_log_latency();
+  kd_tb_random                  random;
+  line_addr_t                   line;
+  kd_tb_op_t                    ops         [$];
+  logic        [APB_DATA_W-1:0] status;
+  int                           first_event;
+  int                           reported;
+  int                           seen;
+
+  random = random_for(62);
+  for (int unsigned kind = 0; kind < 3; kind++) begin
+    line = fresh_line(3000 + kind);
+    csr_write(CSR_ERR_STATUS, ErrAllBits);
+    allops_clear_cycle = env.cycle;
+    first_event        = allops_errors.size();
+    case (kind)
+      0: begin
+        env.errors_expected    = 1'b1;
+        env.read_error_percent = 100;
+        ops                    = '{load_op(line, SCOPE_DEV)};
+      end
+      1: begin
+        env.release_errors_expected = 1'b1;
+        env.write_error_lines[line] = 1'b1;
+        ops = '{
+            store_op(line, SCOPE_SYS, sparse_mask(random), random.line_data()),
+            fence_op(FENCE_REL, SCOPE_SYS)
+        };
+      end
+      default: begin
+        env.far_error_percent = 100;
+        ops = '{atomic_op(line, SCOPE_SYS, AMO_ADD, AMO_SIZE_64, 0, random.next64())};
+      end
+    endcase
+    set_queue(0, ops);
+    seen = NEVER;
+    for (int unsigned poll = 0; poll < 1000 && seen == NEVER; poll++) begin
+      csr_read(CSR_ERR_STATUS, status);
+      if (status[kind]) begin
+        seen = env.cycle - 1;
+      end
+    end
+    settle();
+    env.errors_expected         = 1'b0;
+    env.read_error_percent      = 0;
+    env.release_errors_expected = 1'b0;
+    env.far_error_percent       = 0;
+    env.write_error_lines.delete();
+
+    reported = NEVER;
+    for (int position = first_event; position < allops_errors.size(); position++) begin
+      if (int'(allops_errors[position].kind) == int'(kind) && allops_errors[position].line == line
+          && allops_errors[position].cycle < reported) begin
+        reported = allops_errors[position].cycle;
+      end
+    end
+    $display("[%0d] %s error of line 0x%09h at %0d, ERR_STATUS bit seen at %0d", env.cycle,
+             kd_err_e'(kind), line, reported, seen);
+    expect_count($sformatf("%s errors reported", kd_err_e'(kind)), reported != NEVER, 1);
+    if (seen == NEVER || seen > reported + int'(ErrorLatency) + 4) begin
+      env.fail($sformatf(
+               "%s error at %0d, ERR_STATUS bit %0d not set by %0d",
+               kd_err_e'(kind),
+               reported,
+               kind,
+               reported + int'(ErrorLatency) + 4
+               ));
+    end
+  end
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 
@@ -1060,6 +1140,7 @@ task automatic run_allops_test(string name, int unsigned requests, output bit fo
   case (name)
     "allops":             test_allops(requests);
     "release_error_rule": test_release_error_rule();
+    "error_log_latency":  test_error_log_latency();
     default:              found = 1'b0;
   endcase
 endtask
