@@ -145,6 +145,8 @@ var
   overflow    : boolean;
   epoch       : Epoch;
   floor       : Epoch;
+  -- a fill since the last advance
+  stamp       : boolean;
   scrub_pos   : 0..LINES-1;
   scrub_start : Epoch;
   rel_pending : array [CoreId] of boolean;
@@ -483,6 +485,18 @@ begin
   endif;
 end;
 
+-- A join or refetch of a system request makes the line S here, where the
+-- RTL leaves it to the fill. F is cleared with it, so, as in the RTL, only a
+-- fill leaves an S line full.
+procedure MakeSys(l: LineId);
+begin
+  if !line[l].S then
+    line[l].F := false;
+    line[l].E := epoch;
+  endif;
+  line[l].S := true;
+end;
+
 procedure Join(r: Request);
 var l: LineId; plain: boolean; t: Request;
 begin
@@ -500,7 +514,7 @@ begin
   mshr[l].tgt[mshr[l].count] := t;
   mshr[l].count := mshr[l].count + 1;
   if r.scope = SYS & line[l].V then
-    line[l].S := true;
+    MakeSys(l);
     JournalCheck(l, Dirty(l), false);
   endif;
 end;
@@ -527,7 +541,7 @@ begin
       line[l].data[b] := 0;
     endfor;
   elsif s = SYS then
-    line[l].S := true;
+    MakeSys(l);
   endif;
 end;
 
@@ -713,6 +727,7 @@ begin
   overflow     := false;
   epoch        := 0;
   floor        := 0;
+  stamp        := false;
   scrub_pos    := 0;
   undefine scrub_start;
   drain_busy   := false;
@@ -947,8 +962,10 @@ ruleset c: CoreId do
   rule "slice takes request"
     core[c].req_n > 0 &
     (core[c].req[0].kind = RELEASE |
-     -- an acquire waits at the head while the next epoch is the floor
-     (core[c].req[0].kind = ACQUIRE & (epoch + 1) % EPOCHS != floor & RespSpace(c)) |
+     -- an acquire that must advance waits at the head while the next
+     -- epoch is the floor
+     (core[c].req[0].kind = ACQUIRE & (!stamp | (epoch + 1) % EPOCHS != floor) &
+      RespSpace(c)) |
      (core[c].req[0].kind != RELEASE & core[c].req[0].kind != ACQUIRE &
       CanAccept(core[c].req[0])))
   ==>
@@ -960,7 +977,12 @@ ruleset c: CoreId do
       rel_pending[c] := true;
       PopRequest(c);
     elsif r.kind = ACQUIRE then
-      epoch := (epoch + 1) % EPOCHS;
+      -- Without a fill since the last advance no S line with F set holds
+      -- the epoch, and clearing the current bits is enough
+      if stamp then
+        epoch := (epoch + 1) % EPOCHS;
+        stamp := false;
+      endif;
       for l: LineId do
         if mshr[l].state = M_READ | mshr[l].state = M_FILL | mshr[l].state = M_REPLAY then
           mshr[l].current := false;
@@ -1020,6 +1042,9 @@ ruleset l: LineId do
     endif;
     line[l].F := fresh;
     line[l].E := epoch;
+    if line[l].S & fresh then
+      stamp := true;
+    endif;
     undefine mshr[l].fill;
     undefine mshr[l].merge;
 
@@ -1236,7 +1261,7 @@ rule "scrub line"
   exists c: CoreId do
     core[c].req_n > 0 & core[c].req[0].kind = ACQUIRE
   endexists &
-  (epoch + 1) % EPOCHS = floor
+  stamp & (epoch + 1) % EPOCHS = floor
 ==>
 var l: LineId;
 begin
