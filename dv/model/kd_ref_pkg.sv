@@ -1025,13 +1025,15 @@ package kd_ref_pkg;
 
     // Memory must hold the store's value or that of a write not known to
     // precede it. Bytes that a failed write covered after the store was
-    // accepted are excused.
+    // accepted are excused. A byte that is neither live nor dirty has been
+    // replaced by a later write, whose record pruning may have deleted, so
+    // it is not checked.
     function string memory_holds(kd_ref_line state, kd_ref_store store);
       line_data_t contents;
       bit         later;
       contents = memory.read(state.addr);
       for (int unsigned index = 0; index < LINE_BYTES; index++) begin
-        if (!store.mask[index]) continue;
+        if (!store.mask[index] || !(store.live[index] || store.dirty[index])) continue;
         if (byte_at(contents, index) == byte_at(store.data, index)) continue;
         if (state.lost_at[index] >= store.accepted) continue;
         later = 1'b0;
