@@ -252,11 +252,50 @@ longint      stall_full           [ CORES] [          2];
 longint      stall_other          [ CORES] [          2];
 longint      stall_valid          [ CORES] [          2];
 
-// +allops_trace prints every port error and system release
+// +allops_trace prints every port error and system release, and
+// +trace_line=<hex> every request and transfer of one line
 bit          allops_trace;
+bit          trace_one;
+line_addr_t  trace_line;
 
 initial begin
   allops_trace = $test$plusargs("allops_trace");
+  trace_one    = $value$plusargs("trace_line=%h", trace_line);
+end
+
+always @(posedge clk_i) begin
+  if (rst_ni && trace_one) begin
+    for (int core = 0; core < CORES; core++) begin
+      if (core_req_valid[core] && core_req_ready[core] && core_req[core].addr == trace_line) begin
+        $display("[%0d] line: core %0d id 0x%02h op %0d scope %0d amo %0d be 0x%016h data 0x%0128h",
+                 env.cycle, core, core_req[core].id, core_req[core].op, core_req[core].scope,
+                 core_req[core].amo, core_req[core].be, core_req[core].data);
+      end
+      if (core_rsp_valid[core] && allops_open[core][core_rsp[core].id].open
+          && allops_open[core][core_rsp[core].id].request.addr == trace_line) begin
+        $display("[%0d] line: core %0d id 0x%02h answered err %0d data 0x%0128h", env.cycle, core,
+                 core_rsp[core].id, core_rsp[core].err, core_rsp[core].data);
+      end
+    end
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (aw_valid[slice] && aw_ready[slice] && (aw[slice].addr >> OFFSET_W) == trace_line) begin
+        $display("[%0d] line: AW id %0d addr 0x%010h len %0d", env.cycle, aw[slice].id,
+                 aw[slice].addr, aw[slice].len);
+      end
+      if (w_valid[slice] && w_ready[slice]) begin
+        $display("[%0d] line: slice %0d W strb 0x%08h data 0x%064h", env.cycle, slice,
+                 w[slice].strb, w[slice].data);
+      end
+      if (ar_valid[slice] && ar_ready[slice] && (ar[slice].addr >> OFFSET_W) == trace_line) begin
+        $display("[%0d] line: AR id %0d", env.cycle, ar[slice].id);
+      end
+      if (far_req_valid[slice] && far_req_ready[slice]
+          && (far_req[slice].addr >> OFFSET_W) == trace_line) begin
+        $display("[%0d] line: far request id %0d addr 0x%010h amo %0d", env.cycle,
+                 far_req[slice].id, far_req[slice].addr, far_req[slice].amo);
+      end
+    end
+  end
 end
 
 function automatic void note_port_error(int unsigned slice, line_addr_t line, kd_err_e kind);
@@ -526,7 +565,8 @@ end
 // Bit k set needs an error of kind k since the last clear, and an error of
 // kind k more than the logging latency after the clear and before the read
 // needs bit k. The address names one of the errors that may have arrived
-// first after the clear.
+// first after the clear. The clear is taken a cycle after its APB edge, and
+// an error logged at that edge still counts.
 task automatic check_error_log(string what, bit clear);
   logic   [APB_DATA_W-1:0] status;
   logic   [APB_DATA_W-1:0] low;
@@ -551,7 +591,7 @@ task automatic check_error_log(string what, bit clear);
   foreach (allops_errors[position]) begin
     kd_tb_port_error_t failure;
     failure = allops_errors[position];
-    if (failure.cycle > allops_clear_cycle - int'(ErrorLatency)) begin
+    if (failure.cycle >= allops_clear_cycle - int'(ErrorLatency) - 2) begin
       seen[failure.kind] = 1'b1;
     end
     if (failure.cycle > allops_clear_cycle + int'(ErrorLatency)
@@ -585,7 +625,7 @@ task automatic check_error_log(string what, bit clear);
     foreach (allops_errors[position]) begin
       kd_tb_port_error_t failure;
       failure = allops_errors[position];
-      if (failure.cycle > allops_clear_cycle - int'(ErrorLatency)
+      if (failure.cycle >= allops_clear_cycle - int'(ErrorLatency) - 2
           && (first_after == NEVER || failure.cycle <= first_after + int'(ErrorLatency))
           && paddr_t'({failure.line, OFFSET_W'(0)}) == logged
           && int'(high[10:8]) == int'(failure.kind)) begin
@@ -659,6 +699,38 @@ task automatic allops_command(bit invalidate, ref int unsigned counts[2]);
   counts[invalidate]++;
 endtask
 
+task automatic set_thresholds(int unsigned limit, int unsigned watermark);
+  threshold_written();
+  allops_limit     = limit;
+  allops_watermark = watermark;
+  csr_write(CSR_JOURNAL_LIM, APB_DATA_W'(limit));
+  csr_write(CSR_JOURNAL_WMK, APB_DATA_W'(watermark));
+  csr_expect("JOURNAL_LIMIT", CSR_JOURNAL_LIM, APB_DATA_W'(limit));
+  csr_expect("JOURNAL_WATERMARK", CSR_JOURNAL_WMK, APB_DATA_W'(watermark));
+endtask
+
+// Right after a flush-all the journal is empty, and with the watermark at
+// zero no drain runs until a release. Every core then stores its own
+// journal lines at system scope, more lines per slice than LIMIT, so the
+// journal overflows and the releases that follow walk the tags.
+task automatic journal_overflow(kd_tb_random random, int unsigned kernel);
+  allops_quiet_from = env.cycle;
+  repeat (2) @(negedge clk_i);
+  for (int unsigned core = 0; core < CORES; core++) begin
+    line_addr_t lines[$];
+    kd_tb_op_t  ops  [$];
+    journal_lines(core, lines);
+    foreach (lines[position]) begin
+      ops.push_back(store_op(lines[position], SCOPE_SYS, sparse_mask(random), random.line_data()));
+    end
+    set_queue(core, ops);
+  end
+  wait_idle($sformatf("system stores over the journal limit after kernel %0d", kernel));
+  for (int unsigned core = 0; core < CORES; core++) begin
+    release_from(core);
+  end
+endtask
+
 function automatic void host_bytes(kd_tb_random random, line_addr_t line,
                                    logic [LINE_BYTES/8-1:0] words);
   byte_mask_t mask;
@@ -715,6 +787,11 @@ function automatic void allops_lines(kd_tb_random random, ref line_addr_t shared
   end
 endfunction
 
+// Lines of one core spread over every slice
+function automatic void journal_lines(int unsigned core, ref line_addr_t lines[$]);
+  spread_lines((AllopsJournal + SLICES - 1) / SLICES, 64'hc_0000 + 64'(core) * 64'h100, lines);
+endfunction
+
 function automatic void start_allops(kd_tb_random random, line_addr_t shared[$],
                                      line_addr_t buffers[$], logic [LINE_BYTES/8-1:0] words[$],
                                      int unsigned requests, int unsigned stream_base);
@@ -726,8 +803,7 @@ function automatic void start_allops(kd_tb_random random, line_addr_t shared[$],
     stream.gpu_words    = words;
     private_lines(core, stream.private_lines);
     stream.private_lines = stream.private_lines[0:AllopsPrivate-1];
-    spread_lines((AllopsJournal + SLICES - 1) / SLICES, 64'hc_0000 + 64'(core) * 64'h100,
-                 stream.journal_lines);
+    journal_lines(core, stream.journal_lines);
     env.streams[core] = stream;
   end
 endfunction
@@ -819,7 +895,9 @@ task automatic test_allops(int unsigned requests);
     for (int unsigned core = 0; core < CORES; core++) begin
       release_from(core);
     end
+    set_thresholds(1 + random.below(3), 0);
     allops_command(1'b0, commands);
+    journal_overflow(random, kernel);
     for (int unsigned count = 0; count < AllopsShared / 4; count++) begin
       line_addr_t line;
       line = shared[random.below(shared.size())];
@@ -893,7 +971,7 @@ task automatic test_allops(int unsigned requests);
   end
   require("system releases", env.releases.size(), 4 * CORES);
   require("epoch wraps", advances / (1 << EPOCH_W), 2);
-  require("journal overflows", allops_overflows, 1);
+  require("journal overflows", allops_overflows, kernels);
   require("host writes", host_writes, 2);
   require("flush-all commands", commands[0], kernels + 1);
   require("invalidate-all commands", commands[1], 1);
@@ -974,6 +1052,86 @@ task automatic test_release_error_rule();
 endtask
 
 // --------------------------------------------------------------------------
+// Error log latency
+// --------------------------------------------------------------------------
+
+// One read, write and far error each, with ERR_STATUS polled over APB from
+// the request on. The bit must be set within 8 cycles of the port transfer
+// that reports the error, here the first failing R beat, the B response or
+// the far response. A poll takes 3 cycles, and the bit is seen an edge after
+// it is set.
+task automatic test_error_log_latency();
+  kd_tb_random                  random;
+  line_addr_t                   line;
+  kd_tb_op_t                    ops         [$];
+  logic        [APB_DATA_W-1:0] status;
+  int                           first_event;
+  int                           reported;
+  int                           seen;
+
+  random = random_for(62);
+  for (int unsigned kind = 0; kind < 3; kind++) begin
+    line = fresh_line(3000 + kind);
+    csr_write(CSR_ERR_STATUS, ErrAllBits);
+    allops_clear_cycle = env.cycle;
+    first_event        = allops_errors.size();
+    case (kind)
+      0: begin
+        env.errors_expected    = 1'b1;
+        env.read_error_percent = 100;
+        ops                    = '{load_op(line, SCOPE_DEV)};
+      end
+      1: begin
+        env.release_errors_expected = 1'b1;
+        env.write_error_lines[line] = 1'b1;
+        ops = '{
+            store_op(line, SCOPE_SYS, sparse_mask(random), random.line_data()),
+            fence_op(FENCE_REL, SCOPE_SYS)
+        };
+      end
+      default: begin
+        env.far_error_percent = 100;
+        ops = '{atomic_op(line, SCOPE_SYS, AMO_ADD, AMO_SIZE_64, 0, random.next64())};
+      end
+    endcase
+    set_queue(0, ops);
+    seen = NEVER;
+    for (int unsigned poll = 0; poll < 1000 && seen == NEVER; poll++) begin
+      csr_read(CSR_ERR_STATUS, status);
+      if (status[kind]) begin
+        seen = env.cycle - 1;
+      end
+    end
+    settle();
+    env.errors_expected         = 1'b0;
+    env.read_error_percent      = 0;
+    env.release_errors_expected = 1'b0;
+    env.far_error_percent       = 0;
+    env.write_error_lines.delete();
+
+    reported = NEVER;
+    for (int position = first_event; position < allops_errors.size(); position++) begin
+      if (int'(allops_errors[position].kind) == int'(kind) && allops_errors[position].line == line
+          && allops_errors[position].cycle < reported) begin
+        reported = allops_errors[position].cycle;
+      end
+    end
+    $display("[%0d] %s error of line 0x%09h at %0d, ERR_STATUS bit seen at %0d", env.cycle,
+             kd_err_e'(kind), line, reported, seen);
+    expect_count($sformatf("%s errors reported", kd_err_e'(kind)), reported != NEVER, 1);
+    if (seen == NEVER || seen > reported + int'(ErrorLatency) + 4) begin
+      env.fail($sformatf(
+               "%s error at %0d, ERR_STATUS bit %0d not set by %0d",
+               kd_err_e'(kind),
+               reported,
+               kind,
+               reported + int'(ErrorLatency) + 4
+               ));
+    end
+  end
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 
@@ -982,6 +1140,7 @@ task automatic run_allops_test(string name, int unsigned requests, output bit fo
   case (name)
     "allops":             test_allops(requests);
     "release_error_rule": test_release_error_rule();
+    "error_log_latency":  test_error_log_latency();
     default:              found = 1'b0;
   endcase
 endtask
