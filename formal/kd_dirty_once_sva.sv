@@ -41,8 +41,8 @@ module kd_dirty_once_sva
   output logic                 byte_write_o,
   output logic [          7:0] byte_data_o,
   output logic [AXI_WID_W-1:0] byte_id_o,
-  output logic       picked_o,
-  output logic [7:0] marker_o
+  output logic                 picked_o,
+  output logic [          7:0] marker_o
 );
 
   localparam int unsigned Depth = 8;
@@ -72,29 +72,29 @@ module kd_dirty_once_sva
   // W bursts follow the AW order but may come first, so each side waits in
   // its own queue and a burst is matched once both have arrived. One side is
   // always empty.
-  aw_info_t aw_queue_q [Depth];
-  w_info_t  w_queue_q  [Depth];
-  ptr_t     aw_head_q;
-  ptr_t     aw_tail_q;
-  ptr_t     w_head_q;
-  ptr_t     w_tail_q;
-  logic     first_strb_q;
-  logic [7:0] first_byte_q;
-  logic     second_beat_q;
-  logic     aw_fire;
-  logic     w_fire;
-  logic     burst_end;
-  logic     aw_waiting;
-  logic     w_waiting;
-  logic     match;
-  aw_info_t aw_now;
-  w_info_t  w_now;
-  aw_info_t aw_match;
-  w_info_t  w_match;
-  logic     lane_upper;
+  aw_info_t                         aw_queue_q    [Depth];
+  w_info_t                          w_queue_q     [Depth];
+  ptr_t                             aw_head_q;
+  ptr_t                             aw_tail_q;
+  ptr_t                             w_head_q;
+  ptr_t                             w_tail_q;
+  logic                             first_strb_q;
+  logic     [                  7:0] first_byte_q;
+  logic                             second_beat_q;
+  logic                             aw_fire;
+  logic                             w_fire;
+  logic                             burst_end;
+  logic                             aw_waiting;
+  logic                             w_waiting;
+  logic                             match;
+  aw_info_t                         aw_now;
+  w_info_t                          w_now;
+  aw_info_t                         aw_match;
+  w_info_t                          w_match;
+  logic                             lane_upper;
   logic     [$clog2(HalfBytes)-1:0] lane_in_half;
-  logic     beat_strb;
-  logic [7:0] beat_byte;
+  logic                             beat_strb;
+  logic     [                  7:0] beat_byte;
 
   assign aw_fire      = aw_valid_i && aw_ready_i;
   assign w_fire       = w_valid_i && w_ready_i;
@@ -185,16 +185,16 @@ module kd_dirty_once_sva
   // Tracked store
   // --------------------------------------------------------------------------
 
-  logic       picked_q;
-  logic       sys_q;
-  core_id_t   src_q;
-  src_tag_t   tag_q;
-  logic [7:0] marker_q;
-  logic       acked_q;
-  logic       written_q;
-  logic       tracking;
-  logic       ack_fire;
-  logic       marker_write;
+  logic           picked_q;
+  logic           sys_q;
+  core_id_t       src_q;
+  src_tag_t       tag_q;
+  logic     [7:0] marker_q;
+  logic           acked_q;
+  logic           written_q;
+  logic           tracking;
+  logic           ack_fire;
+  logic           marker_write;
 
   assign tracking = picked_q && !superseded_i;
   assign ack_fire = rsp_valid_i && rsp_ready_i && (rsp_i.kind == XRSP_ACK) && picked_q
@@ -307,16 +307,16 @@ module kd_dirty_once_sva
     if (rst_ni) begin
 `ifdef KD_FV_REACH
 `ifndef KD_FV_REACH_LATE
-      MarkerWritten_R: assert (!(tracking && marker_write));
+      MarkerWritten_R : assert (!(tracking && marker_write));
 `endif
-      ReleaseChecked_R: assert (!(tracking && rel_checked));
+      ReleaseChecked_R : assert (!(tracking && rel_checked));
 `ifndef KD_FV_REACH_RELEASE
-      WalkChecked_R: assert (!(tracking && walk_done));
+      WalkChecked_R : assert (!(tracking && walk_done));
 `endif
 `else
-      MarkerWritten_C: cover (tracking && marker_write);
-      ReleaseChecked_C: cover (tracking && rel_checked);
-      WalkChecked_C: cover (tracking && walk_done);
+      MarkerWritten_C : cover (tracking && marker_write);
+      ReleaseChecked_C : cover (tracking && rel_checked);
+      WalkChecked_C : cover (tracking && walk_done);
 `endif
     end
   end

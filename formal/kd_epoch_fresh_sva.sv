@@ -31,8 +31,8 @@ module kd_epoch_fresh_sva
   // As in kd_epoch_fv: a way is new when a fill installed it from a read
   // whose current bit was still set at the tag write, and no acquire came
   // since. A way rewritten with another tag is not new.
-  logic     [L2_WAYS-1:0] new_q    [L2_SETS];
-  tag_row_t               shadow_q [L2_SETS];
+  logic     [L2_WAYS-1:0] new_q   [L2_SETS];
+  tag_row_t               shadow_q[L2_SETS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -10,47 +10,47 @@ module kd_l2slice_fv
   import kd_l2_pkg::*;
 #(
   // Byte lane of the tracked byte, fixed so that other lanes drop out
-  parameter int unsigned TRACK_LANE = 37,
+  parameter int unsigned TRACK_LANE    = 37,
   // Requests and walk commands of one trace
-  parameter int unsigned REQ_MAX    = 6,
-  parameter int unsigned WALK_MAX   = 1,
+  parameter int unsigned REQ_MAX       = 6,
+  parameter int unsigned WALK_MAX      = 1,
   // Memory answers every write and read in the cycle after it is owed
-  parameter bit          PROMPT     = 1'b0,
+  parameter bit          PROMPT        = 1'b0,
   // Claimed cycles from a release at the ingress to its acknowledgement
   parameter int unsigned RELEASE_BOUND = 64
 ) (
   input logic clk_i,
   input logic rst_ni,
 
-  input logic                 req_valid_i,
-  input kd_xop_e              req_op_i,
-  input kd_scope_e            req_scope_i,
-  input core_id_t             req_src_i,
-  input logic                 req_mark_i,
-  input logic                 req_mark2_i,
-  input logic           [1:0] req_line_i,
-  input logic           [1:0] req_bytes_i,
-  input logic           [7:0] req_byte_i,
-  input logic                 rsp_ready_i,
+  input logic            req_valid_i,
+  input kd_xop_e         req_op_i,
+  input kd_scope_e       req_scope_i,
+  input core_id_t        req_src_i,
+  input logic            req_mark_i,
+  input logic            req_mark2_i,
+  input logic      [1:0] req_line_i,
+  input logic      [1:0] req_bytes_i,
+  input logic      [7:0] req_byte_i,
+  input logic            rsp_ready_i,
 
-  input logic                 aw_ready_i,
-  input logic                 w_ready_i,
-  input logic                 b_valid_i,
-  input logic [WB_W-1:0]      b_id_i,
-  input logic [1:0]           b_resp_i,
-  input logic                 ar_ready_i,
-  input logic                 r_valid_i,
-  input logic [MSHR_W-1:0]    r_id_i,
-  input logic [7:0]           r_byte_i,
-  input logic [1:0]           r_resp_i,
+  input logic              aw_ready_i,
+  input logic              w_ready_i,
+  input logic              b_valid_i,
+  input logic [  WB_W-1:0] b_id_i,
+  input logic [       1:0] b_resp_i,
+  input logic              ar_ready_i,
+  input logic              r_valid_i,
+  input logic [MSHR_W-1:0] r_id_i,
+  input logic [       7:0] r_byte_i,
+  input logic [       1:0] r_resp_i,
 
-  input journal_count_t       limit_i,
-  input journal_count_t       watermark_i,
-  input logic                 flush_req_i,
-  input logic                 inval_req_i,
+  input journal_count_t limit_i,
+  input journal_count_t watermark_i,
+  input logic           flush_req_i,
+  input logic           inval_req_i,
 
-  input logic           [1:0] track_index_i,
-  input logic           [7:0] marker_i
+  input logic [1:0] track_index_i,
+  input logic [7:0] marker_i
 );
 
   localparam int unsigned HalfBytes = AXI_STRB_W;
@@ -79,8 +79,8 @@ module kd_l2slice_fv
     byte_mask_t bytes;
     bytes = '0;
     case (index)
-      2'd0: bytes[TRACK_LANE] = 1'b1;
-      2'd1: bytes[OtherLane] = 1'b1;
+      2'd0:    bytes[TRACK_LANE] = 1'b1;
+      2'd1:    bytes[OtherLane] = 1'b1;
       2'd2: begin
         bytes[TRACK_LANE] = 1'b1;
         bytes[OtherLane]  = 1'b1;
@@ -94,13 +94,13 @@ module kd_l2slice_fv
   // Reset and held choices
   // --------------------------------------------------------------------------
 
-  logic           first_cycle_q = 1'b1;
-  logic     [1:0] track_index_q;
-  line_addr_t     track_line_i;
-  line_addr_t     req_addr_i;
-  logic     [7:0] marker_q;
-  journal_count_t limit_q;
-  journal_count_t watermark_q;
+  logic                 first_cycle_q = 1'b1;
+  logic           [1:0] track_index_q;
+  line_addr_t           track_line_i;
+  line_addr_t           req_addr_i;
+  logic           [7:0] marker_q;
+  journal_count_t       limit_q;
+  journal_count_t       watermark_q;
 
   always_ff @(posedge clk_i) begin
     first_cycle_q <= 1'b0;
@@ -117,8 +117,9 @@ module kd_l2slice_fv
   assign track_line_i = pool_line(track_index_i);
   assign req_addr_i   = (req_op_i == XOP_SYS_REL) ? '0 : pool_line(req_line_i);
 
-  `KD_PROVE_ASSUME(ChoiceHeld_M, track_index_i == track_index_q && marker_i == marker_q
-                   && limit_i == limit_q && watermark_i == watermark_q)
+  `KD_PROVE_ASSUME(
+      ChoiceHeld_M,
+      track_index_i == track_index_q && marker_i == marker_q && limit_i == limit_q && watermark_i == watermark_q)
 
   // --------------------------------------------------------------------------
   // Slice under proof
@@ -214,7 +215,7 @@ module kd_l2slice_fv
   logic [        1:0] walks_q;
   logic [  CORES-1:0] rel_open_q;
   logic               track_byte;
-  logic               rel_done      [CORES];
+  logic               rel_done   [CORES];
 
   always_comb begin
     req                 = '0;
@@ -227,7 +228,7 @@ module kd_l2slice_fv
     req.data[8*Lane+:8] = req_byte_i;
   end
 
-  assign req_valid  = req_valid_i;
+  assign req_valid = req_valid_i;
   assign track_byte = req_valid && (req.op == XOP_WRITE) && (req.addr == track_line_i)
       && req.be[Lane];
 
@@ -258,8 +259,9 @@ module kd_l2slice_fv
 
   `KD_PROVE_ASSUME(ReqCredit_M, !req_valid || credits_q != '0)
   `KD_PROVE_ASSUME(ReqCount_M, !req_valid || 32'(sent_q) < REQ_MAX)
-  `KD_PROVE_ASSUME(WalkCount_M, !(flush_req_i || inval_req_i) || (32'(walks_q) < WALK_MAX
-                   && !(flush_req_i && inval_req_i)))
+  `KD_PROVE_ASSUME(
+      WalkCount_M,
+      !(flush_req_i || inval_req_i) || (32'(walks_q) < WALK_MAX && !(flush_req_i && inval_req_i)))
   `KD_PROVE_ASSUME(ReqOp_M, req_op_i inside {XOP_READ, XOP_WRITE, XOP_SYS_REL})
   `KD_PROVE_ASSUME(ReqScope_M, req_scope_i != SCOPE_RSVD)
   `KD_PROVE_ASSUME(ReleaseOpen_M, !(req_valid && req.op == XOP_SYS_REL) || !rel_open_q[req.src])
@@ -272,31 +274,31 @@ module kd_l2slice_fv
   // Writes are taken behind their AW and land at their B response. Reads
   // return two beats per id, possibly interleaved. Memory holds one value of
   // the tracked byte, which reads of its half must return.
-  logic [OutW-1:0]             aw_ahead_q;
-  logic [AXI_WID_W-1:0]        aw_id_q       [WB_ENTRIES];
-  logic [WB_W-1:0]             aw_order_head_q;
-  logic [WB_W-1:0]             aw_order_tail_q;
-  logic [WB_ENTRIES-1:0]       b_owed_q;
-  logic [WB_ENTRIES-1:0]       b_track_q;
-  logic [7:0]                  b_byte_q      [WB_ENTRIES];
-  age_t                        b_age_q       [WB_ENTRIES];
-  logic [L2_MSHRS-1:0]         r_owed_q;
-  logic [L2_MSHRS-1:0]         r_second_q;
-  logic [L2_MSHRS-1:0]         r_track_q;
-  age_t                        r_age_q       [L2_MSHRS];
-  logic [7:0]                  memory_byte_q;
-  logic                        aw_fire;
-  logic                        w_fire;
-  logic                        ar_fire;
-  logic                        r_fire;
-  logic                        b_fire;
-  logic [WB_W-1:0]             w_id;
-  logic                        byte_write;
-  logic [7:0]                  byte_data;
-  logic [AXI_WID_W-1:0]        byte_id;
-  logic                        r_track_half;
-  logic                        dirty_picked;
-  logic [7:0]                  dirty_marker;
+  logic [      OutW-1:0] aw_ahead_q;
+  logic [ AXI_WID_W-1:0] aw_id_q         [WB_ENTRIES];
+  logic [      WB_W-1:0] aw_order_head_q;
+  logic [      WB_W-1:0] aw_order_tail_q;
+  logic [WB_ENTRIES-1:0] b_owed_q;
+  logic [WB_ENTRIES-1:0] b_track_q;
+  logic [           7:0] b_byte_q        [WB_ENTRIES];
+  age_t                  b_age_q         [WB_ENTRIES];
+  logic [  L2_MSHRS-1:0] r_owed_q;
+  logic [  L2_MSHRS-1:0] r_second_q;
+  logic [  L2_MSHRS-1:0] r_track_q;
+  age_t                  r_age_q         [  L2_MSHRS];
+  logic [           7:0] memory_byte_q;
+  logic                  aw_fire;
+  logic                  w_fire;
+  logic                  ar_fire;
+  logic                  r_fire;
+  logic                  b_fire;
+  logic [      WB_W-1:0] w_id;
+  logic                  byte_write;
+  logic [           7:0] byte_data;
+  logic [ AXI_WID_W-1:0] byte_id;
+  logic                  r_track_half;
+  logic                  dirty_picked;
+  logic [           7:0] dirty_marker;
 
   assign aw_ready  = aw_ready_i;
   assign w_ready   = w_ready_i;
@@ -311,13 +313,13 @@ module kd_l2slice_fv
   assign w_id      = WB_W'(aw_id_q[aw_order_head_q]);
 
   always_comb begin
-    b      = '0;
-    b.id   = AXI_WID_W'(b_id_i);
-    b.resp = b_resp_i;
-    r      = '0;
-    r.id   = AXI_RID_W'(r_id_i);
-    r.resp = r_resp_i;
-    r.last = r_second_q[r_id_i];
+    b                       = '0;
+    b.id                    = AXI_WID_W'(b_id_i);
+    b.resp                  = b_resp_i;
+    r                       = '0;
+    r.id                    = AXI_RID_W'(r_id_i);
+    r.resp                  = r_resp_i;
+    r.last                  = r_second_q[r_id_i];
     r.data[8*LaneInHalf+:8] = r_byte_i;
   end
 
@@ -414,14 +416,14 @@ module kd_l2slice_fv
   // The request marked first and the one marked second come from one source
   // to one line, once each. Stores of the tracked byte carry the marker only
   // in the second, so a load before it cannot read the marker elsewhere.
-  logic first_open;
-  logic second_open;
-  logic first_done;
-  logic second_done;
-  logic first_pick;
-  logic second_pick;
-  logic order_first_q;
-  logic order_second_q;
+  logic     first_open;
+  logic     second_open;
+  logic     first_done;
+  logic     second_done;
+  logic     first_pick;
+  logic     second_pick;
+  logic     order_first_q;
+  logic     order_second_q;
   core_id_t order_src_q;
 
   assign first_pick  = req_valid && req_mark_i;
@@ -443,12 +445,14 @@ module kd_l2slice_fv
     end
   end
 
-  `KD_PROVE_ASSUME(FirstOnce_M, !req_mark_i || (!order_first_q && !req_mark2_i
-                   && req_addr_i == track_line_i))
-  `KD_PROVE_ASSUME(SecondOnce_M, !req_mark2_i || (order_first_q && !order_second_q
-                   && req_addr_i == track_line_i && req_src_i == order_src_q))
-  `KD_PROVE_ASSUME(MarkerOnSecond_M, !track_byte || ((req_byte_i == marker_i) == (req_mark2_i
-                   && req_op_i == XOP_WRITE)))
+  `KD_PROVE_ASSUME(FirstOnce_M,
+                   !req_mark_i || (!order_first_q && !req_mark2_i && req_addr_i == track_line_i))
+  `KD_PROVE_ASSUME(
+      SecondOnce_M,
+      !req_mark2_i || (order_first_q && !order_second_q && req_addr_i == track_line_i && req_src_i == order_src_q))
+  `KD_PROVE_ASSUME(
+      MarkerOnSecond_M,
+      !track_byte || ((req_byte_i == marker_i) == (req_mark2_i && req_op_i == XOP_WRITE)))
 
   kd_slice_order_sva u_order (
     .clk_i        (clk_i),
@@ -514,14 +518,14 @@ module kd_l2slice_fv
   localparam int unsigned ScanDepth = 4;
   localparam int unsigned RetireMax = 4;
 
-  logic                   maint_taken;
-  logic                   scan_taken;
-  logic                   maint_refused_q;
-  logic [PipeDepth-1:0]   taken_line_q;
-  logic [ScanDepth-1:0]   scan_line_q;
-  l2_set_t                scan_sets_q    [ScanDepth];
-  logic [WB_ENTRIES-1:0]  wb_busy;
-  age_t                   wb_age_q       [WB_ENTRIES];
+  logic                     maint_taken;
+  logic                     scan_taken;
+  logic                     maint_refused_q;
+  logic    [ PipeDepth-1:0] taken_line_q;
+  logic    [ ScanDepth-1:0] scan_line_q;
+  l2_set_t                  scan_sets_q     [ ScanDepth];
+  logic    [WB_ENTRIES-1:0] wb_busy;
+  age_t                     wb_age_q        [WB_ENTRIES];
 
   assign maint_taken = u_slice.maint_valid && u_slice.maint_ready;
   assign scan_taken  = maint_taken && (u_slice.maint_op.maint inside {MAINT_SCAN_SYS,
@@ -559,8 +563,9 @@ module kd_l2slice_fv
 
   `KD_PROVE(StandInRefuse_A, !(u_slice.maint_valid && maint_refused_q) || u_slice.maint_ready)
   `KD_PROVE(StandInDone_A, u_slice.maint_done == taken_line_q[PipeDepth-1])
-  `KD_PROVE(StandInScan_A, u_slice.scan_valid == scan_line_q[ScanDepth-1]
-            && (!u_slice.scan_valid || u_slice.scan_set == scan_sets_q[ScanDepth-1]))
+  `KD_PROVE(
+      StandInScan_A,
+      u_slice.scan_valid == scan_line_q[ScanDepth-1] && (!u_slice.scan_valid || u_slice.scan_set == scan_sets_q[ScanDepth-1]))
   `KD_PROVE(StandInAck_A, !u_slice.ack_valid || u_slice.ack_ready)
 
 `endif

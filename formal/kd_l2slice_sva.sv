@@ -64,18 +64,18 @@ module kd_l2slice_sva
   // The first store the slice takes picks the tracked byte, its lowest
   // enabled lane. A later store or atomic to that byte ends the tracking,
   // since older values may then still be owed to memory.
-  logic       dirty_chosen_q;
-  line_addr_t dirty_line_q;
-  lane_t      dirty_lane_q;
-  logic       superseded_q;
-  line_addr_t dirty_line;
-  lane_t      dirty_lane;
-  logic       dirty_pick;
-  logic       byte_write;
-  logic [7:0] byte_data;
-  logic [AXI_WID_W-1:0] byte_id;
-  logic       dirty_picked;
-  logic [7:0] dirty_marker;
+  logic                       dirty_chosen_q;
+  line_addr_t                 dirty_line_q;
+  lane_t                      dirty_lane_q;
+  logic                       superseded_q;
+  line_addr_t                 dirty_line;
+  lane_t                      dirty_lane;
+  logic                       dirty_pick;
+  logic                       byte_write;
+  logic       [          7:0] byte_data;
+  logic       [AXI_WID_W-1:0] byte_id;
+  logic                       dirty_picked;
+  logic       [          7:0] dirty_marker;
 
   assign dirty_pick = line_write && (req_i.op == XOP_WRITE) && !dirty_chosen_q;
   assign dirty_line = dirty_chosen_q ? dirty_line_q : req_i.addr;

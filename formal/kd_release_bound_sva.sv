@@ -38,8 +38,8 @@ module kd_release_bound_sva
   // at a time and sends no acquire while it is open, so an answer closes the
   // release if one is open
   logic [CORES-1:0] open_q;
-  logic [    3:0] acquires_q [CORES];
-  age_t             age_q  [CORES];
+  logic [      3:0] acquires_q[CORES];
+  age_t             age_q     [CORES];
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
     logic arrive;
@@ -78,9 +78,9 @@ module kd_release_bound_sva
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
 `ifdef KD_FV_REACH
-        ReleaseAnswered_R: assert (!(answer && open_q[core]));
+        ReleaseAnswered_R : assert (!(answer && open_q[core]));
 `else
-        ReleaseAnswered_C: cover (answer && open_q[core]);
+        ReleaseAnswered_C : cover (answer && open_q[core]);
 `endif
       end
     end

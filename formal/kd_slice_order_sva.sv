@@ -48,22 +48,22 @@ module kd_slice_order_sva
   // Tracked requests
   // --------------------------------------------------------------------------
 
-  logic       first_in_q;
-  logic       second_in_q;
-  logic       first_done_q;
-  logic       second_done_q;
-  logic       between_q;
-  logic       lost_q;
-  core_id_t   src_q;
-  line_addr_t line_q;
-  track_t     first_q;
-  track_t     second_q;
-  track_t     picked;
-  logic       rsp_fire;
-  logic       first_rsp;
-  logic       second_rsp;
-  logic       byte_store;
-  logic [7:0] rsp_byte;
+  logic             first_in_q;
+  logic             second_in_q;
+  logic             first_done_q;
+  logic             second_done_q;
+  logic             between_q;
+  logic             lost_q;
+  core_id_t         src_q;
+  line_addr_t       line_q;
+  track_t           first_q;
+  track_t           second_q;
+  track_t           picked;
+  logic             rsp_fire;
+  logic             first_rsp;
+  logic             second_rsp;
+  logic             byte_store;
+  logic       [7:0] rsp_byte;
 
   always_comb begin
     picked          = '0;
@@ -75,16 +75,16 @@ module kd_slice_order_sva
 
   assign rsp_fire   = rsp_valid_i && rsp_ready_i && (rsp_i.kind != XRSP_FENCE)
       && (rsp_i.dst == src_q);
-  assign first_rsp  = rsp_fire && first_in_q && !first_done_q && (rsp_i.tag == first_q.tag);
+  assign first_rsp = rsp_fire && first_in_q && !first_done_q && (rsp_i.tag == first_q.tag);
   assign second_rsp = rsp_fire && second_in_q && !second_done_q && !first_rsp
       && (rsp_i.tag == second_q.tag);
-  assign rsp_byte   = rsp_i.data[8*track_lane_i+:8];
+  assign rsp_byte = rsp_i.data[8*track_lane_i+:8];
   assign byte_store = req_valid_i && (req_i.op inside {XOP_WRITE, XOP_ATOMIC})
       && (req_i.addr == line_q) && req_i.be[track_lane_i];
 
-  assign first_open_o  = first_in_q;
+  assign first_open_o = first_in_q;
   assign second_open_o = second_in_q;
-  assign first_done_o  = first_done_q;
+  assign first_done_o = first_done_q;
   assign second_done_o = second_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,12 +140,12 @@ module kd_slice_order_sva
   // malformed atomic is answered with err at once and changes nothing, so an
   // answer with err may come early.
   `KD_PROVE(SecondAfterFirst_A, !second_rsp || first_done_q || rsp_i.err)
-  `KD_PROVE(LoadSeesStore_A, !(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte
-                               && !between_q && !lost_q && !rsp_i.err)
-                              || (rsp_byte == first_q.value))
-  `KD_PROVE(LoadMissesLater_A, !(first_rsp && (first_q.op == XOP_READ) && second_in_q
-                                 && second_q.has_byte && unique_i && !rsp_i.err)
-                               || (rsp_byte != second_q.value))
+  `KD_PROVE(
+      LoadSeesStore_A,
+      !(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte && !between_q && !lost_q && !rsp_i.err) || (rsp_byte == first_q.value))
+  `KD_PROVE(
+      LoadMissesLater_A,
+      !(first_rsp && (first_q.op == XOP_READ) && second_in_q && second_q.has_byte && unique_i && !rsp_i.err) || (rsp_byte != second_q.value))
 
 `ifndef FORMAL
 `ifndef SYNTHESIS
@@ -164,11 +164,11 @@ module kd_slice_order_sva
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
 `ifdef KD_FV_REACH
-      SecondAnswered_R: assert (!second_rsp);
-      LoadAfterStore_R: assert (!(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte));
+      SecondAnswered_R : assert (!second_rsp);
+      LoadAfterStore_R : assert (!(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte));
 `else
-      SecondAnswered_C: cover (second_rsp);
-      LoadAfterStore_C: cover (second_rsp && (second_q.op == XOP_READ) && first_q.has_byte);
+      SecondAnswered_C : cover (second_rsp);
+      LoadAfterStore_C : cover (second_rsp && (second_q.op == XOP_READ) && first_q.has_byte);
 `endif
     end
   end

@@ -55,43 +55,50 @@ Built and tested:
 - Four 256-bit AXI4 master ports with out-of-order, interleaved read data
 - A 1,024-entry dirty-line journal per slice that drives system releases,
   with an overflow tag walk, watermark drains, flush-all and invalidate-all
-- A 4-bit slice epoch advanced by system acquires, a scrubber that retires
-  stale lines in idle pipeline slots, and a wrap guard
+- A 4-bit slice epoch per slice. A system acquire never stalls the slice. It
+  advances the epoch only when a fill may have left a fresh S line since the
+  last advance, and otherwise only clears the MSHR and write-back current
+  bits. Acquires that meet the wrap guard are parked and share one later
+  advance. A scrubber retires stale lines in idle slots and is pressed ahead
+  of core requests when it falls behind.
 - Workgroup- and device-scope atomics (add, and, or, xor, signed and
   unsigned min and max, exchange, compare-and-swap on 32- and 64-bit words)
   in a two-stage ALU in each slice, and system-scope atomics on the
   far-atomic channel
 - APB4 registers for commands, journal thresholds, the error log and
-  48-bit counters, described in `sw/kd_regs.h`
+  48-bit counters (epoch advances per slice included), described in
+  `sw/kd_regs.h`
 
 The ports and registers are specified in `doc/interface.rst`, the
-microarchitecture in `doc/spec.rst` and the review of the architecture in
-`doc/design_review.rst`. The protocol models are described in
-`doc/model.rst`, the reference model in `doc/refmodel.rst` and the proofs in
-`formal/README.md`.
+microarchitecture in `doc/spec.rst`, the review of the architecture in
+`doc/design_review.rst` and the test plan with its cover points in
+`doc/testplan.rst`. The protocol models are described in `doc/model.rst`, the
+reference model in `doc/refmodel.rst` and the proofs in `formal/README.md`.
 
 ## Build and test
 
-The tests use Verilator 5.052, slang, Yosys with `read_slang` and Verible. The
-full build is the default, and `KD_CFG_FORMAL` or `KD_CFG_REDUCED` selects a
-smaller one. The test command is `make ci`.
+The tests use Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
+Verible. The full build is the default, and `KD_CFG_FORMAL` or
+`KD_CFG_REDUCED` selects a smaller one. The test command is `make ci`.
 
 | Target        | Runs                                                              |
 |---------------|-------------------------------------------------------------------|
-| `make ci`     | `lint`, `elab`, the mutants of `MUTANT_UNITS` and `test`, as in CI |
+| `make ci`     | `lint`, `elab`, `mutants`, `test` and `coverage`, with `formal` beside them, as in CI |
 | `make lint`   | Verilator `-Wall` and slang on each shipped build, and Verible     |
 | `make elab`   | Yosys reads the whole design and checks latches, loops and drivers |
-| `make test`   | Self-checking unit and top-level tests on fixed seeds             |
+| `make test`   | Self-checking unit and top-level tests on fixed seeds, built with coverage counters |
+| `make coverage` | Merges the coverage of the last `make test` and reports lines, branches and cover points |
+| `make formal` | SymbiYosys proofs of `formal/proofs.list` and the mutant equivalence proofs |
 | `make mutants`| Planted one-line faults from `dv/mutants.tsv`, each in a copy      |
-| `make formal` | SymbiYosys proofs and mutant equivalence on the formal build (outside CI) |
 | `make model`  | rumur models of the release and acquire protocol (outside CI)     |
 | `make synth`  | ASAP7 synthesis and slow-corner timing before placement (outside CI) |
+| `make synth-hier` | The same with the hierarchy kept (outside CI)                 |
+| `make pnr`    | Layout of the reduced build unit by unit, and its report (outside CI) |
+| `make gates`  | Icarus reset check of each laid-out block from unknown state (outside CI) |
 
 Builds compile their C++ at `-O1` unless their line in a test list gives
 another level (`cxx=-O0`). When `ccache` is on the path, every build and
-every mutant copy share one compiler cache in `build/ccache`, so the
-Verilator runtime and the generated files that a mutant leaves unchanged are
-compiled once.
+every mutant copy share one compiler cache in `build/ccache`.
 
 Tests that are expected to fail are listed in `dv/known_failures.txt`. They
 run in every `make test` and are counted apart from the passing and failing
@@ -109,93 +116,133 @@ The following figures were measured on the full build.
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 281 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
+| Use case 4: system acquire latency at the core port, mean and longest of 303 | none set | 394 and 1,210 cycles (649 and 1,937 with the earlier design, in which an acquire replayed at the ingress head) | `make test` (`top_uc4_host_rewrite`) |
+| Eight system acquires at one kernel boundary under read traffic | one advance per slice | one advance per slice | `make test` (`top_acq_burst`) |
 | Use case 5: forbidden outcomes of the MP, SB and IRIW litmus tests, 300 iterations each | none | none | `make test` (`top_litmus_*`) |
 | Use case 6: release through the tag walk after the journal overflows, byte-exact | passes | passes at a limit of 16 and of 1,024 | `make test` (`top_uc6_overflow_low`, `top_uc6_overflow_full`) |
 | Crossbar requests accepted per slice port, uniform saturated traffic | at least 0.92 | 0.966 to 0.982 | `make test` (`xbar_throughput`) |
 | Crossbar responses accepted per slice port, uniform saturated traffic | at least 0.92 | 0.994 to 0.996 | `make test` (`xbar_throughput`) |
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
+| Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the mix tests, 134 to 399 per run under the backpressure and errors of `top_allops_*` | `make test` |
+| RTL lines and branches hit, all builds merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
+| Cover points of the test plan hit | every one | 123 of 123 | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most 2 waived | MUTANTS_RESULT | `make mutants` |
+
+The system acquire latency runs from the fence's acceptance to its response,
+so it includes the wait for the core's own earlier loads. The acquire tests
+that push the epoch onto the wrap guard no longer reach it with their traffic
+(see the known issues).
+
+The proofs run on the `KD_CFG_FORMAL` build and are listed in
+`formal/README.md`. The following table gives what each of the four required
+properties reached with `make formal`.
+
+| Property | Proof | Reach |
+|----------|-------|-------|
+| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | bounded, 32 cycles, one or two requests |
+| No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at the L1, 20 cycles at the slice |
+| Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice |
+| Every release completes within a stated depth | `kd_release_bound`, whole slice | 16 cycles for a release into an idle slice, checked to 26 cycles |
 
 The following synthesis results are for the slow corner before placement,
-after pre-placement buffering, against the 1,876 ps clock.
+after pre-placement buffering, against the 1,876 ps clock. They were measured
+before the system acquire change.
 
 | Design | Cells | Macros | Worst setup slack | Make target |
 |--------|-------|--------|-------------------|-------------|
 | `kd_xbar` | 605,021 | 0 | +625 ps | `make synth SYN_DESIGN=kd_xbar` |
 | `kd_core_group` (one `kd_scope` and `kd_l1d`) | 92,533 | 2 | +537 ps | `make synth SYN_DESIGN=kd_core_group` |
 | `kd_l2slice` | 464,825 | 186 | +424 ps | `make synth SYN_DESIGN=kd_l2slice` |
+| `kd_top`, `KD_CFG_FORMAL` build, hierarchy kept | 710,025 | 28 | +152 ps | `make synth-hier` with `SYN_DEFINES=KD_CFG_FORMAL` |
 
-`make pnr` does not exist yet, so no layout has been run. The plan is that one
-L1 and one slice reduced to 64 KiB (`KD_CFG_REDUCED`) go through layout unit
-by unit.
+The layout runs the reduced build (one L1 and one 64 KiB slice) unit by unit
+through the OpenROAD flow for ASAP7, each unit with its own configuration and
+port budget in `syn/pnr`. The following blocks have been laid out. The
+figures are from the routed design at the WC and BC corners.
 
+| Block | Cells | Macros | WC setup / hold | BC setup / hold | DRC | Make target |
+|-------|-------|--------|-----------------|-----------------|-----|-------------|
+| `kd_scope` | 826 | 0 | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | `make pnr PNR_BLOCKS=kd_scope` |
+| `kd_journal` | 2,316 | 8 | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | `make pnr PNR_BLOCKS=kd_journal` |
+| `kd_epoch` | 200 | 0 | -10.5 / +51.6 ps | +42.1 / +16.7 ps | 0 | `make pnr PNR_BLOCKS=kd_epoch` |
+
+`make gates` found every control output known after reset in these three
+netlists, started from unknown state in Icarus.
+
+A clean `.ci/run` CI_RESULT
 
 ## Known issues
 
-Not built yet:
+Not built or not run yet:
 
-- `make pnr` and `make coverage`.
-- `make synth` of the whole `kd_top` did not finish: its technology mapping
-  was still running after 110 minutes and was stopped. The units in the table
-  above were synthesized and timed separately.
-- Every unit now runs at the top level, but CI does not yet run coverage or
-  the proofs (`make formal` runs outside CI), and the mutants of `kd_epoch`
-  (`m034`, `m035`, `m037`, `m038`) and `kd_journal` (`m042`, now pointed at
-  `formal_release_bresp`) have not been run, so those two units are not in
-  `MUTANT_UNITS`.
+- The layout of `kd_l1d`, `kd_l2tag`, `kd_l2data`, `kd_mshr`, `kd_evict`,
+  `kd_axi` and the slice top's queues. `kd_axi` and the first of three parts
+  of `kd_evict` failed setup by about 158 ps and 146 ps at clock-tree
+  synthesis and were stopped. `kd_mshr` (205,171 cells), `kd_l2data` and
+  `kd_l2tag` (about 32,000 each) are yet to be cut into parts. So `make pnr`
+  fails on the blocks not run.
+- The `kd_epoch` layout misses WC setup by 10.5 ps on the path from the
+  acquire at P3 to `clear_current_o`, which continues into `kd_mshr` and
+  `kd_evict` in the same cycle. It was laid out before the system acquire
+  change. Before placement, `kd_l2tag` is 386 ps short from `target_op_i` to
+  `core_ready_o` and `kd_l2data` 247 ps short from `rsp_ready_i` to `stall_o`
+  in the layout budgets. These paths are not yet fixed in the RTL.
+- The gate-level top-level test of the reduced `kd_top` with the synthesized
+  units in place.
+- The full-size `kd_top` has not been synthesized. The hierarchical target
+  maps every instance apart, because the slang front end makes a module per
+  instance, and it was run only on the formal build.
 
-Targets missed and tests that fail:
+Proofs short of the case they must cover:
 
-- CI runs well past the ten minutes aimed at. A clean `.ci/run` took about
-  29 minutes on eight cores, of which `make test` took about ten. Verilator inlines the testbench tasks into one timing
-  coroutine of 15 to 70 MB of C++, which took more than 30 minutes per build
-  at `-O1`, so those files are now compiled at `-O0` and the design at `-O1`.
-  Even so, one compile takes up to 6 GB. A clean run with a mutant copy per
-  core lost the builds of `m023` and `m026` to the out-of-memory killer, so
-  they were reported as not built. Builds and mutant copies are now limited
-  to one per 6 GB of memory, and that limit has not yet been through a whole
-  clean run.
+- The three slice proofs run on the whole slice, but only 26 to 32 cycles
+  past reset and with one or two requests, no atomics and no system acquires.
+  The "not lost at a release or flush" half of `kd_dirty_once` is never
+  reached in that depth and is checked only in simulation, where the same
+  checkers are bound into every slice. A store followed by a completed
+  release needs about 45 cycles.
+- `kd_release_bound` covers only a release into an idle slice. With one more
+  request a release took 28 cycles, and a 28-cycle bound would need a depth
+  of 39. `kd_journal_bound` (70 cycles) rests on a stand-in pipeline whose
+  assumption fails on the real slice at step 5, because an invalidate during
+  tag initialization has its first scan refused for 3 cycles.
+- `kd_epoch_fresh` is bounded at 20 cycles. A fault at step 38 was found and
+  fixed before, and its return would not be caught.
+- `kd_xbar_order` runs to 10 cycles in CI (its 2-induction takes up to six
+  minutes and runs by hand). `kd_evict_once` (15 cycles, 1,228 s) was taken
+  out of `make formal` and runs by hand.
+
+Tests that fail or no longer reach their case:
+
+- KNOWN_FAILURES
 
 Weaknesses found and not yet covered:
 
-- The `kd_evict_once` proof is bounded at 15 cycles. The fault that lets a
-  second write of a line pass the first is caught within that bound by a
-  direct property of the one-write-per-line rule, but deeper runs of the
-  newest-value property did not finish. The unbounded `kd_xbar_order`
-  induction takes up to six minutes, so `make formal` runs it as a 10-cycle
-  bounded proof.
-- The release bound (`kd_journal_bound`) is proved to 70 cycles against a
-  stand-in pipeline and write-back buffer, whose assumptions are listed in
-  `formal/README.md`. That a release is answered within 131 cycles follows
-  from it and three invariants and is not proved directly. No proof of "no
-  dirty byte is lost or written twice" covers the slice write-back path with
-  releases. The property is checked in simulation by every release test.
-- The epoch freshness proof (`kd_epoch_fresh`) covers `kd_l2tag` and
-  `kd_epoch` with the MSHR and write-back state as free inputs and is bounded
-  at 20 cycles. An unbounded run found a fault at step 38, which is fixed,
-  and was then stopped undecided, so a return of that fault would not be
-  caught by the bounded proof.
-- Mutants `m002` (`kd_l1d`) and `m040` (`kd_journal`) are waived as
-  equivalent by argument, which uses both waivers. Mutant `m008` of
-  `kd_scope` is proved equivalent by `formal/run_equiv.sh`.
-- After a write error at a slice, the next system release of every core at
-  that slice completes with `err`, even when the failed write held none of
-  its bytes (Kaduna-L2 Specification, section 7).
-- The wrap guard admits about 16 system acquires per scrub pass. In use case
-  4, 303 system acquires averaged 631 cycles each, and under traffic one
-  acquire waited 554 cycles. A system acquire also waits while a dirty victim
-  is between P3 and its write-back entry.
+- The read error of a slice may reach `ERR_STATUS` more than the 8 cycles
+  after its failing R beat that the Interface Specification allows
+  (`formal_allops_levanter`). Whether the bound runs from the beat or the
+  burst is not settled, and `error_log_latency` allows 4 cycles of slack.
+- Until an atomic is answered, the reference model accepts for each of its
+  bytes the operation applied to each legal old value, and any value past a
+  chain of 4 unanswered atomics or 64 computations. Memory checks skip bytes
+  that a later performed write has replaced.
+- Under the write-back hold of a parked acquire, core requests with dirty
+  victims are replayed for up to about 11 cycles per delayed advance.
+- The top-level acquire tests judge a parked acquire by its latency, because
+  the guard is not visible at the ports. The acquire bound they check allows
+  256 cycles for the core, the crossbar and the ingress, which the
+  specification does not bound.
+- Mutant runs point at formal-build tests, and after the system acquire
+  change only some rows were rerun before CI.
 - `top_uc2_aligned` passes with little margin (90.3 % against 90 %). What
   still holds the ingress head in that test has not been analysed.
-- A full outstanding-request counter in `kd_scope` holds every core request,
-  fences included, because the core ready no longer looks at the request.
-  The throughput cost has not been measured.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
   three cycles per slice. No measured target depends on it.
 - Some top-level tests hold a line's read or write response by raising the
-  memory latency for a window rather than by a per-line hold. Until an atomic
-  is answered, the reference model accepts any value for its bytes. In the
-  random release tests, the exactly-once check on written bytes is made only
-  after the final flush, and before it the check is that no byte is written
-  more often than it was stored.
-- No slice-level test sends system acquires and releases together.
+  memory latency for a window rather than by a per-line hold.
+- No slice-level test sends system acquires and releases together. The
+  top-level `top_allops_*` tests do, with atomics at every scope, host writes,
+  commands, threshold changes and injected errors.
+- Coverage is merged per module across builds, so a line hit only in the
+  formal build counts for the full one too.
