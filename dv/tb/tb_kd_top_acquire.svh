@@ -1714,6 +1714,57 @@ task automatic park_an_acquire(int unsigned number);
   stream.queue.delete();
 endtask
 
+// --------------------------------------------------------------------------
+// Advances faster than a pressed scrub pass
+// --------------------------------------------------------------------------
+
+// Memory latency while stamped acquires are made back to back
+localparam int unsigned Guard2Latency = 32;
+
+// Two cores in turn stamp every slice with system loads and acquire. The
+// loads of a round are issued once the acquire of the round before waits
+// on nothing but the slices. Their fills then pass P3 behind its advance,
+// because the memory read takes longer than the acquire's way to P3, and
+// the read hides the acquire's own latency. With a limit the rounds stop
+// as soon as an acquire has been open longer than that, and held reports
+// it.
+task automatic guard2_stamped_acquires(int unsigned first_core, int unsigned number,
+                                       int unsigned rounds, int limit, output bit held);
+  kd_tb_stream stream;
+  int unsigned core;
+
+  held = 1'b0;
+  for (int unsigned round = 0; round < rounds && !held; round++) begin
+    core = first_core + round % 2;
+    while (!core_quiet(core) && !held) begin
+      @(negedge clk_i);
+      held = limit > 0 && oldest_open_acquire() > limit;
+    end
+    if (held) begin
+      break;
+    end
+
+    stream = new();
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      stream.queue.push_back(load_op(acquire_line((number + round) * SLICES + slice), SCOPE_SYS));
+    end
+    stream.queue.push_back(fence_op(FENCE_ACQ, SCOPE_SYS));
+    env.streams[core] = stream;
+
+    while (!(acquire_started[core].num() != 0 && env.outstanding[core] == 1) && !core_quiet(core)
+           && !held) begin
+      @(negedge clk_i);
+      held = limit > 0 && oldest_open_acquire() > limit;
+    end
+  end
+
+  // Every round made, or the held acquire reached
+  while (!held && !(core_quiet(first_core) && core_quiet(first_core + 1))) begin
+    @(negedge clk_i);
+    held = limit > 0 && oldest_open_acquire() > limit;
+  end
+endtask
+
 // Reset while acquires of several cores are held by the wrap guard. Every
 // core has a load, an acquire and a load waiting, taken in the first cycle
 // of ready after reset.
@@ -1724,9 +1775,10 @@ task automatic test_acq_reset_parked(int unsigned rounds);
   longint unsigned  counts [SLICES];
   int unsigned      open_at_reset;
   int unsigned      pressure_core;
+  bit               held;
 
   random        = random_for(52);
-  pressure_core = (CORES > 4) ? 4 : 1;
+  pressure_core = (CORES > 4) ? 4 : 2;
   for (int unsigned round = 0; round < rounds; round++) begin
     lines.delete();
     for (int unsigned line = 0; line < 4; line++) begin
@@ -1735,12 +1787,19 @@ task automatic test_acq_reset_parked(int unsigned rounds);
     if (pressure_core < CORES) begin
       start_pressure(pressure_core, pools);
     end
-    // More cores acquire behind the held one. A pass that ends first
-    // answers them all, and the attempt is made again.
+    // Cores 0 and 1 stamp and acquire in turn until the guard holds one,
+    // and more cores acquire behind it. A pass that ends first answers them
+    // all, and the attempt is made again.
     open_at_reset = 0;
     for (int unsigned attempt = 0; attempt < 4 && open_at_reset == 0; attempt++) begin
-      park_an_acquire(5500 + round * 1000 + attempt * 250);
-      for (int unsigned core = 1; core < pressure_core; core++) begin
+      memory_latency(Guard2Latency);
+      guard2_stamped_acquires(0, 5500 + round * 1000 + attempt * 250, ParkRoundLimit,
+                              ParkedLatency, held);
+      memory_latency(NormalLatency);
+      if (!held) begin
+        env.fail($sformatf("no acquire held by the guard in %0d rounds", ParkRoundLimit));
+      end
+      for (int unsigned core = 2; core < pressure_core; core++) begin
         set_queue(core, '{fence_op(FENCE_ACQ, SCOPE_SYS)});
       end
       repeat (8 + random.below(ParkedLatency / 4)) @(negedge clk_i);
@@ -1748,9 +1807,11 @@ task automatic test_acq_reset_parked(int unsigned rounds);
       if (open_at_reset == 0) begin
         do begin
           @(negedge clk_i);
-        end while (!core_quiet(
+        end while (!(core_quiet(
             0
-        ));
+        ) && core_quiet(
+            1
+        )));
       end
     end
     $display("[%0d] reset with %0d system acquires open, the oldest for %0d cycles", env.cycle,
@@ -1912,7 +1973,7 @@ task automatic test_acq_guard_victims(int unsigned wanted);
   kd_tb_pool_stream    pools     [CORES];
   kd_tb_evictor_stream evictors  [CORES];
   kd_tb_keyed_stream   keyed;
-  kd_tb_record_stream  record;
+  kd_tb_record_stream  preparers [4];
   kd_tb_acquire_t      entry;
   line_addr_t          lines     [$];
   line_data_t          gpu_data  [$];
@@ -1920,6 +1981,7 @@ task automatic test_acq_guard_victims(int unsigned wanted);
   kd_tb_op_t           ops       [$];
   longint unsigned     counts    [SLICES];
   byte_mask_t          host_mask;
+  bit                  held;
   int unsigned         parked;
   int unsigned         rounds;
   int unsigned         near;
@@ -1937,14 +1999,12 @@ task automatic test_acq_guard_victims(int unsigned wanted);
       env.fail($sformatf("the guard held the acquire in %0d of %0d rounds", parked, rounds));
     end
 
-    // From reset the epoch and the floor are both 0, and pressure on every
-    // other core keeps the first scrub pass running through the advances
+    // From reset the epoch and the floor are both 0, and pressure on cores
+    // 2 to 7 keeps the first scrub pass running through the advances
     apply_reset();
-    start_pressure(1, pools);
-    for (int unsigned count = 0; count + 1 < EpochSpan; count++) begin
-      stamp_slices(0, 5700 + rounds * 32 + count);
-      system_acquire(0);
-    end
+    start_pressure(2, pools);
+    memory_latency(Guard2Latency);
+    guard2_stamped_acquires(0, 5700 + rounds * 32, EpochSpan - 1, 0, held);
     read_advances(counts);
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       expect_count($sformatf("advances of slice %0d before the held acquire", slice),
@@ -1962,24 +2022,36 @@ task automatic test_acq_guard_victims(int unsigned wanted);
         lines.push_back(line_in_set(slice, 40 + rounds * 2 + way % 2, 64'h6_2000 + 64'(rounds * 64 + way)));
       end
     end
-    foreach (lines[position]) begin
-      ops.push_back(load_op(lines[position], SCOPE_SYS));
+    // Cores 0 to 3 share the lines, each loading its own before storing
+    for (int unsigned core = 2; core < 4; core++) begin
+      pools[core].stop = 1'b1;
     end
     foreach (lines[position]) begin
       gpu_data.push_back(random.line_data());
       host_data.push_back(random.line_data());
-      ops.push_back(store_op(lines[position], SCOPE_SYS, byte_mask_t'(1), gpu_data[position]));
     end
-    run_on(0, ops, record);
+    for (int unsigned core = 0; core < 4; core++) begin
+      settle_core(core);
+      ops.delete();
+      for (int unsigned position = core; position < lines.size(); position += 4) begin
+        ops.push_back(load_op(lines[position], SCOPE_SYS));
+      end
+      for (int unsigned position = core; position < lines.size(); position += 4) begin
+        ops.push_back(store_op(lines[position], SCOPE_SYS, byte_mask_t'(1), gpu_data[position]));
+      end
+      preparers[core]       = new();
+      preparers[core].queue = ops;
+      env.streams[core]     = preparers[core];
+    end
+    for (int unsigned core = 0; core < 4; core++) begin
+      settle_core(core);
+    end
     foreach (lines[position]) begin
       host_write(lines[position], host_mask, host_data[position]);
     end
 
     // Writes answer late, so evicted entries stay in the write-back buffer
     memory_latency(400);
-    for (int unsigned core = 1; core < 4; core++) begin
-      pools[core].stop = 1'b1;
-    end
     // Every other round a release drains the same lines as the guard opens
     if (rounds % 2 == 1) begin
       pools[4].stop = 1'b1;
@@ -2036,6 +2108,7 @@ task automatic evict_guard_rounds(int unsigned rounds, output int unsigned held)
   kd_tb_evictor_stream evictors [CORES];
   kd_tb_acquire_t      entry;
   line_addr_t          targets  [$];
+  bit                  stamped;
 
   held = 0;
   for (int unsigned slice = 0; slice < SLICES; slice++) begin
@@ -2045,18 +2118,17 @@ task automatic evict_guard_rounds(int unsigned rounds, output int unsigned held)
   end
   for (int unsigned round = 0; round < rounds; round++) begin
     apply_reset();
-    start_pressure(1, pools);
-    for (int unsigned count = 0; count + 1 < EpochSpan; count++) begin
-      stamp_slices(0, 6300 + round * 32 + count);
-      system_acquire(0);
-    end
-    for (int unsigned core = 1; core < 4; core++) begin
+    start_pressure(2, pools);
+    memory_latency(Guard2Latency);
+    guard2_stamped_acquires(0, 6300 + round * 32, EpochSpan - 1, 0, stamped);
+    for (int unsigned core = 2; core < 4; core++) begin
       pools[core].stop = 1'b1;
     end
     start_evictors(1, 3, targets, env.cycle + 2, 0, evictors);
-    repeat (200) @(negedge clk_i);
+    repeat (100) @(negedge clk_i);
     stamp_slices(0, 6300 + round * 32 + 31);
     acquire_within(0, 4 * (L2_SETS + AcquirePathMargin));
+    memory_latency(NormalLatency);
     entry = last_acquire_of(0);
     held += entry.latency > int'(ParkedLatency);
     $display("[%0d] round %0d: acquire under evicting stores answered after %0d cycles (bound %0d), %0d stores",
