@@ -16,6 +16,9 @@ localparam line_addr_t BufferBase = line_addr_t'(34'h0_0500_0000);
 localparam line_addr_t EvictTagBase = line_addr_t'(34'h0_0009_0000);
 localparam int unsigned PressureLines = (CORES == 8) ? 1024 : 4;
 localparam int unsigned BufferLines = (CORES == 8) ? 64 : 12;
+localparam int unsigned WrapCores = 4;
+localparam int unsigned WrapStagger = 32;
+localparam int unsigned ShareLatency = 8;
 
 // --------------------------------------------------------------------------
 // Streams
@@ -532,6 +535,10 @@ task automatic test_epoch_wrap_lag(int unsigned rounds);
   int unsigned      waited;
   int               started;
   longint           loads_before;
+  kd_tb_keyed_stream records        [CORES];
+  kd_tb_op_t        ops             [    $];
+  int unsigned      core;
+  int unsigned      checked;
 
   if (rounds <= EpochSpan) begin
     env.fail($sformatf("epoch_wrap_lag needs more than %0d rounds", EpochSpan));
@@ -543,36 +550,74 @@ task automatic test_epoch_wrap_lag(int unsigned rounds);
     host_data.push_back(random.line_data());
   end
 
-  start_pressure(1, pools);
-  acquires_before = acquire_latencies.size();
-  loads_before    = env.loads_checked;
-  started         = env.cycle;
-  for (int unsigned round = 0; round < rounds; round++) begin
-    // An acquire advances only a slice with a fill since its last advance
-    stamp_slices(0, 7000 + round);
-    system_acquire(0);
-    system_load(0, lines[round], seen);
-    if (round >= EpochSpan) begin
-      system_load(0, lines[round-EpochSpan], seen);
-      expected = merged(
-          kd_ref_memory::pattern(
-              lines[round-EpochSpan]
-          ),
-          host_masks[round-EpochSpan],
-          host_data[round-EpochSpan]
-      );
-      expect_line($sformatf("system load after acquire %0d", round), lines[round-EpochSpan], seen,
-                  expected);
+  if (CORES < 8) begin
+    start_pressure(1, pools);
+    acquires_before = acquire_latencies.size();
+    loads_before    = env.loads_checked;
+    started         = env.cycle;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      // An acquire advances only a slice with a fill since its last advance
+      stamp_slices(0, 7000 + round);
+      system_acquire(0);
+      system_load(0, lines[round], seen);
+      if (round >= EpochSpan) begin
+        system_load(0, lines[round-EpochSpan], seen);
+        expected = merged(kd_ref_memory::pattern(lines[round-EpochSpan]),
+                          host_masks[round-EpochSpan], host_data[round-EpochSpan]);
+        expect_line($sformatf("system load after acquire %0d", round), lines[round-EpochSpan],
+                    seen, expected);
+      end
+      if (round + 1 >= EpochSpan) begin
+        host_write(lines[round+1-EpochSpan], host_masks[round+1-EpochSpan],
+                   host_data[round+1-EpochSpan]);
+      end
     end
-    if (round + 1 >= EpochSpan) begin
-      host_write(lines[round+1-EpochSpan], host_masks[round+1-EpochSpan],
-                 host_data[round+1-EpochSpan]);
+  end else begin
+    // Rounds rotate over the first cores and start WrapStagger cycles
+    // apart, so that a slice advances faster than a pressed scrub pass ends.
+    // Each round's loads follow its acquire and stamp every slice for the
+    // acquires of the next rounds.
+    start_pressure(WrapCores, pools);
+    acquires_before = acquire_latencies.size();
+    loads_before    = env.loads_checked;
+    started         = env.cycle;
+    stamp_slices(0, 6999);
+    for (int unsigned round = 0; round < rounds + WrapCores; round++) begin
+      core = round % WrapCores;
+      settle_core(core);
+      if (round >= WrapCores && round - WrapCores >= EpochSpan) begin
+        checked = round - WrapCores;
+        expected = merged(kd_ref_memory::pattern(lines[checked-EpochSpan]),
+                          host_masks[checked-EpochSpan], host_data[checked-EpochSpan]);
+        expect_line($sformatf("system load after acquire %0d", checked), lines[checked-EpochSpan],
+                    records[core].answer(lines[checked-EpochSpan], SCOPE_SYS), expected);
+      end
+      if (round >= rounds) begin
+        continue;
+      end
+      if (round >= EpochSpan) begin
+        host_write(lines[round-EpochSpan], host_masks[round-EpochSpan],
+                   host_data[round-EpochSpan]);
+      end
+      ops.delete();
+      ops.push_back(fence_op(FENCE_ACQ, SCOPE_SYS));
+      ops.push_back(load_op(lines[round], SCOPE_SYS));
+      if (round >= EpochSpan) begin
+        ops.push_back(load_op(lines[round-EpochSpan], SCOPE_SYS));
+      end
+      for (int unsigned slice = 0; slice < SLICES; slice++) begin
+        ops.push_back(load_op(acquire_line((7000 + round) * SLICES + slice), SCOPE_SYS));
+      end
+      records[core]       = new();
+      records[core].queue = ops;
+      env.streams[core]   = records[core];
+      repeat (WrapStagger) @(negedge clk_i);
     end
   end
   $display("[%0d] %0d rounds in %0d cycles, %0d pool loads checked", env.cycle, rounds,
            env.cycle - started, env.loads_checked - loads_before);
   waited = report_acquires("epoch wrap under load", acquires_before);
-  stop_pressure(1, pools);
+  stop_pressure((CORES < 8) ? 1 : WrapCores, pools);
 
   require("system acquires answered", longint'(acquire_latencies.size() - acquires_before),
           longint'(rounds));
@@ -1637,6 +1682,9 @@ task automatic test_acq_parked_stream(int unsigned wanted);
   longint           baseline_start;
   real              baseline;
   real              floor;
+  kd_tb_stream      streams[CORES];
+  int unsigned      acquirers;
+  int unsigned      logged;
 
   if (CORES < 2) begin
     env.fail("acq_parked_stream needs two cores");
@@ -1647,16 +1695,40 @@ task automatic test_acq_parked_stream(int unsigned wanted);
   lowest  = 1.0e9;
   longest = 0;
   widest  = 0;
-  start_pressure(1, pools);
+  // The first cores stamp every slice and acquire in turn, each with its
+  // stamping loads issued back to back, so that advances come faster than
+  // a pressed scrub pass ends. The remaining cores give the pressure.
+  acquirers = (CORES >= 8) ? WrapCores : 1;
+  start_pressure(acquirers, pools);
   baseline_start = responses_except(0);
   repeat (1000) @(negedge clk_i);
   baseline = real'(responses_except(0) - baseline_start) / 1000.0;
   $display("[%0d] other cores complete %0.2f requests per cycle with no acquire open", env.cycle,
            baseline);
+  for (int unsigned core = 0; core < acquirers; core++) begin
+    streams[core] = new();
+    for (int unsigned round = 0; round < ParkRoundLimit; round++) begin
+      for (int unsigned slice = 0; slice < SLICES; slice++) begin
+        streams[core].queue.push_back(load_op(
+            acquire_line((5200 + round * acquirers + core) * SLICES + slice), SCOPE_SYS));
+      end
+      streams[core].queue.push_back(fence_op(FENCE_ACQ, SCOPE_SYS));
+    end
+  end
+  logged = acquire_log.size();
+  for (int unsigned core = 0; core < acquirers; core++) begin
+    env.streams[core] = streams[core];
+    repeat (WrapStagger) @(negedge clk_i);
+  end
   while (parked < wanted) begin
-    stamp_slices(0, 5200 + rounds);
-    system_acquire(0);
-    entry = last_acquire_of(0);
+    while (logged == acquire_log.size()) begin
+      @(negedge clk_i);
+    end
+    entry = acquire_log[logged];
+    logged++;
+    if (entry.core != 0) begin
+      continue;
+    end
     rounds++;
     if (entry.latency > int'(ParkedLatency)) begin
       parked++;
@@ -1681,12 +1753,18 @@ task automatic test_acq_parked_stream(int unsigned wanted);
                            acquire_bound(entry)));
       end
     end
-    if (rounds > ParkRoundLimit) begin
+    if (rounds >= ParkRoundLimit && parked < wanted) begin
       env.fail($sformatf("only %0d of %0d acquires held by the guard in %0d rounds", parked, wanted,
                          rounds));
     end
   end
-  stop_pressure(1, pools);
+  for (int unsigned core = 0; core < acquirers; core++) begin
+    streams[core].queue.delete();
+  end
+  for (int unsigned core = 0; core < acquirers; core++) begin
+    settle_core(core);
+  end
+  stop_pressure(acquirers, pools);
   $display("held acquires: %0d in %0d rounds, longest %0d cycles, lowest rate of the other cores %0.2f per cycle, longest gap %0d cycles",
            parked, rounds, longest, lowest, widest);
 endtask
@@ -1801,6 +1879,7 @@ task automatic test_acq_parked_share(int unsigned wanted);
   int                held_latency;
   int unsigned       held;
   int unsigned       rounds;
+  int unsigned       saved_latency;
 
   if (CORES < 8) begin
     env.fail("acq_parked_share needs eight cores");
@@ -1810,6 +1889,11 @@ task automatic test_acq_parked_share(int unsigned wanted);
   rounds = 0;
   start_pressure(4, pools);
   read_advances(opening);
+
+  // Every round waits for its stamping reads, so fast reads let the rounds
+  // advance faster than a pressed scrub pass ends
+  saved_latency = env.latency;
+  memory_latency(ShareLatency);
   while (held < wanted) begin
     if (rounds >= ParkRoundLimit) begin
       env.fail($sformatf("the guard held the acquires in %0d of %0d rounds", held, rounds));
@@ -1866,6 +1950,7 @@ task automatic test_acq_parked_share(int unsigned wanted);
 
   // Each round stamps every slice once, so it costs exactly one advance
   settle_core(0);
+  memory_latency(saved_latency);
   read_advances(closing);
   for (int unsigned slice = 0; slice < SLICES; slice++) begin
     expect_count($sformatf("advances of slice %0d in %0d rounds of four acquires", slice, rounds),
