@@ -521,24 +521,25 @@ endtask
 
 // Line r is loaded after acquire r. The host rewrites it just before the
 // acquire that brings the slice epoch back to the same value, and it is
-// read again right after that acquire. Every other core keeps the slice
-// pipelines busy throughout.
+// read again right after that acquire. In the full build the rounds rotate
+// over the first four cores, and the other cores keep the slice pipelines
+// busy throughout.
 task automatic test_epoch_wrap_lag(int unsigned rounds);
-  kd_tb_random      random;
-  kd_tb_pool_stream pools           [CORES];
-  line_addr_t       lines           [    $];
-  byte_mask_t       host_masks      [    $];
-  line_data_t       host_data       [    $];
-  line_data_t       seen;
-  line_data_t       expected;
-  int unsigned      acquires_before;
-  int unsigned      waited;
-  int               started;
-  longint           loads_before;
-  kd_tb_keyed_stream records        [CORES];
-  kd_tb_op_t        ops             [    $];
-  int unsigned      core;
-  int unsigned      checked;
+  kd_tb_random       random;
+  kd_tb_pool_stream  pools           [CORES];
+  line_addr_t        lines           [    $];
+  byte_mask_t        host_masks      [    $];
+  line_data_t        host_data       [    $];
+  line_data_t        seen;
+  line_data_t        expected;
+  int unsigned       acquires_before;
+  int unsigned       waited;
+  int                started;
+  longint            loads_before;
+  kd_tb_keyed_stream records         [CORES];
+  kd_tb_op_t         ops             [    $];
+  int unsigned       core;
+  int unsigned       checked;
 
   if (rounds <= EpochSpan) begin
     env.fail($sformatf("epoch_wrap_lag needs more than %0d rounds", EpochSpan));
@@ -1666,9 +1667,9 @@ task automatic test_acq_burst(int unsigned rounds);
           longint'(rounds * (SLICES + CORES * SLICES)));
 endtask
 
-// Core 0 stamps every slice and acquires, round after round, while the other
-// cores load resident lines. Acquires that the wrap guard holds back must
-// not stop the other cores.
+// The first cores stamp every slice and acquire, round after round, while
+// the other cores load resident lines. Acquires that the wrap guard holds
+// back must not stop the other cores.
 task automatic test_acq_parked_stream(int unsigned wanted);
   kd_tb_random      random;
   kd_tb_pool_stream pools  [CORES];
