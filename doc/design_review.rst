@@ -194,7 +194,8 @@ each.
      - The delayed advance is an op of its own that advances at P3 exactly as
        an acquire does, so no other op takes a credit at P3 in its cycle, and
        it advances only when no victim is in flight.
-     - ``l2slice_delayed_advance_victim``
+     - ``l2slice_delayed_advance_victim``, ``top_acq_guard_victims`` (listed as
+       failing, because its traffic no longer closes the guard)
    * - 20
      - An acquire is parked while other cores stream evicting stores through
        the slice. A victim is always in flight, and the acquire is never
@@ -204,7 +205,8 @@ each.
        re-issued target takes a write-back credit and no maintenance op is
        taken, until the victims in flight have drained and the delayed
        advance has passed P3. The longest wait of an acquire is specified.
-     - ``l2slice_parked_acquire_stream``
+     - ``l2slice_parked_acquire_stream``, ``top_acq_parked_stream``,
+       ``top_acq_evict_stream``
    * - 21
      - A fill reads its MSHR current bit as set at P4 in the cycle in which an
        acquire without an advance clears it. The fill installs data from
@@ -216,7 +218,8 @@ each.
        earlier than the current bits read at P4 in its cycle, which read as
        clear. The stage ordering is specified, and the models read E and the
        current bit in P4 as the RTL does.
-     - ``l2slice_noadvance_fill_sweep``, ``make model``
+     - ``l2slice_noadvance_fill_sweep``, ``top_acq_noadvance_sweep``,
+       ``make model``
 
 2 Budgets Checked
 =================

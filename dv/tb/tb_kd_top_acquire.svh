@@ -227,7 +227,9 @@ function automatic bit core_quiet(int unsigned core);
 endfunction
 
 task automatic settle_core(int unsigned core);
-  while (!core_quiet(core)) begin
+  while (!core_quiet(
+      core
+  )) begin
     @(negedge clk_i);
   end
 endtask
@@ -563,10 +565,15 @@ task automatic test_epoch_wrap_lag(int unsigned rounds);
       system_load(0, lines[round], seen);
       if (round >= EpochSpan) begin
         system_load(0, lines[round-EpochSpan], seen);
-        expected = merged(kd_ref_memory::pattern(lines[round-EpochSpan]),
-                          host_masks[round-EpochSpan], host_data[round-EpochSpan]);
-        expect_line($sformatf("system load after acquire %0d", round), lines[round-EpochSpan],
-                    seen, expected);
+        expected = merged(
+            kd_ref_memory::pattern(
+                lines[round-EpochSpan]
+            ),
+            host_masks[round-EpochSpan],
+            host_data[round-EpochSpan]
+        );
+        expect_line($sformatf("system load after acquire %0d", round), lines[round-EpochSpan], seen,
+                    expected);
       end
       if (round + 1 >= EpochSpan) begin
         host_write(lines[round+1-EpochSpan], host_masks[round+1-EpochSpan],
@@ -588,8 +595,13 @@ task automatic test_epoch_wrap_lag(int unsigned rounds);
       settle_core(core);
       if (round >= WrapCores && round - WrapCores >= EpochSpan) begin
         checked = round - WrapCores;
-        expected = merged(kd_ref_memory::pattern(lines[checked-EpochSpan]),
-                          host_masks[checked-EpochSpan], host_data[checked-EpochSpan]);
+        expected = merged(
+            kd_ref_memory::pattern(
+                lines[checked-EpochSpan]
+            ),
+            host_masks[checked-EpochSpan],
+            host_data[checked-EpochSpan]
+        );
         expect_line($sformatf("system load after acquire %0d", checked), lines[checked-EpochSpan],
                     records[core].answer(lines[checked-EpochSpan], SCOPE_SYS), expected);
       end
@@ -597,8 +609,7 @@ task automatic test_epoch_wrap_lag(int unsigned rounds);
         continue;
       end
       if (round >= EpochSpan) begin
-        host_write(lines[round-EpochSpan], host_masks[round-EpochSpan],
-                   host_data[round-EpochSpan]);
+        host_write(lines[round-EpochSpan], host_masks[round-EpochSpan], host_data[round-EpochSpan]);
       end
       ops.delete();
       ops.push_back(fence_op(FENCE_ACQ, SCOPE_SYS));
@@ -1342,8 +1353,8 @@ endclass
 class kd_tb_evictor_stream extends kd_tb_stream;
 
   kd_tb_random     random;
-  int unsigned     slices [$];
-  int unsigned     sets   [$];
+  int unsigned     slices  [$];
+  int unsigned     sets    [$];
   longint unsigned tag;
   int unsigned     count;
   int              start;
@@ -1372,8 +1383,14 @@ class kd_tb_evictor_stream extends kd_tb_stream;
       return 1'b0;
     end
     position = count % sets.size();
-    op = store_op(line_in_set(slices[position], sets[position], tag + count), SCOPE_DEV, '1,
-                  random.line_data());
+    op = store_op(
+        line_in_set(
+            slices[position], sets[position], tag + count
+        ),
+        SCOPE_DEV,
+        '1,
+        random.line_data()
+    );
     count++;
     next_at = env.cycle + int'(gap);
     return 1'b1;
@@ -1397,14 +1414,14 @@ typedef struct {
   longint      fills;
 } kd_tb_acquire_t;
 
-kd_tb_acquire_t acquire_log           [$];
-longint         acquire_core_responses[CORES];
+kd_tb_acquire_t acquire_log           [     $];
+longint         acquire_core_responses[ CORES];
 longint         acquire_fills         [SLICES];
-longint         acquire_others_at     [CORES] [req_id_t];
-int             acquire_accepted_at   [CORES] [req_id_t];
-longint         acquire_fills_at      [CORES] [req_id_t] [SLICES];
-int             acquire_quiet_since   [CORES];
-int             acquire_quiet_longest [CORES];
+longint         acquire_others_at     [ CORES] [req_id_t];
+int             acquire_accepted_at   [ CORES] [req_id_t];
+longint         acquire_fills_at      [ CORES] [req_id_t] [SLICES];
+int             acquire_quiet_since   [ CORES];
+int             acquire_quiet_longest [ CORES];
 
 function automatic longint responses_except(int unsigned core);
   longint total;
@@ -1419,7 +1436,7 @@ endfunction
 
 always @(posedge clk_i or negedge rst_ni) begin
   kd_tb_acquire_t entry;
-  bit             answered [CORES];
+  bit             answered[CORES];
   if (!rst_ni) begin
     foreach (acquire_others_at[core]) begin
       acquire_others_at[core].delete();
@@ -1450,7 +1467,9 @@ always @(posedge clk_i or negedge rst_ni) begin
         end
       end
       if (core_rsp_valid[core] && core_rsp[core].kind == RSP_FENCE
-          && acquire_others_at[core].exists(core_rsp[core].id)) begin
+          && acquire_others_at[core].exists(
+              core_rsp[core].id
+          )) begin
         entry.core     = core;
         entry.accepted = acquire_accepted_at[core][core_rsp[core].id];
         entry.latency  = env.cycle - entry.accepted;
@@ -1543,7 +1562,7 @@ endtask
 // through P3, which sets the stamp flag, so the next acquire must advance.
 task automatic stamp_slices(int unsigned core, int unsigned number);
   kd_tb_record_stream record;
-  kd_tb_op_t          ops   [$];
+  kd_tb_op_t          ops    [$];
   for (int unsigned slice = 0; slice < SLICES; slice++) begin
     ops.push_back(load_op(acquire_line(number * SLICES + slice), SCOPE_SYS));
   end
@@ -1566,15 +1585,15 @@ endfunction
 // last, so each slice must advance exactly once.
 task automatic test_acq_burst(int unsigned rounds);
   kd_tb_random       random;
-  kd_tb_list_stream  kernels   [CORES];
+  kd_tb_list_stream  kernels   [ CORES];
   kd_tb_keyed_stream keyed;
-  line_addr_t        pool      [$];
-  line_addr_t        stamped   [$];
-  byte_mask_t        host_masks[$];
-  line_data_t        host_data [$];
-  kd_tb_op_t         ops       [CORES] [$];
-  longint unsigned   opening    [SLICES];
-  longint unsigned   closing     [SLICES];
+  line_addr_t        pool      [     $];
+  line_addr_t        stamped   [     $];
+  byte_mask_t        host_masks[     $];
+  line_data_t        host_data [     $];
+  kd_tb_op_t         ops       [ CORES] [$];
+  longint unsigned   opening   [SLICES];
+  longint unsigned   closing   [SLICES];
   int unsigned       answered;
   int                boundary;
   int                waited;
@@ -1624,8 +1643,9 @@ task automatic test_acq_burst(int unsigned rounds);
     while (acquire_log.size() < answered + CORES) begin
       @(negedge clk_i);
       if (++waited > 20000) begin
-        env.fail($sformatf("%0d of %0d acquires of the burst answered", acquire_log.size() - answered,
-                           CORES));
+        env.fail($sformatf(
+                 "%0d of %0d acquires of the burst answered", acquire_log.size() - answered, CORES
+                 ));
       end
     end
     repeat (100) @(negedge clk_i);
@@ -1650,10 +1670,10 @@ task automatic test_acq_burst(int unsigned rounds);
       run_keyed(core, ops[core], keyed);
       ops[core].delete();
       foreach (stamped[position]) begin
-        expect_line($sformatf("core %0d system load after burst %0d", core, round),
-                    stamped[position], keyed.answer(stamped[position], SCOPE_SYS), merged(
-                    kd_ref_memory::pattern(stamped[position]), host_masks[position],
-                    host_data[position]));
+        expect_line(
+            $sformatf("core %0d system load after burst %0d", core, round), stamped[position],
+            keyed.answer(stamped[position], SCOPE_SYS), merged(
+            kd_ref_memory::pattern(stamped[position]), host_masks[position], host_data[position]));
       end
     end
   end
@@ -1672,7 +1692,7 @@ endtask
 // back must not stop the other cores.
 task automatic test_acq_parked_stream(int unsigned wanted);
   kd_tb_random      random;
-  kd_tb_pool_stream pools  [CORES];
+  kd_tb_pool_stream pools          [CORES];
   kd_tb_acquire_t   entry;
   int unsigned      parked;
   int unsigned      rounds;
@@ -1683,19 +1703,19 @@ task automatic test_acq_parked_stream(int unsigned wanted);
   longint           baseline_start;
   real              baseline;
   real              floor;
-  kd_tb_stream      streams[CORES];
+  kd_tb_stream      streams        [CORES];
   int unsigned      acquirers;
   int unsigned      logged;
 
   if (CORES < 2) begin
     env.fail("acq_parked_stream needs two cores");
   end
-  random  = random_for(51);
-  parked  = 0;
-  rounds  = 0;
-  lowest  = 1.0e9;
-  longest = 0;
-  widest  = 0;
+  random    = random_for(51);
+  parked    = 0;
+  rounds    = 0;
+  lowest    = 1.0e9;
+  longest   = 0;
+  widest    = 0;
   // The first cores stamp every slice and acquire in turn, each with its
   // stamping loads issued back to back, so that advances come faster than
   // a pressed scrub pass ends. The remaining cores give the pressure.
@@ -1710,8 +1730,8 @@ task automatic test_acq_parked_stream(int unsigned wanted);
     streams[core] = new();
     for (int unsigned round = 0; round < ParkRoundLimit; round++) begin
       for (int unsigned slice = 0; slice < SLICES; slice++) begin
-        streams[core].queue.push_back(load_op(
-            acquire_line((5200 + round * acquirers + core) * SLICES + slice), SCOPE_SYS));
+        streams[core].queue.push_back(
+            load_op(acquire_line((5200 + round * acquirers + core) * SLICES + slice), SCOPE_SYS));
       end
       streams[core].queue.push_back(fence_op(FENCE_ACQ, SCOPE_SYS));
     end
@@ -1734,29 +1754,41 @@ task automatic test_acq_parked_stream(int unsigned wanted);
     if (entry.latency > int'(ParkedLatency)) begin
       parked++;
       rate = real'(entry.others) / real'(entry.latency);
-      $display("[%0d] acquire held %0d cycles in round %0d: other cores completed %0d (%0.2f per cycle), longest gap %0d cycles, %0d fills",
-               env.cycle, entry.latency, rounds, entry.others, rate, entry.gap, entry.fills);
+      $display(
+          "[%0d] acquire held %0d cycles in round %0d: other cores completed %0d (%0.2f per cycle), longest gap %0d cycles, %0d fills",
+          env.cycle, entry.latency, rounds, entry.others, rate, entry.gap, entry.fills);
       lowest  = (rate < lowest) ? rate : lowest;
       longest = (entry.latency > longest) ? entry.latency : longest;
       widest  = (entry.gap > widest) ? entry.gap : widest;
       // Every other slot gives the pool loads at least about half their rate
-      floor = ParkedShare * baseline * real'(entry.latency);
+      floor   = ParkedShare * baseline * real'(entry.latency);
       if (real'(entry.others) < floor) begin
-        env.fail($sformatf("other cores completed %0d requests in %0d cycles of a held acquire, below %0.0f",
-                           entry.others, entry.latency, floor));
+        env.fail($sformatf(
+                 "other cores completed %0d requests in %0d cycles of a held acquire, below %0.0f",
+                 entry.others,
+                 entry.latency,
+                 floor
+                 ));
       end
       if (entry.gap > quiet_bound(entry)) begin
-        env.fail($sformatf("other cores saw no response for %0d cycles while an acquire was held, above %0d",
-                           entry.gap, quiet_bound(entry)));
+        env.fail($sformatf(
+                 "other cores saw no response for %0d cycles while an acquire was held, above %0d",
+                 entry.gap,
+                 quiet_bound(
+                     entry
+                 )
+                 ));
       end
       if (entry.latency > acquire_bound(entry)) begin
-        env.fail($sformatf("held acquire answered after %0d cycles, above %0d", entry.latency,
-                           acquire_bound(entry)));
+        env.fail(
+            $sformatf(
+            "held acquire answered after %0d cycles, above %0d", entry.latency, acquire_bound(entry)
+            ));
       end
     end
     if (rounds >= ParkRoundLimit && parked < wanted) begin
-      env.fail($sformatf("only %0d of %0d acquires held by the guard in %0d rounds", parked, wanted,
-                         rounds));
+      env.fail($sformatf(
+               "only %0d of %0d acquires held by the guard in %0d rounds", parked, wanted, rounds));
     end
   end
   for (int unsigned core = 0; core < acquirers; core++) begin
@@ -1766,8 +1798,9 @@ task automatic test_acq_parked_stream(int unsigned wanted);
     settle_core(core);
   end
   stop_pressure(acquirers, pools);
-  $display("held acquires: %0d in %0d rounds, longest %0d cycles, lowest rate of the other cores %0.2f per cycle, longest gap %0d cycles",
-           parked, rounds, longest, lowest, widest);
+  $display(
+      "held acquires: %0d in %0d rounds, longest %0d cycles, lowest rate of the other cores %0.2f per cycle, longest gap %0d cycles",
+      parked, rounds, longest, lowest, widest);
 endtask
 
 // Core 0 stamps and acquires until an acquire stays open past the parked
@@ -1783,7 +1816,7 @@ task automatic park_an_acquire(int unsigned number);
     stream.queue.push_back(fence_op(FENCE_ACQ, SCOPE_SYS));
   end
   env.streams[0] = stream;
-  waited = 0;
+  waited         = 0;
   while (oldest_open_acquire() <= int'(ParkedLatency)) begin
     @(negedge clk_i);
     if (core_quiet(0)) begin
@@ -1815,7 +1848,9 @@ task automatic guard2_stamped_acquires(int unsigned first_core, int unsigned num
   held = 1'b0;
   for (int unsigned round = 0; round < rounds && !held; round++) begin
     core = first_core + round % 2;
-    while (!core_quiet(core) && !held) begin
+    while (!core_quiet(
+        core
+    ) && !held) begin
       @(negedge clk_i);
       held = limit > 0 && oldest_open_acquire() > limit;
     end
@@ -1830,15 +1865,20 @@ task automatic guard2_stamped_acquires(int unsigned first_core, int unsigned num
     stream.queue.push_back(fence_op(FENCE_ACQ, SCOPE_SYS));
     env.streams[core] = stream;
 
-    while (!(acquire_started[core].num() != 0 && env.outstanding[core] == 1) && !core_quiet(core)
-           && !held) begin
+    while (!(acquire_started[core].num() != 0 && env.outstanding[core] == 1) && !core_quiet(
+        core
+    ) && !held) begin
       @(negedge clk_i);
       held = limit > 0 && oldest_open_acquire() > limit;
     end
   end
 
   // Every round made, or the held acquire reached
-  while (!held && !(core_quiet(first_core) && core_quiet(first_core + 1))) begin
+  while (!held && !(core_quiet(
+      first_core
+  ) && core_quiet(
+      first_core + 1
+  ))) begin
     @(negedge clk_i);
     held = limit > 0 && oldest_open_acquire() > limit;
   end
@@ -1849,9 +1889,9 @@ endtask
 // of ready after reset.
 task automatic test_acq_reset_parked(int unsigned rounds);
   kd_tb_random      random;
-  kd_tb_pool_stream pools  [CORES];
-  line_addr_t       lines  [$];
-  longint unsigned  counts [SLICES];
+  kd_tb_pool_stream pools         [ CORES];
+  line_addr_t       lines         [     $];
+  longint unsigned  counts        [SLICES];
   int unsigned      open_at_reset;
   int unsigned      pressure_core;
   bit               held;
@@ -1872,8 +1912,8 @@ task automatic test_acq_reset_parked(int unsigned rounds);
     open_at_reset = 0;
     for (int unsigned attempt = 0; attempt < 4 && open_at_reset == 0; attempt++) begin
       memory_latency(Guard2Latency);
-      guard2_stamped_acquires(0, 5500 + round * 1000 + attempt * 250, ParkRoundLimit,
-                              ParkedLatency, held);
+      guard2_stamped_acquires(0, 5500 + round * 1000 + attempt * 250, ParkRoundLimit, ParkedLatency,
+                              held);
       memory_latency(NormalLatency);
       if (!held) begin
         env.fail($sformatf("no acquire held by the guard in %0d rounds", ParkRoundLimit));
@@ -1884,13 +1924,8 @@ task automatic test_acq_reset_parked(int unsigned rounds);
       repeat (8 + random.below(ParkedLatency / 4)) @(negedge clk_i);
       open_at_reset = acquires_open();
       if (open_at_reset == 0) begin
-        do begin
-          @(negedge clk_i);
-        end while (!(core_quiet(
-            0
-        ) && core_quiet(
-            1
-        )));
+        do begin @(negedge clk_i);
+            end while (!(core_quiet(0) && core_quiet(1)));
       end
     end
     $display("[%0d] reset with %0d system acquires open, the oldest for %0d cycles", env.cycle,
@@ -1910,8 +1945,12 @@ task automatic test_acq_reset_parked(int unsigned rounds);
       $display("[%0d] slice %0d advanced %0d times since the reset", env.cycle, slice,
                counts[slice]);
       if (counts[slice] > CORES) begin
-        env.fail($sformatf("slice %0d counts %0d advances after %0d acquires since reset", slice,
-                           counts[slice], CORES));
+        env.fail($sformatf(
+                 "slice %0d counts %0d advances after %0d acquires since reset",
+                 slice,
+                 counts[slice],
+                 CORES
+                 ));
       end
     end
     epoch_rounds(EpochSpan + 2, 5400 + round * 100 + 50);
@@ -1925,15 +1964,15 @@ endtask
 // advance must answer them all together.
 task automatic test_acq_parked_share(int unsigned wanted);
   kd_tb_random       random;
-  kd_tb_pool_stream  pools     [CORES];
+  kd_tb_pool_stream  pools         [ CORES];
   kd_tb_keyed_stream keyed;
   kd_tb_acquire_t    entry;
   line_addr_t        line;
   line_data_t        seen;
   byte_mask_t        host_mask;
   line_data_t        host_data;
-  longint unsigned   opening   [SLICES];
-  longint unsigned   closing   [SLICES];
+  longint unsigned   opening       [SLICES];
+  longint unsigned   closing       [SLICES];
   int unsigned       answered;
   int                waited;
   int                first_answer;
@@ -1976,8 +2015,9 @@ task automatic test_acq_parked_share(int unsigned wanted);
     while (acquire_log.size() < answered + 4) begin
       @(negedge clk_i);
       if (++waited > 4 * int'(L2_SETS + AcquirePathMargin)) begin
-        env.fail($sformatf("%0d of 4 acquires answered after %0d cycles",
-                           acquire_log.size() - answered, waited));
+        env.fail(
+            $sformatf(
+            "%0d of 4 acquires answered after %0d cycles", acquire_log.size() - answered, waited));
       end
     end
     rounds++;
@@ -1986,7 +2026,7 @@ task automatic test_acq_parked_share(int unsigned wanted);
     last_answer  = 0;
     held_latency = 1 << 30;
     for (int unsigned position = answered; position < acquire_log.size(); position++) begin
-      entry        = acquire_log[position];
+      entry = acquire_log[position];
       first_answer = (entry.accepted + entry.latency < first_answer) ?
           entry.accepted + entry.latency : first_answer;
       last_answer  = (entry.accepted + entry.latency > last_answer) ?
@@ -1995,17 +2035,20 @@ task automatic test_acq_parked_share(int unsigned wanted);
     end
     if (held_latency > int'(ParkedLatency)) begin
       held++;
-      $display("[%0d] round %0d: four acquires held at least %0d cycles, answered within %0d cycles of each other",
-               env.cycle, rounds, held_latency, last_answer - first_answer);
+      $display(
+          "[%0d] round %0d: four acquires held at least %0d cycles, answered within %0d cycles of each other",
+          env.cycle, rounds, held_latency, last_answer - first_answer);
       if (last_answer - first_answer > int'(CORES) + 16) begin
-        env.fail($sformatf("held acquires answered over %0d cycles, not by one advance",
-                           last_answer - first_answer));
+        env.fail(
+            $sformatf(
+            "held acquires answered over %0d cycles, not by one advance", last_answer - first_answer
+            ));
       end
       for (int unsigned core = 0; core < 4; core++) begin
         run_keyed(core, '{load_op(line, SCOPE_SYS)}, keyed);
         expect_line($sformatf("core %0d system load after round %0d", core, rounds), line,
-                    keyed.answer(line, SCOPE_SYS), merged(kd_ref_memory::pattern(line),
-                                                          host_mask, host_data));
+                    keyed.answer(line, SCOPE_SYS), merged(
+                    kd_ref_memory::pattern(line), host_mask, host_data));
       end
     end
   end
@@ -2029,12 +2072,13 @@ function automatic void start_evictors(int unsigned first_core, int unsigned las
                                        ref kd_tb_evictor_stream evictors[CORES]);
   bit listed[int unsigned];
   for (int unsigned core = first_core; core <= last_core; core++) begin
-    evictors[core] = new(random_for(5600 + core), EvictorTagBase + 64'(core) * 64'h1_0000, start,
-                         gap);
+    evictors[core] =
+        new(random_for(5600 + core), EvictorTagBase + 64'(core) * 64'h1_0000, start, gap);
     listed.delete();
     foreach (lines[position]) begin
-      if (!listed.exists(slice_of_line(lines[position]) * L2_SETS + set_of_line(lines[position])))
-          begin
+      if (!listed.exists(
+              slice_of_line(lines[position]) * L2_SETS + set_of_line(lines[position])
+          )) begin
         listed[slice_of_line(lines[position])*L2_SETS+set_of_line(lines[position])] = 1'b1;
         evictors[core].add_set(slice_of_line(lines[position]), set_of_line(lines[position]));
       end
@@ -2056,22 +2100,22 @@ endtask
 // across the advance would be forwarded to the system loads that follow.
 task automatic test_acq_guard_victims(int unsigned wanted);
   kd_tb_random         random;
-  kd_tb_pool_stream    pools     [CORES];
-  kd_tb_evictor_stream evictors  [CORES];
+  kd_tb_pool_stream    pools     [ CORES];
+  kd_tb_evictor_stream evictors  [ CORES];
   kd_tb_keyed_stream   keyed;
-  kd_tb_record_stream  preparers [4];
+  kd_tb_record_stream  preparers [     4];
   kd_tb_acquire_t      entry;
-  line_addr_t          lines     [$];
-  line_data_t          gpu_data  [$];
-  line_data_t          host_data [$];
-  kd_tb_op_t           ops       [$];
+  line_addr_t          lines     [     $];
+  line_data_t          gpu_data  [     $];
+  line_data_t          host_data [     $];
+  kd_tb_op_t           ops       [     $];
   longint unsigned     counts    [SLICES];
   byte_mask_t          host_mask;
   bit                  held;
   int unsigned         parked;
   int unsigned         rounds;
   int unsigned         near;
-  int unsigned         gaps      [4] = '{0, 2, 6, 12};
+  int unsigned         gaps      [     4] = '{0, 2, 6, 12};
 
   if (CORES < 8) begin
     env.fail("acq_guard_victims needs eight cores");
@@ -2105,7 +2149,8 @@ task automatic test_acq_guard_victims(int unsigned wanted);
     ops.delete();
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       for (int unsigned way = 0; way < 2 * L2_WAYS; way++) begin
-        lines.push_back(line_in_set(slice, 40 + rounds * 2 + way % 2, 64'h6_2000 + 64'(rounds * 64 + way)));
+        lines.push_back(line_in_set(
+                        slice, 40 + rounds * 2 + way % 2, 64'h6_2000 + 64'(rounds * 64 + way)));
       end
     end
     // Cores 0 to 3 share the lines, each loading its own before storing
@@ -2154,18 +2199,21 @@ task automatic test_acq_guard_victims(int unsigned wanted);
     rounds++;
     near = 0;
     foreach (lines[position]) begin
-      near += acquire_aw_cycle.exists(lines[position])
-          && acquire_aw_cycle[lines[position]] > entry.accepted + entry.latency - 80
-          && acquire_aw_cycle[lines[position]] <= entry.accepted + entry.latency;
+      near += acquire_aw_cycle.exists(lines[position]) &&
+          acquire_aw_cycle[lines[position]] > entry.accepted + entry.latency - 80 &&
+          acquire_aw_cycle[lines[position]] <= entry.accepted + entry.latency;
     end
-    $display("[%0d] round %0d: acquire answered after %0d cycles, evictor gap %0d, %0s, %0d stores, %0d prepared lines written in the last 80 cycles",
-             env.cycle, rounds, entry.latency, gaps[(rounds-1)%4],
-             ((rounds - 1) % 2 == 1) ? "release drain" : "no release",
-             evictors[1].count + evictors[2].count + evictors[3].count, near);
+    $display(
+        "[%0d] round %0d: acquire answered after %0d cycles, evictor gap %0d, %0s, %0d stores, %0d prepared lines written in the last 80 cycles",
+        env.cycle, rounds, entry.latency, gaps[(rounds-1)%4],
+        ((rounds - 1) % 2 == 1) ? "release drain" : "no release",
+        evictors[1].count + evictors[2].count + evictors[3].count, near);
     parked += entry.latency > int'(ParkedLatency);
     if (entry.latency > acquire_bound(entry)) begin
-      env.fail($sformatf("held acquire answered after %0d cycles, above %0d", entry.latency,
-                         acquire_bound(entry)));
+      env.fail(
+          $sformatf(
+          "held acquire answered after %0d cycles, above %0d", entry.latency, acquire_bound(entry)
+          ));
     end
 
     // The acquiring core reads every line back at system scope
@@ -2177,8 +2225,12 @@ task automatic test_acq_guard_victims(int unsigned wanted);
     foreach (lines[position]) begin
       expect_line($sformatf("system load after the held acquire, round %0d", rounds),
                   lines[position], keyed.answer(lines[position], SCOPE_SYS), merged(
-                  merged(kd_ref_memory::pattern(lines[position]), byte_mask_t'(1),
-                         gpu_data[position]), host_mask, host_data[position]));
+                  merged(
+                      kd_ref_memory::pattern(lines[position]), byte_mask_t'(1), gpu_data[position]
+                  ),
+                  host_mask,
+                  host_data[position]
+                  ));
     end
     stop_pressure(4, pools);
     settle();
@@ -2190,10 +2242,10 @@ endtask
 // stream evicting stores and core 0 acquires once more, so the acquire
 // waits on the guard and then on the write-back hold under the stores.
 task automatic evict_guard_rounds(int unsigned rounds, output int unsigned held);
-  kd_tb_pool_stream    pools    [CORES];
-  kd_tb_evictor_stream evictors [CORES];
+  kd_tb_pool_stream    pools   [CORES];
+  kd_tb_evictor_stream evictors[CORES];
   kd_tb_acquire_t      entry;
-  line_addr_t          targets  [$];
+  line_addr_t          targets [    $];
   bit                  stamped;
 
   held = 0;
@@ -2217,12 +2269,18 @@ task automatic evict_guard_rounds(int unsigned rounds, output int unsigned held)
     memory_latency(NormalLatency);
     entry = last_acquire_of(0);
     held += entry.latency > int'(ParkedLatency);
-    $display("[%0d] round %0d: acquire under evicting stores answered after %0d cycles (bound %0d), %0d stores",
-             env.cycle, round, entry.latency, acquire_bound(entry),
-             evictors[1].count + evictors[2].count + evictors[3].count);
+    $display(
+        "[%0d] round %0d: acquire under evicting stores answered after %0d cycles (bound %0d), %0d stores",
+        env.cycle, round, entry.latency, acquire_bound(entry),
+        evictors[1].count + evictors[2].count + evictors[3].count);
     if (entry.latency > acquire_bound(entry)) begin
-      env.fail($sformatf("acquire answered after %0d cycles with the guard closed under evicting stores, above %0d",
-                         entry.latency, acquire_bound(entry)));
+      env.fail($sformatf(
+               "acquire answered after %0d cycles with the guard closed under evicting stores, above %0d",
+               entry.latency,
+               acquire_bound(
+                   entry
+               )
+               ));
     end
     stop_evictors(1, 3, evictors);
     stop_pressure(4, pools);
@@ -2235,10 +2293,10 @@ endtask
 // the guard closes and some acquires wait on it under the stores.
 task automatic test_acq_evict_stream(int unsigned count, bit pressure);
   kd_tb_random         random;
-  kd_tb_evictor_stream evictors [CORES];
-  kd_tb_pool_stream    pools    [CORES];
+  kd_tb_evictor_stream evictors[CORES];
+  kd_tb_pool_stream    pools   [CORES];
   kd_tb_acquire_t      entry;
-  line_addr_t          targets  [$];
+  line_addr_t          targets [    $];
   int                  longest;
   longint              total;
   int unsigned         evicted;
@@ -2272,16 +2330,23 @@ task automatic test_acq_evict_stream(int unsigned count, bit pressure);
     longest = (entry.latency > longest) ? entry.latency : longest;
     held += entry.latency > int'(ParkedLatency);
     if (entry.latency > acquire_bound(entry)) begin
-      env.fail($sformatf("acquire %0d answered after %0d cycles under evicting stores, above %0d",
-                         round, entry.latency, acquire_bound(entry)));
+      env.fail($sformatf(
+               "acquire %0d answered after %0d cycles under evicting stores, above %0d",
+               round,
+               entry.latency,
+               acquire_bound(
+                   entry
+               )
+               ));
     end
   end
   evicted = evictors[1].count + evictors[2].count + evictors[3].count;
   stop_evictors(1, 3, evictors);
   settle();
-  $display("acquires under evicting stores: %0d, average %0.1f cycles, longest %0d (bound %0d without fills), %0d held on the guard, %0d stores",
-           count, real'(total) / real'(count), longest, 2 * int'(L2_SETS) + 11 + int'(CORES)
-           + int'(AcquirePathMargin), held, evicted);
+  $display(
+      "acquires under evicting stores: %0d, average %0.1f cycles, longest %0d (bound %0d without fills), %0d held on the guard, %0d stores",
+      count, real'(total) / real'(count), longest,
+      2 * int'(L2_SETS) + 11 + int'(CORES) + int'(AcquirePathMargin), held, evicted);
   require("evicting stores", longint'(evicted), longint'(count * 20));
 endtask
 
@@ -2319,8 +2384,8 @@ task automatic test_acq_noadvance_sweep(int unsigned span);
   line_data_t        expected;
   byte_mask_t        host_mask;
   line_data_t        host_data;
-  longint unsigned   opening    [SLICES];
-  longint unsigned   closing     [SLICES];
+  longint unsigned   opening      [SLICES];
+  longint unsigned   closing      [SLICES];
   int                fill_delay;
   int                start;
   int                offset;
@@ -2344,8 +2409,8 @@ task automatic test_acq_noadvance_sweep(int unsigned span);
   steps        = 0;
 
   // Load acceptance to first read beat on an idle block
-  line   = acquire_line(number++);
-  loader = new();
+  line         = acquire_line(number++);
+  loader       = new();
   loader.add(load_op(line, SCOPE_SYS), env.cycle + 2);
   env.streams[0] = loader;
   settle();
@@ -2392,8 +2457,9 @@ task automatic test_acq_noadvance_sweep(int unsigned span);
     system_load(1, line, seen);
     expect_line($sformatf("system load after the acquire at step %0d", step), line, seen, expected);
   end
-  $display("no-advance acquires at %0d steps up to step %0d, advancing acquires at %0d steps from step %0d",
-           without, last_without, with_advance, first_with);
+  $display(
+      "no-advance acquires at %0d steps up to step %0d, advancing acquires at %0d steps from step %0d",
+      without, last_without, with_advance, first_with);
   require("steps with a no-advance acquire", longint'(without), longint'(span / 2));
   require("steps with an advancing acquire", longint'(with_advance), longint'(span / 4));
   require("directed checks", longint'(directed_checks), longint'(steps));

@@ -127,7 +127,7 @@ The following figures were measured on the full build.
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the mix tests, 134 to 399 per run under the backpressure and errors of `top_allops_*` | `make test` |
 | RTL lines and branches hit, all builds merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
 | Cover points of the test plan hit | every one | 123 of 123 | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most 2 waived | MUTANTS_RESULT | `make mutants` |
+| Mutants killed or proved equivalent | every one, at most 2 waived | 38 killed and 5 proved equivalent of 43 standing rows, none waived | `make mutants` |
 
 The system acquire latency runs from the fence's acceptance to its response,
 so it includes the wait for the core's own earlier loads. The acquire tests
@@ -170,7 +170,10 @@ figures are from the routed design at the WC and BC corners.
 `make gates` found every control output known after reset in these three
 netlists, started from unknown state in Icarus.
 
-A clean `.ci/run` CI_RESULT
+A `make ci` on the shared eight-core machine, with other jobs running and an
+empty compiler cache, took 32 minutes of wall time and 94 minutes of CPU time
+(lint, elab, mutants, test and coverage, with formal beside them). It was
+measured before the last changes to the tests.
 
 ## Known issues
 
@@ -215,7 +218,11 @@ Proofs short of the case they must cover:
 
 Tests that fail or no longer reach their case:
 
-- KNOWN_FAILURES
+- `top_acq_guard_victims` and `top_acq_evict_stream_guard` (review rows 19
+  and 20 at the top level) need the wrap guard to close. Since the scrubber
+  is pressed when it falls behind, their acquire streams no longer close it,
+  so the acquire is answered at once. The slice tests of both rows pass.
+- `formal_allops_levanter` fails on the error-log latency listed below.
 
 Weaknesses found and not yet covered:
 
