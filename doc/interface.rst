@@ -299,15 +299,13 @@ the failed bytes (section 10).
 A system acquire that waits at a slice does not stop the requests of other
 cores there, which keep at least every other slot of the slice's lookup
 pipeline. Several acquires that wait at one slice are served by one epoch
-advance. In the full
-build a slice makes the advance that serves an acquire at most 1,035 cycles
-(520 when no other request waits at the slice) after the acquire has passed
-the last stage of its lookup pipeline at which requests are replayed, plus
-one cycle for each fill, re-issued target,
-far-atomic result and maintenance operation taken in that time and each
-cycle in which its data stage stalls (Kaduna-L2 Specification, section
-5.9.3). The answer follows within ``CORES`` cycles unless the slice's
-response queue is held.
+advance. In the full build a slice makes the advance that serves an acquire at
+most 1,035 cycles (520 when no other request waits at the slice) after the
+acquire has passed the last stage of its lookup pipeline at which requests are
+replayed, plus one cycle for each fill, re-issued target, far-atomic result and
+maintenance operation taken in that time and each cycle in which its data stage
+stalls (Kaduna-L2 Specification, section 5.9.3). The answer follows within
+``CORES`` cycles unless the slice's response queue is held.
 
 6 Memory Model
 ==============

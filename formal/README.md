@@ -292,15 +292,22 @@ which was only linted there.
 
 ## 8 Mutant Equivalence
 
-Two mutants of `dv/mutants.tsv` survive every test because they cannot
+Five mutants of `dv/mutants.tsv` survive every test because they cannot
 change any output. `formal/run_equiv.sh` plants each in a copy, from its row
 of the table, and proves it equal to the original on the `KD_CFG_FORMAL`
-build. The following table lists the results.
+build with a miter of both copies on shared inputs. `make mutants` reruns
+these proofs in place of a simulation. The following table lists them.
 
-| Mutant | Unit       | Method                                                                 | Result |
-|--------|------------|------------------------------------------------------------------------|--------|
-| `m002` | `kd_l1d`   | Yosys `equiv_make` and `equiv_simple`, every matched net and register except the mutated `drain_rsp` | see `dv/mutants.tsv` |
-| `m008` | `kd_scope` | Miter of both copies on shared inputs, reset in the first cycle, outputs equal every cycle, abc pdr | proved, unbounded |
+| Mutant | Unit         | Method                                                                 | Result |
+|--------|--------------|------------------------------------------------------------------------|--------|
+| `m002` | `kd_l1d`     | Registers without a reset start at zero in both copies, and every register is merged with its twin by induction | proved |
+| `m008` | `kd_scope`   | Reset in the first cycle, outputs equal every cycle, abc pdr           | proved, unbounded |
+| `m037` | `kd_epoch`   | Reset in the first cycle, free inputs, abc pdr                         | proved, unbounded |
+| `m038` | `kd_epoch`   | Reset in the first cycle, free inputs, abc pdr                         | proved, unbounded |
+| `m040` | `kd_journal` | Reset in the first cycle, abc pdr                                      | proved, unbounded |
 
-The miter of `m008` fails with a counterexample at step 4 when `m009` is
-planted instead, so it can tell two designs apart.
+Each miter was checked against a mutant that a test kills: `m009` in the
+`kd_scope` miter, `m003` in the `kd_l1d` miter, `m039` in the `kd_journal`
+miter and `m034` in the `kd_epoch` miter. Every one of them fails. The `m002`
+proof holds for any equal start of the registers without a reset, which
+covers the random start of simulation.
