@@ -124,7 +124,7 @@ The following figures were measured on the full build.
 | Crossbar responses accepted per slice port, uniform saturated traffic | at least 0.92 | 0.994 to 0.996 | `make test` (`xbar_throughput`) |
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
-| Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the mix tests, 134 to 399 per run under the backpressure and errors of `*_allops_*` | `make test` |
+| Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the mix tests, 134 to 328 per run under the backpressure and errors of `*_allops_*` | `make test` |
 | RTL lines and branches hit, all builds merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
 | Cover points of the test plan hit | every one | 123 of 123 | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most 2 waived | 38 killed and 5 proved equivalent of 43 standing rows, none waived | `make mutants` |
