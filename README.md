@@ -246,8 +246,10 @@ Weaknesses found and not yet covered:
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
   specification does not bound.
-- Mutant runs point at formal-build tests, and after the system acquire
-  change only some rows were rerun before CI.
+- Every mutant runs against a formal-build test. The rows of m026, m027,
+  m034 and m036 were moved to their new lines after the last full mutant run
+  and have not been run on them. Their kills are from the same tests on the
+  same text before the lines moved.
 - `top_uc2_aligned` passes with little margin (90.3 % against 90 %). What
   still holds the ingress head in that test has not been analysed.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
