@@ -3,28 +3,34 @@
 # No stale fill looks fresh across epoch wraps
 # ============================================================================
 
+# The induction invariants of kd_epoch_fv.sv are compiled in for the task
+# induct only. The bounded tasks check the property alone.
 [tasks]
-bmc default
+induct default
+bmc
 abcbmc
 pdr
 
 [options]
+induct: mode prove
+induct: depth 2
 bmc: mode bmc
 bmc: depth 20
-pdr: mode prove
 abcbmc: mode bmc
 abcbmc: depth 60
-abcbmc: timeout 900
-bmc: timeout 290
-pdr: timeout 1800
+pdr: mode prove
 
 [engines]
+induct: smtbmc yices
 bmc: smtbmc yices
-pdr: abc pdr
 abcbmc: abc bmc3
+pdr: abc pdr
 
 [script]
-read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_epoch_fv kd_pkg.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_epoch_fv.sv
+induct: read_slang -DKD_FV_INDUCT -DFORMAL -DKD_CFG_FORMAL --top kd_epoch_fv kd_pkg.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_epoch_fv.sv
+bmc: read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_epoch_fv kd_pkg.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_epoch_fv.sv
+abcbmc: read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_epoch_fv kd_pkg.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_epoch_fv.sv
+pdr: read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_epoch_fv kd_pkg.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_epoch_fv.sv
 prep -top kd_epoch_fv
 flatten
 memory_map

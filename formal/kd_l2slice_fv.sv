@@ -17,7 +17,14 @@ module kd_l2slice_fv
   // Memory answers every write and read in the cycle after it is owed
   parameter bit          PROMPT        = 1'b0,
   // Claimed cycles from a release at the ingress to its acknowledgement
-  parameter int unsigned RELEASE_BOUND = 64
+  parameter int unsigned RELEASE_BOUND = 64,
+  // Narrow scenario of fixed timing (section 4 of the proof notes): 0 for
+  // free requests, 1 for a store then a release, 2 for a store then a walk
+  // command, 3 for a pair of requests at most PAIR_GAP cycles apart
+  parameter int unsigned SCENARIO      = 0,
+  parameter int unsigned PAIR_GAP      = 4,
+  // Step by which every trace of the scenario has finished
+  parameter int unsigned DONE_BY       = 127
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -266,6 +273,99 @@ module kd_l2slice_fv
   `KD_PROVE_ASSUME(ReqScope_M, req_scope_i != SCOPE_RSVD)
   `KD_PROVE_ASSUME(ReleaseOpen_M, !(req_valid && req.op == XOP_SYS_REL) || !rel_open_q[req.src])
   `KD_PROVE_ASSUME(ReleaseUnmarked_M, req_op_i != XOP_SYS_REL || (!req_mark_i && !req_mark2_i))
+
+  // --------------------------------------------------------------------------
+  // Narrow scenarios
+  // --------------------------------------------------------------------------
+
+  // Each request is sent in the first cycle it may be, so the scenario has a
+  // longest trace, and ScenarioDone_A shows that every trace has finished by
+  // DONE_BY. A bounded run deeper than DONE_BY then covers the scenario.
+  localparam int unsigned StepW = 7;
+
+  logic [StepW-1:0] step_q;
+  logic [StepW-1:0] gap_q;
+  logic             lead_sent_q;
+  logic             lead_acked_q;
+  logic             follow_sent_q;
+  logic             follow_done_q;
+  logic             lead_acked;
+  logic             walk_seen_q;
+  logic             follow_done;
+  logic             credit_free;
+
+  assign credit_free = (credits_q != '0);
+  assign lead_acked  = lead_acked_q || (rsp_valid && rsp_ready && rsp.kind == XRSP_ACK);
+
+  always_comb begin
+    unique case (SCENARIO)
+      1:       follow_done = rsp_valid && rsp_ready && rsp.kind == XRSP_FENCE;
+      2:       follow_done = follow_sent_q && walk_seen_q && !walk_busy;
+      3:       follow_done = follow_sent_q && rsp_valid && rsp_ready && rsp.tag[1];
+      default: follow_done = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q        <= '0;
+      gap_q         <= '0;
+      lead_sent_q   <= 1'b0;
+      lead_acked_q  <= 1'b0;
+      follow_sent_q <= 1'b0;
+      follow_done_q <= 1'b0;
+      walk_seen_q   <= 1'b0;
+    end else begin
+      if (step_q != '1) begin
+        step_q <= step_q + 1'b1;
+      end
+      if (lead_sent_q && !follow_sent_q && gap_q != '1) begin
+        gap_q <= gap_q + 1'b1;
+      end
+      lead_sent_q   <= lead_sent_q || req_valid;
+      lead_acked_q  <= lead_sent_q && lead_acked;
+      follow_sent_q <= follow_sent_q || (lead_sent_q && (req_valid || flush_req_i || inval_req_i));
+      follow_done_q <= follow_done_q || follow_done;
+      walk_seen_q   <= walk_seen_q || (follow_sent_q && walk_busy);
+    end
+  end
+
+  if (SCENARIO == 1 || SCENARIO == 2) begin : g_store_first
+    // The lead is a system store of the tracked byte, sent at the first free
+    // credit. The release or the walk command follows in the first cycle
+    // after its acknowledgement, with a credit for the release.
+    logic follow_now;
+
+    assign follow_now = lead_acked_q && !follow_sent_q;
+
+    `KD_PROVE_ASSUME(LeadStore_M,
+                     !(req_valid && !lead_sent_q) || (track_byte && req_scope_i == SCOPE_SYS))
+    if (SCENARIO == 1) begin : g_release
+      `KD_PROVE_ASSUME(
+          ScenarioSends_M,
+          req_valid_i == (credit_free && (!lead_sent_q || follow_now)))
+      `KD_PROVE_ASSUME(FollowRelease_M, !(req_valid && lead_sent_q) || req_op_i == XOP_SYS_REL)
+      `KD_PROVE_ASSUME(ScenarioNoWalk_M, !flush_req_i && !inval_req_i)
+    end else begin : g_walk
+      `KD_PROVE_ASSUME(ScenarioSends_M, req_valid_i == (credit_free && !lead_sent_q))
+      `KD_PROVE_ASSUME(ScenarioWalk_M, (flush_req_i || inval_req_i) == follow_now)
+    end
+  end else if (SCENARIO == 3) begin : g_pair
+    // The first of the pair goes at the first free credit and the second
+    // within PAIR_GAP cycles after it
+    `KD_PROVE_ASSUME(
+        ScenarioSends_M,
+        !req_valid_i || (credit_free && (!lead_sent_q ? req_mark_i : (req_mark2_i && !follow_sent_q))))
+    `KD_PROVE_ASSUME(LeadFirst_M, !(credit_free && !lead_sent_q) || req_valid_i)
+    `KD_PROVE_ASSUME(
+        SecondInGap_M,
+        !(lead_sent_q && !follow_sent_q && 32'(gap_q) >= PAIR_GAP - 1 && credit_free) || req_valid_i)
+    `KD_PROVE_ASSUME(ScenarioNoWalk_M, !flush_req_i && !inval_req_i)
+  end
+
+  if (SCENARIO != 0) begin : g_done
+    `KD_PROVE(ScenarioDone_A, 32'(step_q) < DONE_BY || follow_done_q)
+  end
 
   // --------------------------------------------------------------------------
   // Memory
@@ -580,6 +680,9 @@ module kd_l2slice_fv
   `KD_PROVE_ASSUME(MarkerOnTracked_M, !track_byte || ((req_byte_i == marker_i) == req_mark_i))
   `KD_PROVE_ASSUME(NoStoreAfterTracked_M, !(dirty_picked && track_byte))
   `KD_PROVE_ASSUME(NoSecondMark_M, !req_mark2_i)
+  if (SCENARIO == 1 || SCENARIO == 2) begin : g_lead_marked
+    `KD_PROVE_ASSUME(LeadMarked_M, !(req_valid && !lead_sent_q) || req_mark_i)
+  end
 
 
 `endif

@@ -51,11 +51,19 @@ PY
     continue
   fi
 
+  # A proof file with a task bmc runs that task, which leaves out the
+  # induction invariants, so that the fault is seen by the property itself
+  task=()
   if [ -n "${bmc_depth:-}" ]; then
-    sed -i -e 's/^mode prove$/mode bmc/' -e "s/^depth .*/depth $bmc_depth/" "$copy/formal/$proof.sby"
+    if grep -q '^bmc: depth ' "$copy/formal/$proof.sby"; then
+      sed -i -e "s/^bmc: depth .*/bmc: depth $bmc_depth/" "$copy/formal/$proof.sby"
+      task=(bmc)
+    else
+      sed -i -e 's/^mode prove$/mode bmc/' -e "s/^depth .*/depth $bmc_depth/" "$copy/formal/$proof.sby"
+    fi
   fi
 
-  (cd "$copy/formal" && sby -f -d "$copy/run" "$proof.sby" > "$copy/run.log" 2>&1)
+  (cd "$copy/formal" && sby -f -d "$copy/run" "$proof.sby" "${task[@]}" > "$copy/run.log" 2>&1)
   result=$(awk '{ print $1 }' "$copy/run/status" 2>/dev/null)
   if [ "${result:-ERROR}" = FAIL ]; then
     failed=$(grep -o 'failed assertion [^ ]*' "$copy/run.log" | head -n 1 | sed 's/.*\.//')
