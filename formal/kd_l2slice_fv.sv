@@ -278,9 +278,10 @@ module kd_l2slice_fv
   // Narrow scenarios
   // --------------------------------------------------------------------------
 
-  // Each request is sent in the first cycle it may be, so the scenario has a
-  // longest trace, and ScenarioDone_A shows that every trace has finished by
-  // DONE_BY. A bounded run deeper than DONE_BY then covers the scenario.
+  // Each request is sent in the first cycle it may be and the response port
+  // is always ready, so the scenario has a longest trace. ScenarioDone_A
+  // shows that every trace has finished by DONE_BY, and a bounded run deeper
+  // than DONE_BY then covers the scenario.
   localparam int unsigned StepW = 7;
 
   logic [StepW-1:0] step_q;
@@ -363,7 +364,12 @@ module kd_l2slice_fv
     `KD_PROVE_ASSUME(ScenarioNoWalk_M, !flush_req_i && !inval_req_i)
   end
 
+  // Memory answers OKAY and the watermark is off, so that a pass starts only
+  // for the release or the walk command of the scenario
   if (SCENARIO != 0) begin : g_done
+    `KD_PROVE_ASSUME(ScenarioRspReady_M, rsp_ready_i)
+    `KD_PROVE_ASSUME(ScenarioOkay_M, b_resp_i == AXI_RESP_OKAY && r_resp_i == AXI_RESP_OKAY)
+    `KD_PROVE_ASSUME(ScenarioWatermark_M, watermark_i == '0)
     `KD_PROVE(ScenarioDone_A, 32'(step_q) < DONE_BY || follow_done_q)
   end
 
@@ -607,66 +613,84 @@ module kd_l2slice_fv
 
   assign pick = 1'b0;
 
-`ifdef KD_FV_STANDIN
+`ifdef KD_FV_CONTRACT
 
-  // The stand-in pipeline and write-back buffer of the journal proof, checked
-  // against the real slice: an offered maintenance op is refused for at most
-  // one cycle, leaves D2 seven cycles after it is taken, a scan reports four
-  // cycles after it is taken, every acknowledgement is taken at once and a
-  // write-back entry retires within four cycles of its allocation
-  localparam int unsigned PipeDepth = 7;
-  localparam int unsigned ScanDepth = 4;
+  // The contract under which kd_journal_bound proves the pass and release
+  // bounds, checked on the real slice: the next op of a pass is taken within
+  // WaitMax cycles of being ready, ops in flight leave D2 and owed scans
+  // report at least every DoneMax and ScanMax cycles, scans report in the
+  // order taken, and a write-back entry retires within RetireMax cycles
+  localparam int unsigned WaitMax = 8;
+  localparam int unsigned DoneMax = 7;
+  localparam int unsigned ScanMax = 4;
   localparam int unsigned RetireMax = 4;
 
-  logic                     maint_taken;
-  logic                     scan_taken;
-  logic                     maint_refused_q;
-  logic    [ PipeDepth-1:0] taken_line_q;
-  logic    [ ScanDepth-1:0] scan_line_q;
-  l2_set_t                  scan_sets_q     [ ScanDepth];
-  logic    [WB_ENTRIES-1:0] wb_busy;
-  age_t                     wb_age_q        [WB_ENTRIES];
+  logic                  maint_taken;
+  logic                  scan_taken;
+  logic                  ops_owed;
+  logic                  scans_owed;
+  logic                  offer_ready;
+  age_t                  wait_q;
+  age_t                  done_gap_q;
+  age_t                  scan_gap_q;
+  l2_set_t               scan_sets_q [4];
+  logic            [1:0] scan_head_q;
+  logic            [1:0] scan_tail_q;
+  logic [WB_ENTRIES-1:0] wb_busy;
+  age_t                  wb_age_q    [WB_ENTRIES];
 
   assign maint_taken = u_slice.maint_valid && u_slice.maint_ready;
   assign scan_taken  = maint_taken && (u_slice.maint_op.maint inside {MAINT_SCAN_SYS,
       MAINT_SCAN_FLUSH, MAINT_SCAN_INVAL});
+  assign offer_ready = u_slice.u_journal.way_offer || u_slice.u_journal.scan_offer;
+  assign ops_owed    = (u_slice.u_journal.inflight_q != '0);
+  assign scans_owed  = (u_slice.u_journal.scans_out_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      maint_refused_q <= 1'b0;
-      taken_line_q    <= '0;
-      scan_line_q     <= '0;
-      for (int unsigned stage = 0; stage < ScanDepth; stage++) begin
-        scan_sets_q[stage] <= '0;
+      wait_q      <= '0;
+      done_gap_q  <= '0;
+      scan_gap_q  <= '0;
+      scan_head_q <= '0;
+      scan_tail_q <= '0;
+      for (int unsigned slot = 0; slot < 4; slot++) begin
+        scan_sets_q[slot] <= '0;
       end
       for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
         wb_age_q[entry] <= '0;
       end
     end else begin
-      maint_refused_q <= u_slice.maint_valid && !u_slice.maint_ready;
-      taken_line_q    <= {taken_line_q[PipeDepth-2:0], maint_taken};
-      scan_line_q     <= {scan_line_q[ScanDepth-2:0], scan_taken};
-      scan_sets_q[0]  <= set_of(u_slice.maint_op.addr);
-      for (int unsigned stage = 1; stage < ScanDepth; stage++) begin
-        scan_sets_q[stage] <= scan_sets_q[stage-1];
+      wait_q     <= (offer_ready && !maint_taken && wait_q != '1) ? wait_q + 1'b1 : '0;
+      done_gap_q <= (u_slice.maint_done || !ops_owed || done_gap_q == '1) ? '0 : done_gap_q + 1'b1;
+      scan_gap_q <= (u_slice.scan_valid || !scans_owed || scan_gap_q == '1) ? '0 : scan_gap_q + 1'b1;
+      if (scan_taken) begin
+        scan_sets_q[scan_tail_q] <= set_of(u_slice.maint_op.addr);
+        scan_tail_q              <= scan_tail_q + 1'b1;
+      end
+      if (u_slice.scan_valid) begin
+        scan_head_q <= scan_head_q + 1'b1;
       end
       for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
-        wb_age_q[entry] <= wb_busy[entry] ? wb_age_q[entry] + 1'b1 : '0;
+        wb_age_q[entry] <= (wb_busy[entry] && wb_age_q[entry] != '1) ? wb_age_q[entry] + 1'b1 : '0;
       end
     end
   end
 
   for (genvar entry = 0; entry < WB_ENTRIES; entry++) begin : g_wb
     assign wb_busy[entry] = u_slice.wb_busy[entry];
-    `KD_PROVE(StandInRetire_A, !wb_busy[entry] || wb_age_q[entry] < age_t'(RetireMax))
+    `KD_PROVE(ContractRetire_A, !wb_busy[entry] || wb_age_q[entry] < age_t'(RetireMax))
   end
 
-  `KD_PROVE(StandInRefuse_A, !(u_slice.maint_valid && maint_refused_q) || u_slice.maint_ready)
-  `KD_PROVE(StandInDone_A, u_slice.maint_done == taken_line_q[PipeDepth-1])
-  `KD_PROVE(
-      StandInScan_A,
-      u_slice.scan_valid == scan_line_q[ScanDepth-1] && (!u_slice.scan_valid || u_slice.scan_set == scan_sets_q[ScanDepth-1]))
-  `KD_PROVE(StandInAck_A, !u_slice.ack_valid || u_slice.ack_ready)
+  `KD_PROVE(ContractWait_A, !(offer_ready && wait_q >= age_t'(WaitMax)) || maint_taken)
+  `KD_PROVE(ContractDone_A,
+            !(ops_owed && done_gap_q >= age_t'(DoneMax - 1)) || u_slice.maint_done)
+  `KD_PROVE(ContractDoneOwed_A, !u_slice.maint_done || ops_owed)
+  `KD_PROVE(ContractScan_A,
+            !(scans_owed && scan_gap_q >= age_t'(ScanMax - 1)) || u_slice.scan_valid)
+  `KD_PROVE(ContractScanOwed_A, !u_slice.scan_valid || scans_owed)
+  `KD_PROVE(ContractScanOrder_A,
+            !u_slice.scan_valid || u_slice.scan_set == scan_sets_q[scan_head_q])
+  `KD_PROVE(ContractAck_A, !u_slice.ack_valid || u_slice.ack_ready)
 
 `endif
 

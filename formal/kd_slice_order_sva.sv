@@ -164,11 +164,19 @@ module kd_slice_order_sva
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
 `ifdef KD_FV_REACH
+`ifdef KD_FV_REACH_MISS
+      LoadBeforeStore_R :
+      assert (!(first_rsp && (first_q.op == XOP_READ) && second_in_q && second_q.has_byte));
+`else
+`ifndef KD_FV_REACH_LATE
       SecondAnswered_R : assert (!second_rsp);
+`endif
       LoadAfterStore_R : assert (!(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte));
+`endif
 `else
       SecondAnswered_C : cover (second_rsp);
       LoadAfterStore_C : cover (second_rsp && (second_q.op == XOP_READ) && first_q.has_byte);
+      LoadBeforeStore_C : cover (first_rsp && (first_q.op == XOP_READ) && second_in_q && second_q.has_byte);
 `endif
     end
   end

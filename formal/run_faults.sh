@@ -23,7 +23,7 @@ mkdir -p "$work"
 # A fault counts as caught when its proof finds a counterexample on the copy.
 # A failed induction step alone is no counterexample, so an induction proof
 # is rerun there as a bounded check of the depth given in the last column.
-while IFS=$'\t' read -r proof file old new bmc_depth; do
+while IFS=$'\t' read -r proof file old new bmc_depth task_name; do
   case "$proof" in
     '#'* | '') continue ;;
   esac
@@ -54,6 +54,7 @@ PY
   # A proof file with a task bmc runs that task, which leaves out the
   # induction invariants, so that the fault is seen by the property itself
   task=()
+  [ -z "${task_name:-}" ] || task=("$task_name")
   if [ -n "${bmc_depth:-}" ]; then
     if grep -q '^bmc: depth ' "$copy/formal/$proof.sby"; then
       sed -i -e "s/^bmc: depth .*/bmc: depth $bmc_depth/" "$copy/formal/$proof.sby"
@@ -63,13 +64,16 @@ PY
     fi
   fi
 
+  label=$proof
+  [ -z "${task_name:-}" ] || label=$proof:$task_name
+
   (cd "$copy/formal" && sby -f -d "$copy/run" "$proof.sby" "${task[@]}" > "$copy/run.log" 2>&1)
   result=$(awk '{ print $1 }' "$copy/run/status" 2>/dev/null)
   if [ "${result:-ERROR}" = FAIL ]; then
     failed=$(grep -o 'failed assertion [^ ]*' "$copy/run.log" | head -n 1 | sed 's/.*\.//')
-    printf 'fault   %-3s %-18s caught  %s by %s\n' "$row" "$proof" "$file" "$failed"
+    printf 'fault   %-3s %-26s caught  %s by %s\n' "$row" "$label" "$file" "$failed"
   else
-    printf 'fault   %-3s %-18s MISSED  %s (%s)\n' "$row" "$proof" "$file" "${result:-ERROR}"
+    printf 'fault   %-3s %-26s MISSED  %s (%s)\n' "$row" "$label" "$file" "${result:-ERROR}"
     status=1
   fi
 done < "$root/formal/faults.tsv"

@@ -22,21 +22,27 @@ cd "$root/formal" || exit 1
 # sby reads the files it copies relative to the current folder, so every run
 # starts here. The limit is enforced outside sby as well, so a hung solver
 # still ends the run. A timeout, an error or an undecided engine is a failure.
+# A proof may be listed once per task, so its files are named after both.
 run_proof() {
   local name=$1 task=$2 limit=$3
-  local dir=$work/$name log=$work/$name.log result mode depth reach verdict times
+  local key=$name label=$name
   local task_args=()
-  [ "$task" = - ] || task_args=("$task")
+  if [ "$task" != - ]; then
+    task_args=("$task")
+    key=$name.$task
+    label=$name:$task
+  fi
+  local dir=$work/$key log=$work/$key.log result mode depth reach verdict times
 
   TIMEFORMAT='%R %U %S'
   {
     time {
       timeout --kill-after=30 "$limit" \
         sby -f -d "$dir" "$name.sby" "${task_args[@]}" > "$log" 2>&1
-      echo $? > "$work/$name.rc"
+      echo $? > "$work/$key.rc"
     }
-  } 2> "$work/$name.time"
-  read -r wall user system < <(tail -n 1 "$work/$name.time")
+  } 2> "$work/$key.time"
+  read -r wall user system < <(tail -n 1 "$work/$key.time")
 
   result=$(awk '{ print $1 }' "$dir/status" 2>/dev/null)
   result=${result:-ERROR}
@@ -52,22 +58,22 @@ run_proof() {
   fi
   if [ "$result" = PASS ]; then
     verdict=PASS
-  elif [ "$(cat "$work/$name.rc")" = 124 ] || [ "$result" = TIMEOUT ]; then
-    verdict="FAIL (TIMEOUT after $limit s, see build/formal/$name.log)"
+  elif [ "$(cat "$work/$key.rc")" = 124 ] || [ "$result" = TIMEOUT ]; then
+    verdict="FAIL (TIMEOUT after $limit s, see build/formal/$key.log)"
   else
-    verdict="FAIL ($result, see build/formal/$name.log)"
+    verdict="FAIL ($result, see build/formal/$key.log)"
   fi
   times=$(awk -v w="$wall" -v u="$user" -v s="$system" \
     'BEGIN { printf "%6.0f s wall %6.0f s cpu", w, u + s }')
-  printf 'formal  %-18s %-6s %-10s %s  %s\n' "$name" "$mode" "$reach" "$times" "$verdict" \
-    > "$work/$name.result"
+  printf 'formal  %-26s %-6s %-10s %s  %s\n' "$label" "$mode" "$reach" "$times" "$verdict" \
+    > "$work/$key.result"
 }
 
 # ----------------------------------------------------------------------------
 # Proofs, at most $jobs at a time
 # ----------------------------------------------------------------------------
 
-names=()
+keys=()
 while read -r name task limit; do
   case "$name" in
     '#'* | '') continue ;;
@@ -75,8 +81,10 @@ while read -r name task limit; do
   if [ -n "${FORMAL_PROOFS:-}" ] && ! [[ " $FORMAL_PROOFS " == *" $name "* ]]; then
     continue
   fi
-  names+=("$name")
-  rm -f "$work/$name.result"
+  key=$name
+  [ "$task" = - ] || key=$name.$task
+  keys+=("$key")
+  rm -f "$work/$key.result"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
@@ -85,15 +93,15 @@ done < "$list"
 wait
 
 total_cpu=0
-for name in "${names[@]}"; do
-  if [ -f "$work/$name.result" ]; then
-    cat "$work/$name.result"
-    grep -q ' PASS$' "$work/$name.result" || status=1
+for key in "${keys[@]}"; do
+  if [ -f "$work/$key.result" ]; then
+    cat "$work/$key.result"
+    grep -q ' PASS$' "$work/$key.result" || status=1
   else
-    printf 'formal  %-18s no result\n' "$name"
+    printf 'formal  %-26s no result\n' "$key"
     status=1
   fi
-  read -r _ user system < <(tail -n 1 "$work/$name.time" 2>/dev/null || echo "0 0 0")
+  read -r _ user system < <(tail -n 1 "$work/$key.time" 2>/dev/null || echo "0 0 0")
   total_cpu=$(awk -v t="$total_cpu" -v u="${user:-0}" -v s="${system:-0}" 'BEGIN { print t + u + s }')
 done
 printf 'formal  total cpu %.0f s\n' "$total_cpu"
