@@ -319,32 +319,32 @@ module kd_epoch_fv
 
   typedef logic [L2_SET_W:0] set_count_t;
 
-  set_count_t done_q;
-  set_count_t issued;
-  set_count_t scrubs_in_flight;
-  logic       scrub_p1;
-  logic       scrub_p2;
-  logic       scrub_p3;
-  logic       scrub_p4;
-  logic       p4_pending;
-  logic       p4_fill;
-  logic       p1_busy;
-  logic       p2_busy;
-  logic       p3_busy;
-  logic       p4_busy;
-  l2_set_t    p1_set;
-  l2_set_t    p2_set;
-  l2_set_t    p3_set;
-  tag_row_t   p2_row;
+  set_count_t    done_q;
+  set_count_t    issued;
+  set_count_t    scrubs_in_flight;
+  logic          scrub_p1;
+  logic          scrub_p2;
+  logic          scrub_p3;
+  logic          scrub_p4;
+  logic          p4_pending;
+  logic          p4_fill;
+  logic          p1_busy;
+  logic          p2_busy;
+  logic          p3_busy;
+  logic          p4_busy;
+  l2_set_t       p1_set;
+  l2_set_t       p2_set;
+  l2_set_t       p3_set;
+  tag_row_t      p2_row;
   kd_l2_lookup_t p3_lookup;
-  epoch_t     floor;
-  epoch_t     pass_start;
-  logic       pass_active;
+  epoch_t        floor;
+  epoch_t        pass_start;
+  logic          pass_active;
 
-  assign floor       = u_epoch.floor_q;
-  assign pass_start  = u_epoch.pass_start_q;
+  assign floor = u_epoch.floor_q;
+  assign pass_start = u_epoch.pass_start_q;
   assign pass_active = u_epoch.pass_active_q;
-  assign issued      = u_epoch.pass_issued_q ? set_count_t'(L2_SETS) : set_count_t'(u_epoch.pass_set_q);
+  assign issued = u_epoch.pass_issued_q ? set_count_t'(L2_SETS) : set_count_t'(u_epoch.pass_set_q);
 
   assign scrub_p1 = u_tag.p1_valid_q && u_tag.p1_op_q.source == SOURCE_SCRUB;
   assign scrub_p2 = u_tag.p2_valid_q && u_tag.p2_op_q.source == SOURCE_SCRUB;
@@ -357,14 +357,13 @@ module kd_epoch_fv
   assign p2_busy = u_tag.p2_busy;
   assign p3_busy = u_tag.p3_busy;
   assign p4_busy = u_tag.p4_busy;
-  assign p1_set  = u_tag.p1_set;
-  assign p2_set  = u_tag.p2_set;
-  assign p3_set  = u_tag.p3_set;
-  assign p2_row  = tag_row_t'(u_tag.set_rdata[TAG_ROW_W-1:0]);
+  assign p1_set = u_tag.p1_set;
+  assign p2_set = u_tag.p2_set;
+  assign p3_set = u_tag.p3_set;
+  assign p2_row = tag_row_t'(u_tag.set_rdata[TAG_ROW_W-1:0]);
   assign p3_lookup = u_tag.p3_lookup_q;
 
-  assign p4_pending = u_tag.p4_valid_q
-      && (u_tag.p4_row_write || u_tag.p4_action_q.plru_touch);
+  assign p4_pending = u_tag.p4_valid_q && (u_tag.p4_row_write || u_tag.p4_action_q.plru_touch);
   assign p4_fill = u_tag.p4_valid_q && u_tag.p4_action_q.fill;
 
   // Sets scrubbed in the running pass, which finish in set order
@@ -379,39 +378,49 @@ module kd_epoch_fv
   end
 
   // Epoch, floor and pass
-  `KD_PROVE(PassInWindow_A,
-            !pass_active || (in_window(pass_start, floor, epoch) && pass_start != floor))
-  `KD_PROVE(IdleNoScrub_A, pass_active || (done_q == '0 && issued == '0 && scrubs_in_flight == '0))
+  logic pass_in_window;
+  logic idle_clean;
+
+  assign pass_in_window = in_window(pass_start, floor, epoch) && pass_start != floor;
+  assign idle_clean     = done_q == '0 && issued == '0 && scrubs_in_flight == '0;
+
+  `KD_PROVE(PassInWindow_A, !pass_active || pass_in_window)
+  `KD_PROVE(IdleNoScrub_A, pass_active || idle_clean)
   `KD_PROVE(IssuedWrapped_A, !u_epoch.pass_issued_q || u_epoch.pass_set_q == '0)
   `KD_PROVE(ScrubCount_A, issued == done_q + scrubs_in_flight)
   `KD_PROVE(ScrubOrder4_A, !scrub_p4 || u_tag.p4_set_q == l2_set_t'(done_q))
   `KD_PROVE(ScrubOrder3_A, !scrub_p3 || p3_set == l2_set_t'(done_q + set_count_t'(scrub_p4)))
-  `KD_PROVE(ScrubOrder2_A,
-            !scrub_p2 || p2_set == l2_set_t'(done_q + set_count_t'(scrub_p4) + set_count_t'(scrub_p3)))
+  `KD_PROVE(
+      ScrubOrder2_A,
+      !scrub_p2 || p2_set == l2_set_t'(done_q + set_count_t'(scrub_p4) + set_count_t'(scrub_p3)))
   `KD_PROVE(
       ScrubOrder1_A,
       !scrub_p1 || p1_set == l2_set_t'(done_q + set_count_t'(scrub_p4) + set_count_t'(scrub_p3) + set_count_t'(scrub_p2)))
 
   // Pipeline
-  `KD_PROVE(InitEmpty_A,
-            !u_tag.init_busy_q || !(u_tag.p1_valid_q || u_tag.p2_valid_q || u_tag.p3_valid_q || u_tag.p4_valid_q))
+  `KD_PROVE(
+      InitEmpty_A,
+      !u_tag.init_busy_q || !(u_tag.p1_valid_q || u_tag.p2_valid_q || u_tag.p3_valid_q || u_tag.p4_valid_q))
   `KD_PROVE(SetsApart_A, u_tag.sets_apart)
   `KD_PROVE(SetlessNoWrite_A, !(u_tag.p4_valid_q && u_tag.p4_setless_q) || !p4_pending)
   `KD_PROVE(P4Busy_A, !p4_pending || p4_busy)
-  `KD_PROVE(ScrubBusy_A, !(scrub_p1 && !p1_busy) && !(scrub_p2 && !p2_busy) && !(scrub_p3 && !p3_busy))
-  `KD_PROVE(FillStamped_A,
-            !(p4_fill && u_tag.p4_action_q.fill_full && u_tag.p4_row_q[u_tag.p4_action_q.way].sys)
-            || u_epoch.stamp_q)
+  `KD_PROVE(ScrubBusy_A,
+            !(scrub_p1 && !p1_busy) && !(scrub_p2 && !p2_busy) && !(scrub_p3 && !p3_busy))
+  `KD_PROVE(
+      FillStamped_A,
+      !(p4_fill && u_tag.p4_action_q.fill_full && u_tag.p4_row_q[u_tag.p4_action_q.way].sys) || u_epoch.stamp_q)
   `KD_PROVE(P2Row_A, !p2_busy || p2_row == shadow_q[p2_set])
   `KD_PROVE(P3Row_A, !p3_busy || u_tag.p3_row_q == shadow_q[p3_set])
-  `KD_PROVE(P3Lookup_A,
-            !p3_busy || (p3_lookup.hit_entry == u_tag.p3_row_q[p3_lookup.hit_way]
-                         && p3_lookup.victim_entry == u_tag.p3_row_q[p3_lookup.victim_way]))
-  `KD_PROVE(P3Fresh_A,
-            !(p3_busy && p3_lookup.fresh) || p3_lookup.hit_entry.sys || u_tag.p3_op_q.scope != SCOPE_SYS)
-  `KD_PROVE(P3Hit_A,
-            !(p3_busy && p3_lookup.hit) || (p3_lookup.hit_entry.valid
-                                            && p3_lookup.hit_entry.tag == tag_of(u_tag.p3_op_q.addr)))
+  `KD_PROVE(
+      P3Lookup_A,
+      !p3_busy || (p3_lookup.hit_entry == u_tag.p3_row_q[p3_lookup.hit_way] && p3_lookup.victim_entry == u_tag.p3_row_q[p3_lookup.victim_way]))
+  `KD_PROVE(
+      P3Fresh_A,
+      !(p3_busy && p3_lookup.fresh) || p3_lookup.hit_entry.sys || u_tag.p3_op_q.scope != SCOPE_SYS)
+  `KD_PROVE(
+      P3Hit_A,
+      !(p3_busy && p3_lookup.hit) || (p3_lookup.hit_entry.valid && p3_lookup.hit_entry.tag == tag_of(
+      u_tag.p3_op_q.addr)))
 
   for (genvar set = 0; set < L2_SETS; set++) begin : g_set
     logic after_init;
@@ -427,23 +436,20 @@ module kd_epoch_fv
       kd_l2_tag_entry_t pending;
       logic             pending_here;
 
-      assign entry        = shadow_q[set][way];
-      assign pending      = u_tag.p4_row_q[way];
+      assign entry = shadow_q[set][way];
+      assign pending = u_tag.p4_row_q[way];
       assign pending_here = p4_pending && u_tag.p4_set_q == l2_set_t'(set)
           && !(p4_fill && u_tag.p4_action_q.way == l2_way_t'(way));
 
       `KD_PROVE(LiveInWindow_A, !live(entry) || in_window(entry.epoch, floor, epoch))
-      `KD_PROVE(LiveInPass_A,
-                !(pass_active && set_count_t'(set) < done_q && live(entry))
-                || in_window(entry.epoch, pass_start, epoch))
+      `KD_PROVE(LiveInPass_A, !(pass_active && set_count_t'(set) < done_q && live(entry
+                )) || in_window(entry.epoch, pass_start, epoch))
       `KD_PROVE(NoStampNoFresh_A, u_epoch.stamp_q || !(live(entry) && entry.epoch == epoch))
       `KD_PROVE(NewWhenFresh_A, !(live(entry) && entry.epoch == epoch) || new_q[set][way])
-      `KD_PROVE(
-          PendingFromShadow_A,
-          !(pending_here && live(pending)) || (live(entry) && pending.tag == entry.tag && pending.epoch == entry.epoch))
-      `KD_PROVE(
-          PendingScrubbed_A,
-          !(pending_here && scrub_p4 && live(pending)) || in_window(pending.epoch, pass_start, epoch))
+      `KD_PROVE(PendingFromShadow_A, !(pending_here && live(pending)) || (live(entry
+                ) && pending.tag == entry.tag && pending.epoch == entry.epoch))
+      `KD_PROVE(PendingScrubbed_A, !(pending_here && scrub_p4 && live(pending)) || in_window(
+                pending.epoch, pass_start, epoch))
     end
   end
 

@@ -1,18 +1,27 @@
 # ============================================================================
 # kd_journal_bound.sby
-# Release pass finishes within a bound, bounded proof
+# Release pass of the journal under the pipeline contract
 # ============================================================================
 
+# The task bmc checks that open releases are held and served, with the pass
+# bound left out, because no bounded depth in budget reaches a long pass. The
+# task pass states the pass bound for abc pdr.
+[tasks]
+bmc default
+pass
+
 [options]
-mode bmc
-depth 70
-timeout 290
+bmc: mode bmc
+bmc: depth 70
+pass: mode prove
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+pass: abc pdr
 
 [script]
-read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_journal_fv kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_fv.sv
+bmc: read_slang -DFORMAL -DKD_CFG_FORMAL -G CHECK_PASS=0 --top kd_journal_fv kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_fv.sv
+pass: read_slang -DFORMAL -DKD_CFG_FORMAL -G PASS_MAX=256 --top kd_journal_fv kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_fv.sv
 prep -top kd_journal_fv
 flatten
 memory_map

@@ -342,9 +342,8 @@ module kd_l2slice_fv
     `KD_PROVE_ASSUME(LeadStore_M,
                      !(req_valid && !lead_sent_q) || (track_byte && req_scope_i == SCOPE_SYS))
     if (SCENARIO == 1) begin : g_release
-      `KD_PROVE_ASSUME(
-          ScenarioSends_M,
-          req_valid_i == (credit_free && (!lead_sent_q || follow_now)))
+      `KD_PROVE_ASSUME(ScenarioSends_M,
+                       req_valid_i == (credit_free && (!lead_sent_q || follow_now)))
       `KD_PROVE_ASSUME(FollowRelease_M, !(req_valid && lead_sent_q) || req_op_i == XOP_SYS_REL)
       `KD_PROVE_ASSUME(ScenarioNoWalk_M, !flush_req_i && !inval_req_i)
     end else begin : g_walk
@@ -354,13 +353,11 @@ module kd_l2slice_fv
   end else if (SCENARIO == 3) begin : g_pair
     // The first of the pair goes at the first free credit and the second
     // within PAIR_GAP cycles after it
-    `KD_PROVE_ASSUME(
-        ScenarioSends_M,
-        !req_valid_i || (credit_free && (!lead_sent_q ? req_mark_i : (req_mark2_i && !follow_sent_q))))
+    `KD_PROVE_ASSUME(ScenarioSends_M,
+                     !req_valid_i || (credit_free && (!lead_sent_q ? req_mark_i : (req_mark2_i && !follow_sent_q))))
     `KD_PROVE_ASSUME(LeadFirst_M, !(credit_free && !lead_sent_q) || req_valid_i)
-    `KD_PROVE_ASSUME(
-        SecondInGap_M,
-        !(lead_sent_q && !follow_sent_q && 32'(gap_q) >= PAIR_GAP - 1 && credit_free) || req_valid_i)
+    `KD_PROVE_ASSUME(SecondInGap_M,
+                     !(lead_sent_q && !follow_sent_q && 32'(gap_q) >= PAIR_GAP - 1 && credit_free) || req_valid_i)
     `KD_PROVE_ASSUME(ScenarioNoWalk_M, !flush_req_i && !inval_req_i)
   end
 
@@ -625,26 +622,26 @@ module kd_l2slice_fv
   localparam int unsigned ScanMax = 4;
   localparam int unsigned RetireMax = 4;
 
-  logic                  maint_taken;
-  logic                  scan_taken;
-  logic                  ops_owed;
-  logic                  scans_owed;
-  logic                  offer_ready;
-  age_t                  wait_q;
-  age_t                  done_gap_q;
-  age_t                  scan_gap_q;
-  l2_set_t               scan_sets_q [4];
-  logic            [1:0] scan_head_q;
-  logic            [1:0] scan_tail_q;
-  logic [WB_ENTRIES-1:0] wb_busy;
-  age_t                  wb_age_q    [WB_ENTRIES];
+  logic                     maint_taken;
+  logic                     scan_taken;
+  logic                     ops_owed;
+  logic                     scans_owed;
+  logic                     offer_ready;
+  age_t                     wait_q;
+  age_t                     done_gap_q;
+  age_t                     scan_gap_q;
+  l2_set_t                  scan_sets_q [         4];
+  logic    [           1:0] scan_head_q;
+  logic    [           1:0] scan_tail_q;
+  logic    [WB_ENTRIES-1:0] wb_busy;
+  age_t                     wb_age_q    [WB_ENTRIES];
 
   assign maint_taken = u_slice.maint_valid && u_slice.maint_ready;
   assign scan_taken  = maint_taken && (u_slice.maint_op.maint inside {MAINT_SCAN_SYS,
       MAINT_SCAN_FLUSH, MAINT_SCAN_INVAL});
   assign offer_ready = u_slice.u_journal.way_offer || u_slice.u_journal.scan_offer;
-  assign ops_owed    = (u_slice.u_journal.inflight_q != '0);
-  assign scans_owed  = (u_slice.u_journal.scans_out_q != '0);
+  assign ops_owed = (u_slice.u_journal.inflight_q != '0);
+  assign scans_owed = (u_slice.u_journal.scans_out_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -660,7 +657,7 @@ module kd_l2slice_fv
         wb_age_q[entry] <= '0;
       end
     end else begin
-      wait_q     <= (offer_ready && !maint_taken && wait_q != '1) ? wait_q + 1'b1 : '0;
+      wait_q <= (offer_ready && !maint_taken && wait_q != '1) ? wait_q + 1'b1 : '0;
       done_gap_q <= (u_slice.maint_done || !ops_owed || done_gap_q == '1) ? '0 : done_gap_q + 1'b1;
       scan_gap_q <= (u_slice.scan_valid || !scans_owed || scan_gap_q == '1) ? '0 : scan_gap_q + 1'b1;
       if (scan_taken) begin
@@ -682,8 +679,7 @@ module kd_l2slice_fv
   end
 
   `KD_PROVE(ContractWait_A, !(offer_ready && wait_q >= age_t'(WaitMax)) || maint_taken)
-  `KD_PROVE(ContractDone_A,
-            !(ops_owed && done_gap_q >= age_t'(DoneMax - 1)) || u_slice.maint_done)
+  `KD_PROVE(ContractDone_A, !(ops_owed && done_gap_q >= age_t'(DoneMax - 1)) || u_slice.maint_done)
   `KD_PROVE(ContractDoneOwed_A, !u_slice.maint_done || ops_owed)
   `KD_PROVE(ContractScan_A,
             !(scans_owed && scan_gap_q >= age_t'(ScanMax - 1)) || u_slice.scan_valid)

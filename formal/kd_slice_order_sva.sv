@@ -176,7 +176,8 @@ module kd_slice_order_sva
 `else
       SecondAnswered_C : cover (second_rsp);
       LoadAfterStore_C : cover (second_rsp && (second_q.op == XOP_READ) && first_q.has_byte);
-      LoadBeforeStore_C : cover (first_rsp && (first_q.op == XOP_READ) && second_in_q && second_q.has_byte);
+      LoadBeforeStore_C :
+      cover (first_rsp && (first_q.op == XOP_READ) && second_in_q && second_q.has_byte);
 `endif
     end
   end

@@ -53,6 +53,7 @@ PY
 
   # A proof file with a task bmc runs that task, which leaves out the
   # induction invariants, so that the fault is seen by the property itself
+  [ "${bmc_depth:-}" = - ] && bmc_depth=
   task=()
   [ -z "${task_name:-}" ] || task=("$task_name")
   if [ -n "${bmc_depth:-}" ]; then
