@@ -173,6 +173,9 @@ module kd_journal_fv
 
   `KD_PROVE_ASSUME(DoneOwed_M, !op_done_i || ops_owed)
   `KD_PROVE_ASSUME(DoneDue_M, !(ops_owed && 32'(done_gap_q) >= DONE_MAX - 1) || op_done_i)
+  `KD_PROVE_ASSUME(ScanOwed_M, !scan_done_i || scans_owed)
+  `KD_PROVE_ASSUME(ScanDue_M, !(scans_owed && 32'(scan_gap_q) >= SCAN_MAX - 1) || scan_done_i)
+
   // The next op of a pass is taken within WAIT_MAX cycles of being ready,
   // however often its credit check or the pipeline refuses it
   logic offer_ready;
@@ -190,11 +193,9 @@ module kd_journal_fv
 
   `KD_PROVE_ASSUME(CreditsInRange_M, 32'(credits_i) <= WB_ENTRIES)
   `KD_PROVE_ASSUME(WaitDue_M, !(offer_ready && 32'(wait_q) >= WAIT_MAX) || taken)
-  `KD_PROVE_ASSUME(ScanOwed_M, !scan_done_i || scans_owed)
-  `KD_PROVE_ASSUME(ScanDue_M, !(scans_owed && 32'(scan_gap_q) >= SCAN_MAX - 1) || scan_done_i)
 
   // --------------------------------------------------------------------------
-  // Write-back buffer stand-in
+  // Write-back buffer contract
   // --------------------------------------------------------------------------
 
   // Entries are taken freely and each retires within RETIRE_MAX cycles
