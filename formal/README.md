@@ -39,7 +39,8 @@ table lists the proofs of `make formal`.
 
 | Proof                     | Design                 | Property                                                  | Engine                  | Reach              | Wall | CPU |
 |---------------------------|------------------------|-----------------------------------------------------------|-------------------------|--------------------|------|-----|
-| `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 371  | 215 |
+| `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 418  | 246 |
+| `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3        | 52 cycles          | 467  | 269 |
 | `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 601  | 73  |
 | `kd_slice_order`, `bmc`   | `kd_l2slice`           | Same-address order of one source                           | abc bmc3                | 26 cycles          | 310  | 162 |
 | `kd_slice_order`, `pair`  | `kd_l2slice`           | As above, for the pair scenario, past its longest trace    | abc bmc3                | 44 cycles          | 232  | 102 |
@@ -55,9 +56,10 @@ which layout and simulation jobs kept loaded to a load average of 17 to 55.
 In the first run of the whole list, `kd_dirty_once`, `kd_slice_order` (task
 `bmc`) and `kd_fence_bound` reached their wall-clock limits after only 8 to
 62 CPU seconds, so those proofs were rerun at a load average of about 20,
-and their figures and those of the task `pair` are from the rerun. The
-proofs took 783 CPU seconds together, against the 1,200 seconds aimed at
-for `make formal`.
+and their figures and those of the task `pair` are from the rerun. The task
+`walk` was added after that, and both tasks of `kd_dirty_once` were run
+again together at a load average of about 15. The proofs took 1,083 CPU
+seconds together, against the 1,200 seconds aimed at for `make formal`.
 
 The following runs are outside `make formal`, because they take longer than
 its budget allows. Each is started by hand in this folder with the `sby`
@@ -70,7 +72,6 @@ machine, and the CPU figure is the time abc reported.
 | `kd_dirty_once`, task `release_reach` | `sby -f kd_dirty_once.sby release_reach`         | `ReleaseWrites_A` first checked at step 47 | 1,355 | 885 |
 | `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 42  | 488  | 158 |
 | `kd_dirty_once`, task `release`       | `sby -f kd_dirty_once.sby release`               | stopped at step 30, not proved           | 890  | -   |
-| `kd_dirty_once`, task `walk`          | `sby -f kd_dirty_once.sby walk`                  | stopped at step 38, not proved           | 1,010 | -  |
 | `kd_slice_order`, task `pair_reach`   | `sby -f kd_slice_order.sby pair_reach`           | `LoadSeesStore_A` first checked at step 37 | 780 | 358 |
 | `kd_slice_order`, task `pair_miss`    | `sby -f kd_slice_order.sby pair_miss`            | `LoadMissesLater_A` first checked at step 29 | 736 | 128 |
 | `kd_release_bound`, task `contract`   | `sby -f kd_release_bound.sby contract`           | `ContractWait_A` fails at step 24        | 1,630 | 1,140 |
@@ -182,14 +183,15 @@ proof depth therefore covers.
 | `kd_release_bound` | free, one request    | Release older than 26 cycles                       | 35         | two requests, prompt memory       |
 
 The slice needs 5 cycles after reset to initialize its tags, so the first
-request enters at step 7, and a store to a line that is not cached is written
-to memory only by an eviction, a walk or a release pass. The checks that
-need a release or a walk to complete after the tracked store was
+request enters at step 7, and a store to a line that is not cached is
+written to memory only by an eviction, a walk or a release pass. The checks
+that need a release or a walk to complete after the tracked store was
 acknowledged are not reached within the 32 cycles of the free environment.
 The narrow scenarios of section 4.2, which send each request in the first
-cycle it may be sent, reach them at step 47 (release) and step 42 (walk). A scenario task asserts `ScenarioDone_A`, which states that every
-trace of the scenario has answered its last request (or ended its walk) by
-step `DONE_BY`, and runs to a depth past `DONE_BY`. A passing task therefore
+cycle it may be sent, reach them at step 47 (release) and step 42 (walk). A
+scenario task asserts `ScenarioDone_A`, which states that every trace of the
+scenario has answered its last request (or ended its walk) by step
+`DONE_BY`, and runs to a depth past `DONE_BY`. A passing task therefore
 shows that its depth exceeds the longest trace of its scenario, so every
 check of the scenario is covered. The following table lists the scenario
 tasks and their figures.
@@ -198,7 +200,7 @@ tasks and their figures.
 |------------------------------|-------------------------------------------|--------------------------|-----------|-------|------------------|
 | `kd_slice_order`, `pair`    | 3, `PAIR_GAP` 4                           | 22, 29 and 37            | 40        | 44    | yes              |
 | `kd_dirty_once`, `release`   | 1                                         | 47                       | 52        | 55    | no, not finished |
-| `kd_dirty_once`, `walk`      | 2                                         | 42                       | 48        | 52    | no, not finished |
+| `kd_dirty_once`, `walk`      | 2                                         | 42                       | 48        | 52    | yes              |
 
 With the free request stream a release pass at the formal size (four
 journal entries or a walk of four sets, each way op with its write and
@@ -355,6 +357,7 @@ fail. A row may name the task to run. The following table lists the results.
 | 13    | `kd_slice_order`, task `pair` | A fill overwrites the dirty bytes with memory data | caught by `LoadSeesStore_A`          |
 | 14    | `kd_journal_bound` | `kd_journal` never raises an acknowledgement           | caught by `AckEachCycle_A`           |
 | 15    | `kd_journal_bound` | An idle journal starts no pass for a waiting release   | caught by `IdleStarts_A`             |
+| 16    | `kd_dirty_once`, task `walk` | The walk busy flag drops when the pass starts | caught by `WalkWrites_A`             |
 
 Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 6
 puts two writes of one line on AXI. `NewestInMemory_A` alone sees it only
