@@ -71,7 +71,7 @@ machine, and the CPU figure is the time abc reported.
 |---------------------------------------|--------------------------------------------------|------------------------------------------|------|-----|
 | `kd_dirty_once`, task `release_reach` | `sby -f kd_dirty_once.sby release_reach`         | `ReleaseWrites_A` first checked at step 47 | 1,355 | 885 |
 | `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 42  | 488  | 158 |
-| `kd_dirty_once`, task `release`       | `sby -f kd_dirty_once.sby release`               | stopped at step 30, not proved           | 890  | -   |
+| `kd_dirty_once`, task `release`       | `sby -f kd_dirty_once.sby release`               | stopped at step 30 in a first run, not proved | 890  | -   |
 | `kd_slice_order`, task `pair_reach`   | `sby -f kd_slice_order.sby pair_reach`           | `LoadSeesStore_A` first checked at step 37 | 780 | 358 |
 | `kd_slice_order`, task `pair_miss`    | `sby -f kd_slice_order.sby pair_miss`            | `LoadMissesLater_A` first checked at step 29 | 736 | 128 |
 | `kd_release_bound`, task `contract`   | `sby -f kd_release_bound.sby contract`           | `ContractWait_A` fails at step 24        | 1,630 | 1,140 |
@@ -306,13 +306,14 @@ fixed-latency stand-in used before failed at step 5 for the same reason
   closing, so the runs were stopped. The free environments stay bounded at
   26 to 32 cycles with one or two requests, where release and walk
   completion after a store (`ReleaseWrites_A`, `WalkWrites_A`) and loads
-  that miss are not reached.
-* The narrow scenarios of `kd_dirty_once` reach `ReleaseWrites_A` at step 47
-  and `WalkWrites_A` at step 42, but their full tasks (`release` to depth 55,
-  `walk` to depth 52) did not finish. They were stopped at steps 30 and 38
-  after 15 and 17 minutes on a machine loaded to about 40. Their `DONE_BY`
-  figures (52 and 48) are therefore not shown, and for every trace the two
-  checks run in simulation only (section 7).
+  that miss are not reached. Only the narrow scenarios reach them.
+* The store-then-release scenario of `kd_dirty_once` reaches
+  `ReleaseWrites_A` at step 47, but its full task (`release`, depth 55) did
+  not finish. A first run was stopped at step 30 after 15
+  minutes on a machine loaded to about 40. Its `DONE_BY` figure (52) is
+  therefore not shown, and for every trace `ReleaseWrites_A` runs in
+  simulation only (section 7). The store-then-walk scenario is proved past
+  its longest trace in `make formal`.
 * `kd_release_bound` covers only a release into an idle slice (16 cycles).
   The journal side of the composed release bound is proved bounded, without
   its pass bound, and the contract it rests on fails on the real slice
