@@ -18,9 +18,9 @@ module kd_l2slice_fv
   parameter bit          PROMPT        = 1'b0,
   // Claimed cycles from a release at the ingress to its acknowledgement
   parameter int unsigned RELEASE_BOUND = 64,
-  // Narrow scenario of fixed timing (section 4 of the proof notes): 0 for
-  // free requests, 1 for a store then a release, 2 for a store then a walk
-  // command, 3 for a pair of requests at most PAIR_GAP cycles apart
+  // Narrow scenario of fixed timing: 0 for free requests, 1 for a store then
+  // a release, 2 for a store then a walk command, 3 for a pair of requests
+  // at most PAIR_GAP cycles apart
   parameter int unsigned SCENARIO      = 0,
   parameter int unsigned PAIR_GAP      = 4,
   // Step by which every trace of the scenario has finished
