@@ -71,7 +71,7 @@ machine, and the CPU figure is the time abc reported.
 |---------------------------------------|--------------------------------------------------|------------------------------------------|------|-----|
 | `kd_dirty_once`, task `release_reach` | `sby -f kd_dirty_once.sby release_reach`         | `ReleaseWrites_A` first checked at step 47 | 1,355 | 885 |
 | `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 42  | 488  | 158 |
-| `kd_dirty_once`, task `release`       | `sby -f kd_dirty_once.sby release`               | stopped at step 30 in a first run, not proved | 890  | -   |
+| `kd_dirty_once`, task `release`       | `sby -f kd_dirty_once.sby release`               | passed, 55 cycles, every trace done by step 52 | 1,416 | 1,341 |
 | `kd_slice_order`, task `pair_reach`   | `sby -f kd_slice_order.sby pair_reach`           | `LoadSeesStore_A` first checked at step 37 | 780 | 358 |
 | `kd_slice_order`, task `pair_miss`    | `sby -f kd_slice_order.sby pair_miss`            | `LoadMissesLater_A` first checked at step 29 | 736 | 128 |
 | `kd_release_bound`, task `contract`   | `sby -f kd_release_bound.sby contract`           | `ContractWait_A` fails at step 24        | 1,630 | 1,140 |
@@ -199,7 +199,7 @@ tasks and their figures.
 | Task                         | Scenario                                  | Checks first reached at  | `DONE_BY` | Depth | In `make formal` |
 |------------------------------|-------------------------------------------|--------------------------|-----------|-------|------------------|
 | `kd_slice_order`, `pair`    | 3, `PAIR_GAP` 4                           | 22, 29 and 37            | 40        | 44    | yes              |
-| `kd_dirty_once`, `release`   | 1                                         | 47                       | 52        | 55    | no, not finished |
+| `kd_dirty_once`, `release`   | 1                                         | 47                       | 52        | 55    | no, by hand      |
 | `kd_dirty_once`, `walk`      | 2                                         | 42                       | 48        | 52    | yes              |
 
 With the free request stream a release pass at the formal size (four
@@ -307,15 +307,13 @@ fixed-latency stand-in used before failed at step 5 for the same reason
   26 to 32 cycles with one or two requests, where release and walk
   completion after a store (`ReleaseWrites_A`, `WalkWrites_A`) and loads
   that miss are not reached. Only the narrow scenarios reach them.
-* The store-then-release scenario of `kd_dirty_once` reaches
-  `ReleaseWrites_A` at step 47, but its full task (`release`, depth 55) did
-  not finish. A first run was stopped at step 30 after 15
-  minutes on a machine loaded to about 40. Its `DONE_BY` figure (52) is
-  therefore not shown, and for every trace `ReleaseWrites_A` runs in
-  simulation only (section 7). The store-then-walk scenario is proved past
-  its longest trace in `make formal`.
+* The store-then-release scenario of `kd_dirty_once` is proved past its
+  longest trace only by hand (task `release`, 1,341 CPU seconds), because
+  it does not fit the budget of `make formal`. The store-then-walk scenario
+  is proved there.
 * `kd_release_bound` covers only a release into an idle slice (16 cycles).
-  The journal side of the composed release bound is proved bounded, without
+  In the store-then-release scenario every release is answered by step 52,
+  as the task `release` of `kd_dirty_once` shows by hand. The journal side of the composed release bound is proved bounded, without
   its pass bound, and the contract it rests on fails on the real slice
   (section 4.3). A release bound under general traffic is therefore not
   proved.
