@@ -20,8 +20,10 @@ cd "$root/formal" || exit 1
 # ----------------------------------------------------------------------------
 
 # sby reads the files it copies relative to the current folder, so every run
-# starts here. The limit is enforced outside sby as well, so a hung solver
-# still ends the run. A timeout, an error or an undecided engine is a failure.
+# starts here. The limit is CPU seconds per process, so a loaded machine does
+# not fail a proof that would finish, and four times the limit of wall time
+# still ends a run that hangs. A limit reached, an error or an undecided
+# engine is a failure.
 # A proof may be listed once per task, so its files are named after both.
 run_proof() {
   local name=$1 task=$2 limit=$3
@@ -37,8 +39,11 @@ run_proof() {
   TIMEFORMAT='%R %U %S'
   {
     time {
-      timeout --kill-after=30 "$limit" \
-        sby -f -d "$dir" "$name.sby" "${task_args[@]}" > "$log" 2>&1
+      (
+        ulimit -t "$limit"
+        timeout --kill-after=30 $((4 * limit)) \
+          sby -f -d "$dir" "$name.sby" "${task_args[@]}"
+      ) > "$log" 2>&1
       echo $? > "$work/$key.rc"
     }
   } 2> "$work/$key.time"
@@ -59,7 +64,9 @@ run_proof() {
   if [ "$result" = PASS ]; then
     verdict=PASS
   elif [ "$(cat "$work/$key.rc")" = 124 ] || [ "$result" = TIMEOUT ]; then
-    verdict="FAIL (TIMEOUT after $limit s, see build/formal/$key.log)"
+    verdict="FAIL (TIMEOUT after $((4 * limit)) s of wall time, see build/formal/$key.log)"
+  elif grep -q "returncode=-9\|returncode=-24" "$log"; then
+    verdict="FAIL (CPU limit of $limit s per process, see build/formal/$key.log)"
   else
     verdict="FAIL ($result, see build/formal/$key.log)"
   fi

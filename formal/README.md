@@ -31,8 +31,10 @@ excluded and the ALU would otherwise keep every data bit in the model.
 ## 2 Results
 
 `make formal` runs the proofs of `formal/proofs.list`, at most three at a
-time, each under the time limit given there. A proof may be listed once per
-task. A proof that fails, errs or reaches its limit fails the target. An
+time, each under the time limit given there. The limit counts CPU seconds
+per process, so a loaded machine does not stop a proof early, and four times
+the limit of wall time ends a run that hangs. A proof may be listed once per
+task. A proof that fails, errs or reaches either limit fails the target. An
 unbounded result holds for every trace from reset. A bounded result holds for
 every trace of the stated number of cycles, reset included. The following
 table lists the proofs of `make formal`.
@@ -54,8 +56,9 @@ table lists the proofs of `make formal`.
 Times are seconds from `formal/run_formal.sh` on the shared 8-core machine,
 which layout and simulation jobs kept loaded to a load average of 17 to 55.
 In the first run of the whole list, `kd_dirty_once`, `kd_slice_order` (task
-`bmc`) and `kd_fence_bound` reached their wall-clock limits after only 8 to
-62 CPU seconds, so those proofs were rerun at a load average of about 20,
+`bmc`) and `kd_fence_bound` reached what were then wall-clock limits after
+only 8 to 62 CPU seconds, which is why the limit now counts CPU time. Those
+proofs were rerun at a load average of about 20,
 and their figures and those of the task `pair` are from the rerun. The task
 `walk` was added after that, and both tasks of `kd_dirty_once` were run
 again together at a load average of about 15. The proofs took 1,083 CPU
