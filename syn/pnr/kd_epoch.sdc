@@ -16,10 +16,11 @@ kd_input reg rst_ni
 # Constant per instance, given a flop's budget
 kd_input reg slice_id_i*
 
-# From kd_l2tag: the P3 acquire and credit take and the P1 and P4 scrub
-# handshake, all gated by the stall of kd_l2data
-kd_input late {acquire_valid_i writeback_take_i scrub_ready_i scrub_done_i}
-kd_input reg  scrub_done_set_i*
+# From kd_l2tag: the P3 acquire, stamp, delayed pass and credit take, and the
+# P1 and P4 handshakes, all gated by the stall of kd_l2data
+kd_input late {acquire_valid_i stamp_i delayed_pass_i writeback_take_i}
+kd_input late {delayed_ready_i scrub_ready_i scrub_done_i}
+kd_input reg  {acquire_src_i* acquire_tag_i* scrub_done_set_i*}
 
 # From kd_l2data D2, gated by the D2 advance
 kd_input logic writeback_alloc_i
@@ -27,15 +28,25 @@ kd_input logic writeback_alloc_i
 # From kd_journal, the invalidate pulse of kd_csr passed through
 kd_input near clear_current_i
 
+# Response queue room of the slice top behind a journal acknowledgement
+kd_input mid ack_ready_i
+
 # ----------------------------------------------------------------------------
 # Outputs
 # ----------------------------------------------------------------------------
 
-# Epoch register, guard state and scrub op, decoded from flops
-kd_output reg  epoch_o*
-kd_output near {acquire_ready_o scrub_valid_o scrub_urgent_o scrub_op_o*}
+# Epoch register, and the park, hold and scrub terms decoded from flops
+kd_output reg  {epoch_o* delayed_op_o*}
+kd_output near {acquire_park_o delayed_valid_o wb_hold_o}
+kd_output near {scrub_valid_o scrub_urgent_o scrub_op_o*}
 
-# Current-bit clear of kd_mshr and kd_evict, from the late acquire
-kd_output last clear_current_o
+# Answer of a parked acquire: the valid also holds off the data responses of
+# kd_l2data, the payload is only written
+kd_output near ack_valid_o
+kd_output late ack_o*
+
+# Current-bit clear of kd_mshr and kd_evict and the advance count of kd_csr,
+# from the late acquire
+kd_output last {clear_current_o advance_o}
 
 kd_check_ports

@@ -15,6 +15,9 @@ kd_input reg rst_ni
 # Constant per instance, and the epoch register of kd_epoch
 kd_input reg {slice_id_i* epoch_i*}
 
+# Current-bit clear of kd_epoch, read at P4
+kd_input last clear_current_i
+
 # Op sources: kd_mshr fills, targets and far ops, kd_journal maintenance,
 # the ingress head picked by the issue pointer in the slice top, and the
 # scrubber of kd_epoch
@@ -22,8 +25,9 @@ kd_input logic {fill_valid_i fill_op_i* target_op_i* far_valid_i far_op_i*}
 kd_input logic {maint_valid_i maint_op_i* core_op_i*}
 kd_input near  {target_valid_i core_valid_i scrub_valid_i scrub_urgent_i scrub_op_i*}
 
-# Guard of kd_epoch
-kd_input near acquire_ready_i
+# Delayed advance, park decision and write-back hold of kd_epoch, decoded
+# from its flops
+kd_input near {delayed_valid_i delayed_op_i* acquire_park_i wb_hold_i}
 
 # Answers of the P1 lookups in kd_mshr, kd_evict and kd_l2data
 kd_input answer {mshr_lookup_hit_i mshr_lookup_id_i* mshr_locked_i*}
@@ -49,11 +53,13 @@ kd_output reg init_done_o
 
 # P1 arbitration and P3 and P4 results gated by the stall
 kd_output late {fill_ready_o target_ready_o far_ready_o maint_ready_o core_ready_o scrub_ready_o}
+kd_output late {delayed_ready_o delayed_pass_o stamp_o}
 kd_output late {scrub_done_o acquire_valid_o replay_o core_pass_o wb_credit_take_o}
 kd_output late {mshr_cmd_valid_o journal_valid_o stat_hit_o stat_miss_o fill_err_valid_o scan_valid_o}
 
 # Fields from the P1 to P4 registers
 kd_output reg {scrub_done_set_o* core_pass_slot_o* mshr_lookup_addr_o* wb_lookup_addr_o*}
+kd_output reg {acquire_src_o* acquire_tag_o*}
 kd_output reg {mshr_cmd_o* dop_valid_o dop_o* journal_set_o* journal_way_o* fill_err_addr_o*}
 
 # Decoded from the pipeline registers, and the count of ops in P1 to P3,
