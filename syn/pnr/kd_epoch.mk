@@ -7,6 +7,6 @@ KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export DESIGN_NAME = kd_epoch
 
-KD_DIE_SIDE = 30.24
+KD_DIE_SIDE = 51.84
 
 include $(KD_ROOT)/syn/pnr/common.mk
