@@ -293,7 +293,7 @@ module kd_tb_axi_memory
       env.bytes_written += $countones(strb);
       env.lines_written[write.line] = 1;
       if (write.beats > int'(write.aw.len)) begin
-        write.due = env.cycle + int'(env.latency);
+        write.due = env.cycle + int'(env.latency + env.write_delay);
         if (write.aw.len == 0) begin
           env.single_beat_writes++;
         end

@@ -673,6 +673,7 @@ package kd_tb_pkg;
 
     // Memory behaviour
     int unsigned        latency;
+    int unsigned        write_delay;
     int unsigned        ready_percent;
     int unsigned        read_error_percent;
     bit                 errors_expected;
@@ -737,6 +738,7 @@ package kd_tb_pkg;
       last_progress           = 0;
       max_cycles              = 200000;
       latency                 = 80;
+      write_delay             = 0;
       ready_percent           = 100;
       read_error_percent      = 0;
       errors_expected         = 1'b0;

@@ -853,6 +853,7 @@ module tb_kd_top
     end
     env.seed = seed_of(env.seed_name);
     void'($value$plusargs("latency=%d", env.latency));
+    void'($value$plusargs("write_delay=%d", env.write_delay));
     void'($value$plusargs("ready=%d", env.ready_percent));
     void'($value$plusargs("max_cycles=%d", env.max_cycles));
     void'($value$plusargs("atomics=%d", env.atomic_percent));

@@ -1166,6 +1166,66 @@ task automatic test_release_bresp_mix(int unsigned requests);
   require("lost bytes", env.model.lost_bytes, 1);
 endtask
 
+// Releases from every core under store traffic with a journal limit far
+// below the dirty lines, so that the journal overflows while a walk runs and
+// release drains and watermark drains queue behind it. Writes answer late
+// and loads keep the pipelines busy, so scans report slowly. The watermark
+// is switched off and on between commands, and a flush-all or an
+// invalidate-all follows each phase.
+task automatic test_walk_drain_traffic(int unsigned cycles);
+  kd_tb_release_stream streams    [CORES];
+  kd_tb_random         random;
+  line_addr_t          shared     [    $];
+  int unsigned         limit;
+  int unsigned         watermark;
+  int unsigned         phases;
+  int unsigned         own_lines;
+  int                  started;
+  string               verdict;
+  string               what;
+  bit                  invalidate;
+
+  random    = random_for(39);
+  limit     = plusarg_or("limit", (JOURNAL_DEPTH > 16) ? 16 : 2);
+  watermark = plusarg_or("watermark", (JOURNAL_DEPTH > 16) ? 8 : 1);
+  phases    = plusarg_or("phases", 6);
+  own_lines = 6 * limit * SLICES;
+  set_journal_limit(limit);
+  spread_lines(4, 64'h2_0000, shared);
+
+  start_release_traffic(shared, own_lines, NEVER, 1300, streams);
+  foreach (streams[core]) begin
+    streams[core].system_percent  = 70;
+    streams[core].store_percent   = 55;
+    streams[core].release_percent = 2;
+  end
+
+  for (int unsigned phase = 0; phase < phases; phase++) begin
+    csr_write(CSR_JOURNAL_WMK, APB_DATA_W'((phase % 2 == 1) ? watermark : 0));
+    repeat (cycles + random.below(cycles / 2)) @(negedge clk_i);
+
+    invalidate = phase % 3 == 2;
+    what       = invalidate ? "invalidate-all" : "flush-all";
+    run_command($sformatf("%s after phase %0d", what, phase), invalidate ? 32'h2 : 32'h1, started);
+    verdict = env.model.flush_check(started);
+    if (verdict != "") begin
+      env.fail($sformatf("%s started at %0d: %s", what, started, verdict));
+    end
+  end
+  foreach (streams[core]) begin
+    streams[core].stop = 1'b1;
+  end
+  wait_idle("traffic stopped");
+
+  for (int unsigned core = 0; core < CORES; core++) begin
+    release_from(core);
+  end
+  run_command("final flush-all", 32'h1, started);
+  check_run_writes("walks and drains under traffic", 1'b1);
+  require("releases answered", env.releases.size(), phases * CORES);
+  require("bytes confirmed by releases", env.model.release_bytes, phases * CORES);
+endtask
+
 // Release counters against the ports
 task automatic test_release_counters(int unsigned requests);
   kd_tb_release_stream streams      [CORES];
@@ -1248,6 +1308,7 @@ task automatic run_release_test(string name, output bit found);
     "release_bresp":            test_release_bresp();
     "release_bresp_mix":        test_release_bresp_mix(requests);
     "release_counters":         test_release_counters(requests);
+    "walk_drain_traffic":       test_walk_drain_traffic(plusarg_or("cycles", 800));
     default:                    found = 1'b0;
   endcase
 endtask
