@@ -1186,9 +1186,9 @@ task automatic test_walk_drain_traffic(int unsigned cycles);
   bit                  invalidate;
 
   random    = random_for(39);
-  limit     = plusarg_or("limit", (JOURNAL_DEPTH > 16) ? 16 : 2);
+  limit     = plusarg_or("limit", (JOURNAL_DEPTH > 16) ? 16 : 1);
   watermark = plusarg_or("watermark", (JOURNAL_DEPTH > 16) ? 8 : 1);
-  phases    = plusarg_or("phases", 6);
+  phases    = plusarg_or("phases", 16);
   own_lines = 6 * limit * SLICES;
   set_journal_limit(limit);
   spread_lines(4, 64'h2_0000, shared);
