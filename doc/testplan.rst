@@ -176,6 +176,8 @@ Releases of several cores sharing a pass     ``top_uc3_sparse_release``,        
                                              ``top_release_counters``
 A release arriving during a walk             ``top_flush_traffic``,                     ``kd_journal_cover.release_during_walk``
                                              ``l2slice_release_random``
+Walks and drains of several releases under   ``formal_walk_drain_traffic``              ``kd_journal_cover.release_during_walk``,
+store traffic, with late write responses                                                ``kd_journal_cover.journal_overflow``
 A watermark drain                            ``l2slice_release_watermark``,             ``kd_journal_cover.watermark_drain``
                                              ``top_watermark_drain``
 A watermark drain beside a release           ``top_watermark_drain``,                   ``kd_journal_cover.watermark_beside_release``

@@ -1844,8 +1844,12 @@ task automatic guard2_stamped_acquires(int unsigned first_core, int unsigned num
                                        int unsigned rounds, int limit, output bit held);
   kd_tb_stream stream;
   int unsigned core;
+  int unsigned made;
+  int          started;
 
-  held = 1'b0;
+  held    = 1'b0;
+  made    = 0;
+  started = env.cycle;
   for (int unsigned round = 0; round < rounds && !held; round++) begin
     core = first_core + round % 2;
     while (!core_quiet(
@@ -1864,6 +1868,7 @@ task automatic guard2_stamped_acquires(int unsigned first_core, int unsigned num
     end
     stream.queue.push_back(fence_op(FENCE_ACQ, SCOPE_SYS));
     env.streams[core] = stream;
+    made++;
 
     while (!(acquire_started[core].num() != 0 && env.outstanding[core] == 1) && !core_quiet(
         core
@@ -1882,6 +1887,8 @@ task automatic guard2_stamped_acquires(int unsigned first_core, int unsigned num
     @(negedge clk_i);
     held = limit > 0 && oldest_open_acquire() > limit;
   end
+  $display("[%0d] %0d stamped rounds in %0d cycles at a memory latency of %0d", env.cycle, made,
+           env.cycle - started, env.latency);
 endtask
 
 // Reset while acquires of several cores are held by the wrap guard. Every
@@ -2133,7 +2140,7 @@ task automatic test_acq_guard_victims(int unsigned wanted);
     // 2 to 7 keeps the first scrub pass running through the advances
     apply_reset();
     start_pressure(2, pools);
-    memory_latency(Guard2Latency);
+    memory_latency(plusarg_or("guard_latency", Guard2Latency));
     guard2_stamped_acquires(0, 5700 + rounds * 32, EpochSpan - 1, 0, held);
     read_advances(counts);
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
@@ -2177,6 +2184,7 @@ task automatic test_acq_guard_victims(int unsigned wanted);
     for (int unsigned core = 0; core < 4; core++) begin
       settle_core(core);
     end
+    $display("[%0d] round %0d: %0d lines loaded and stored", env.cycle, rounds + 1, lines.size());
     foreach (lines[position]) begin
       host_write(lines[position], host_mask, host_data[position]);
     end
@@ -2257,7 +2265,9 @@ task automatic evict_guard_rounds(int unsigned rounds, output int unsigned held)
   for (int unsigned round = 0; round < rounds; round++) begin
     apply_reset();
     start_pressure(2, pools);
-    memory_latency(Guard2Latency);
+    // The test list gives a short latency here, because rounds at 32 cycles
+    // of latency are too slow to reach the guard before the pressed pass ends
+    memory_latency(plusarg_or("guard_latency", Guard2Latency));
     guard2_stamped_acquires(0, 6300 + round * 32, EpochSpan - 1, 0, stamped);
     for (int unsigned core = 2; core < 4; core++) begin
       pools[core].stop = 1'b1;
