@@ -132,7 +132,11 @@ FLOW_MAKE        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                    SYN_EXTRA_FILES="$(abspath $(SYN_EXTRA_FILES))" VERILOG_DEFINES="$(SYN_DEFINES)"
 
 # The flow compares file dates only, so a run with other file lists or
-# defines would reuse an old netlist. Every run starts synthesis afresh.
+# defines would reuse an old netlist. Every run starts synthesis afresh. The
+# whole kd_top is too large to flatten, so it goes through synth-hier.
+ifeq ($(SYN_DESIGN),kd_top)
+synth: synth-hier
+else
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	mkdir -p $(SYN_WORK)
@@ -143,26 +147,88 @@ synth:
 	  SYN_LIBS="$$($(FLOW_MAKE) WORK_HOME=. print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  openroad -no_init -no_splash -exit $(CURDIR)/scripts/syn_timing.tcl > timing.rpt 2>&1
 	python3 scripts/syn_report.py $(SYN_WORK)/timing.rpt
+endif
 
-# The whole kd_top is too large to flatten. synth-hier keeps each unit
-# module whole and times the top with the wiring between the units, as
-# written and without the pre-placement buffering of synth. The slang front
-# end elaborates a module per instance, so every instance of a unit is still
-# synthesized on its own.
-SYNH_WORK    = build/syn/$(SYN_DESIGN)_hier
-SYNH_NETLIST = results/asap7/$(SYN_DESIGN)/base/1_2_yosys.v
+# ----------------------------------------------------------------------------
+# Hierarchical synthesis of kd_top
+# ----------------------------------------------------------------------------
 
+# Each leaf unit is synthesized flat and buffered once. The slice top and
+# kd_top (with kd_csr and the core group wiring) are synthesized as shells
+# with their units as black boxes. The netlists are then linked in OpenSTA,
+# which times the whole top with the wiring between the units. kd_l1d and
+# kd_scope put their CORE_ID into every request, so they are synthesized
+# once per core. kd_l2slice takes its index on a port, so one slice netlist
+# serves all four.
+SYNH_WORK          = build/syn/kd_top_hier
+SYNH_LEAF_UNITS   ?= kd_xbar kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch
+SYNH_CORE_UNITS   ?= kd_l1d kd_scope
+SYNH_CORE_IDS     ?= 0 1 2 3 4 5 6 7
+SYNH_SHELLS       ?= kd_l2slice kd_top
+SYNH_BOXES_kd_l2slice ?= kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch
+SYNH_BOXES_kd_top     ?= kd_xbar kd_l2slice $(SYNH_CORE_UNITS)
+SYNH_NETLISTS      = $(SYNH_LEAF_UNITS) $(SYNH_SHELLS) \
+                     $(foreach core,$(SYNH_CORE_IDS),$(addsuffix _core$(core),$(SYNH_CORE_UNITS)))
+SYNH_UNITS        ?= $(SYNH_NETLISTS)
+SYNH_STEPS        ?= units link
+SYNH_FLOW          = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                     DESIGN_CONFIG=$(CURDIR)/syn/config.mk KD_ROOT=$(CURDIR) WORK_HOME=. \
+                     SYN_FILE_LISTS="$(SYN_FILE_LISTS)" VERILOG_DEFINES="$(SYN_DEFINES)"
+
+# SYNH_STEPS and SYNH_UNITS select part of the run, which then links the
+# netlists of the other units as they stand. A unit that fails lets the
+# others run, and the link then fails on its missing netlist. The shells
+# are not buffered, because OpenROAD cannot load a netlist with black boxes.
 .PHONY: synth-hier
 synth-hier:
 	@test -n "$(FLOW_HOME)" || { echo "synth-hier: FLOW_HOME is not set" >&2; exit 1; }
-	mkdir -p $(SYNH_WORK)
-	cd $(SYNH_WORK) && $(FLOW_MAKE) WORK_HOME=. SYNTH_HIERARCHICAL=1 clean_synth > /dev/null
-	cd $(SYNH_WORK) && TMPDIR=/tmp $(FLOW_MAKE) WORK_HOME=. SYNTH_HIERARCHICAL=1 ./$(SYNH_NETLIST)
-	cd $(SYNH_WORK) && SYN_NETLIST=$(SYNH_NETLIST) SYN_TOP=$(SYN_DESIGN) \
-	  SYN_SDC=$(CURDIR)/syn/constraints.sdc \
-	  SYN_LIBS="$$($(FLOW_MAKE) WORK_HOME=. print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	  sta -no_init -no_splash -exit $(CURDIR)/scripts/syn_hier_timing.tcl > timing.rpt 2>&1
-	python3 scripts/syn_report.py $(SYNH_WORK)/timing.rpt
+	@mkdir -p $(SYNH_WORK)/netlists; status=0; \
+	libs="$$(cd $(SYNH_WORK) && $(SYNH_FLOW) DESIGN_NAME=kd_top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	if [[ " $(SYNH_STEPS) " == *" units "* ]]; then \
+	  for unit in $(SYNH_UNITS); do \
+	    design=$${unit%_core*}; params=""; \
+	    [[ $$design == $$unit ]] || params="CORE_ID $${unit##*_core}"; \
+	    dir=$(SYNH_WORK)/$$unit; results=$$dir/results/asap7/$$design/base; \
+	    mkdir -p $$dir; rm -rf $$dir/{results,logs,reports,objects} $(SYNH_WORK)/netlists/$$unit.v; \
+	    echo "synth-hier: $$unit"; start=$$(date +%s); \
+	    case " $(SYNH_SHELLS) " in \
+	      *" $$unit "*) \
+	        boxes=""; \
+	        $(foreach top,$(SYNH_SHELLS),[[ $$unit == $(top) ]] && boxes="$(SYNH_BOXES_$(top))";) \
+	        if ( cd $$dir && $(SYNH_FLOW) DESIGN_NAME=$$design SYNTH_BLACKBOXES="$$boxes" \
+	               ./results/asap7/$$design/base/1_2_yosys.v > flow.log 2>&1 ); then \
+	          cp $$results/1_2_yosys.v $(SYNH_WORK)/netlists/$$unit.v; \
+	        else \
+	          echo "synth-hier: synthesis of $$unit failed, see $$dir/flow.log"; status=1; \
+	        fi ;; \
+	      *) \
+	        if ! ( cd $$dir && $(SYNH_FLOW) DESIGN_NAME=$$design VERILOG_TOP_PARAMS="$$params" \
+	                 synth > flow.log 2>&1 ); then \
+	          echo "synth-hier: synthesis of $$unit failed, see $$dir/flow.log"; status=1; \
+	        elif ! SYN_DB=$$results/1_synth.odb SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	               SYN_LIBS="$$libs" SYN_NETLIST_OUT=$(CURDIR)/$(SYNH_WORK)/netlists/$$unit.v \
+	               openroad -no_init -no_splash -exit scripts/syn_unit.tcl > $$dir/unit.rpt 2>&1; then \
+	          echo "synth-hier: buffering of $$unit failed, see $$dir/unit.rpt"; status=1; \
+	        else \
+	          python3 scripts/syn_report.py --unit $$dir/unit.rpt || status=1; \
+	        fi ;; \
+	    esac; \
+	    grep -h '^Elapsed time' $$dir/logs/asap7/$$design/base/1_*.log 2>/dev/null | sed 's/^/  /'; \
+	    echo "  $$(( $$(date +%s) - start )) s in all"; \
+	  done; \
+	fi; \
+	if [[ " $(SYNH_STEPS) " == *" link "* ]]; then \
+	  echo "synth-hier: link and timing of kd_top"; \
+	  rm -rf $(SYNH_WORK)/link; \
+	  python3 scripts/syn_link.py --top kd_top --out $(SYNH_WORK)/link \
+	    $(addprefix $(SYNH_WORK)/netlists/,$(addsuffix .v,$(SYNH_NETLISTS))) || exit 1; \
+	  SYN_NETLISTS="$$(ls $(SYNH_WORK)/link/*.v)" SYN_TOP=kd_top \
+	    SYN_SDC=$(CURDIR)/syn/constraints.sdc SYN_LIBS="$$libs" \
+	    sta -no_init -no_splash -exit scripts/syn_hier_timing.tcl > $(SYNH_WORK)/timing.rpt 2>&1 || \
+	    { echo "synth-hier: timing failed, see $(SYNH_WORK)/timing.rpt"; exit 1; }; \
+	  python3 scripts/syn_report.py --linked $(SYNH_WORK)/timing.rpt || status=1; \
+	fi; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout of the reduced build
