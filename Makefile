@@ -171,12 +171,15 @@ SYNH_NETLISTS      = $(SYNH_LEAF_UNITS) $(SYNH_SHELLS) \
                      $(foreach core,$(SYNH_CORE_IDS),$(addsuffix _core$(core),$(SYNH_CORE_UNITS)))
 SYNH_UNITS        ?= $(SYNH_NETLISTS)
 SYNH_STEPS        ?= units link
+SYNH_TOP          ?= kd_top
+SYNH_LINKED        = $(if $(filter kd_top,$(SYNH_TOP)),$(SYNH_NETLISTS),$(SYNH_TOP) $(SYNH_BOXES_$(SYNH_TOP)))
 SYNH_FLOW          = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                      DESIGN_CONFIG=$(CURDIR)/syn/config.mk KD_ROOT=$(CURDIR) WORK_HOME=. \
                      SYN_FILE_LISTS="$(SYN_FILE_LISTS)" VERILOG_DEFINES="$(SYN_DEFINES)"
 
 # SYNH_STEPS and SYNH_UNITS select part of the run, which then links the
-# netlists of the other units as they stand. A unit that fails lets the
+# netlists of the other units as they stand. SYNH_TOP=kd_l2slice links and
+# times one slice alone. A unit that fails lets the
 # others run, and the link then fails on its missing netlist. The shells
 # are not buffered, because OpenROAD cannot load a netlist with black boxes.
 .PHONY: synth-hier
@@ -218,15 +221,15 @@ synth-hier:
 	  done; \
 	fi; \
 	if [[ " $(SYNH_STEPS) " == *" link "* ]]; then \
-	  echo "synth-hier: link and timing of kd_top"; \
-	  rm -rf $(SYNH_WORK)/link; \
-	  python3 scripts/syn_link.py --top kd_top --out $(SYNH_WORK)/link \
-	    $(addprefix $(SYNH_WORK)/netlists/,$(addsuffix .v,$(SYNH_NETLISTS))) || exit 1; \
-	  SYN_NETLISTS="$$(ls $(SYNH_WORK)/link/*.v)" SYN_TOP=kd_top \
+	  echo "synth-hier: link and timing of $(SYNH_TOP)"; \
+	  link=$(SYNH_WORK)/link_$(SYNH_TOP); rm -rf $$link; \
+	  python3 scripts/syn_link.py --top $(SYNH_TOP) --out $$link \
+	    $(addprefix $(SYNH_WORK)/netlists/,$(addsuffix .v,$(SYNH_LINKED))) || exit 1; \
+	  SYN_NETLISTS="$$(ls $$link/*.v)" SYN_TOP=$(SYNH_TOP) \
 	    SYN_SDC=$(CURDIR)/syn/constraints.sdc SYN_LIBS="$$libs" \
-	    sta -no_init -no_splash -exit scripts/syn_hier_timing.tcl > $(SYNH_WORK)/timing.rpt 2>&1 || \
-	    { echo "synth-hier: timing failed, see $(SYNH_WORK)/timing.rpt"; exit 1; }; \
-	  python3 scripts/syn_report.py --linked $(SYNH_WORK)/timing.rpt || status=1; \
+	    sta -no_init -no_splash -exit scripts/syn_hier_timing.tcl > $(SYNH_WORK)/timing_$(SYNH_TOP).rpt 2>&1 || \
+	    { echo "synth-hier: timing failed, see $(SYNH_WORK)/timing_$(SYNH_TOP).rpt"; exit 1; }; \
+	  python3 scripts/syn_report.py --linked $(SYNH_WORK)/timing_$(SYNH_TOP).rpt || status=1; \
 	fi; \
 	exit $$status
 
