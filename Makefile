@@ -159,7 +159,7 @@ endif
 # which times the whole top with the wiring between the units. kd_l1d and
 # kd_scope put their CORE_ID into every request, so they are synthesized
 # once per core. kd_l2slice takes its index on a port, so one slice netlist
-# serves all four.
+# serves all four. OpenSTA needs about 12 GB to link the full top.
 SYNH_WORK          = build/syn/kd_top_hier
 SYNH_LEAF_UNITS   ?= kd_xbar kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch
 SYNH_CORE_UNITS   ?= kd_l1d kd_scope
