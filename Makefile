@@ -160,28 +160,28 @@ endif
 # kd_scope put their CORE_ID into every request, so they are synthesized
 # once per core. kd_l2slice takes its index on a port, so one slice netlist
 # serves all four. OpenSTA needs about 12 GB to link the full top.
-SYNH_WORK          = build/syn/kd_top_hier
-SYNH_LEAF_UNITS   ?= kd_xbar kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch
-SYNH_CORE_UNITS   ?= kd_l1d kd_scope
-SYNH_CORE_IDS     ?= 0 1 2 3 4 5 6 7
-SYNH_SHELLS       ?= kd_l2slice kd_top
+SYNH_WORK             =  build/syn/kd_top_hier
+SYNH_LEAF_UNITS       ?= kd_xbar kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch
+SYNH_CORE_UNITS       ?= kd_l1d kd_scope
+SYNH_CORE_IDS         ?= 0 1 2 3 4 5 6 7
+SYNH_SHELLS           ?= kd_l2slice kd_top
 SYNH_BOXES_kd_l2slice ?= kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch
 SYNH_BOXES_kd_top     ?= kd_xbar kd_l2slice $(SYNH_CORE_UNITS)
-SYNH_NETLISTS      = $(SYNH_LEAF_UNITS) $(SYNH_SHELLS) \
-                     $(foreach core,$(SYNH_CORE_IDS),$(addsuffix _core$(core),$(SYNH_CORE_UNITS)))
-SYNH_UNITS        ?= $(SYNH_NETLISTS)
-SYNH_STEPS        ?= units link
-SYNH_TOP          ?= kd_top
-SYNH_LINKED        = $(if $(filter kd_top,$(SYNH_TOP)),$(SYNH_NETLISTS),$(SYNH_TOP) $(SYNH_BOXES_$(SYNH_TOP)))
-SYNH_FLOW          = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                     DESIGN_CONFIG=$(CURDIR)/syn/config.mk KD_ROOT=$(CURDIR) WORK_HOME=. \
-                     SYN_FILE_LISTS="$(SYN_FILE_LISTS)" VERILOG_DEFINES="$(SYN_DEFINES)"
+SYNH_NETLISTS         =  $(SYNH_LEAF_UNITS) $(SYNH_SHELLS) \
+                         $(foreach core,$(SYNH_CORE_IDS),$(addsuffix _core$(core),$(SYNH_CORE_UNITS)))
+SYNH_UNITS            ?= $(SYNH_NETLISTS)
+SYNH_STEPS            ?= units link
+SYNH_TOP              ?= kd_top
+SYNH_LINKED           =  $(if $(filter kd_top,$(SYNH_TOP)),$(SYNH_NETLISTS),$(SYNH_TOP) $(SYNH_BOXES_$(SYNH_TOP)))
+SYNH_FLOW             =  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                         DESIGN_CONFIG=$(CURDIR)/syn/config.mk KD_ROOT=$(CURDIR) WORK_HOME=. \
+                         SYN_FILE_LISTS="$(SYN_FILE_LISTS)" VERILOG_DEFINES="$(SYN_DEFINES)"
 
 # SYNH_STEPS and SYNH_UNITS select part of the run, which then links the
 # netlists of the other units as they stand. SYNH_TOP=kd_l2slice links and
-# times one slice alone. A unit that fails lets the
-# others run, and the link then fails on its missing netlist. The shells
-# are not buffered, because OpenROAD cannot load a netlist with black boxes.
+# times one slice alone. A unit that fails lets the others run, and the link
+# then fails on its missing netlist. The shells are not buffered, because
+# OpenROAD cannot load a netlist with black boxes.
 .PHONY: synth-hier
 synth-hier:
 	@test -n "$(FLOW_HOME)" || { echo "synth-hier: FLOW_HOME is not set" >&2; exit 1; }
