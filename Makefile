@@ -247,6 +247,44 @@ gates:
 	python3 scripts/syn_gates.py --work $(PNR_WORK) --out build/gates \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --macros dv/macros $(PNR_BLOCKS)
 
+# Top-level test of the reduced build with the synthesized netlists of the
+# core group and slice units in place of their RTL. The shells of
+# kd_core_group and kd_l2slice, kd_xbar, kd_csr and kd_top stay RTL.
+# kd_l2tag holds kd_l2action, kd_l2data holds kd_atomic, kd_mshr holds
+# kd_far and kd_l1d holds kd_l1_mshr. An empty GATES_TOP_RESYNTH keeps the
+# netlists that are already there.
+GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2tag kd_l2data kd_mshr kd_evict kd_journal kd_epoch kd_axi
+GATES_TOP_TEST    ?= reduced_allops_short
+GATES_TOP_WORK    ?= build/gates_top
+GATES_TOP_RESYNTH ?= 1
+GATES_TOP_TIMEOUT ?= 7200
+
+.PHONY: gates-top gates-top-synth gates-synth
+gates-top-synth:
+	@test -n "$(FLOW_HOME)" || { echo "gates-top-synth: FLOW_HOME is not set" >&2; exit 1; }
+	@for unit in $(GATES_TOP_UNITS); do \
+	  work=$(abspath $(GATES_TOP_WORK))/syn/$$unit; \
+	  netlist=results/asap7/$$unit/base/1_2_yosys.v; \
+	  [[ -z "$(GATES_TOP_RESYNTH)" && -f $$work/$$netlist ]] && continue; \
+	  echo "gates-top: synthesis of $$unit"; \
+	  mkdir -p $$work; \
+	  rm -rf $$work/{results,logs,reports,objects}; \
+	  ( cd $$work && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$unit.mk WORK_HOME=. ./$$netlist > flow.log 2>&1 ) || \
+	    { echo "gates-top: synthesis of $$unit failed, see $$work/flow.log" >&2; exit 1; }; \
+	done
+
+gates-top: gates-top-synth
+	python3 scripts/gates_top.py --syn $(GATES_TOP_WORK)/syn --out $(GATES_TOP_WORK) \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --test $(GATES_TOP_TEST) \
+	  --timeout $(GATES_TOP_TIMEOUT) $(GATES_TOP_UNITS)
+
+# Reset check of the same netlists before layout, as make gates does for the
+# routed blocks
+gates-synth: gates-top-synth
+	python3 scripts/syn_gates.py --synth --work $(GATES_TOP_WORK)/syn --out $(GATES_TOP_WORK)/reset \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --macros dv/macros $(GATES_TOP_UNITS)
+
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)
 # ----------------------------------------------------------------------------

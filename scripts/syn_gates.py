@@ -77,6 +77,13 @@ def top_ports(netlist, top):
     return ports
 
 
+def synth_sources(work, unit):
+    netlist = work / unit / "results" / "asap7" / unit / "base" / "1_2_yosys.v"
+    if not netlist.is_file():
+        fail(f"no synthesized netlist of {unit}")
+    return [netlist], netlist
+
+
 def block_sources(work, unit):
     base = lambda block: work / block / "results" / "asap7" / block / "base" / "6_final.v"
     single = base(unit)
@@ -173,6 +180,8 @@ def main():
     parser.add_argument("--out", required=True, help="folder for the benches and logs")
     parser.add_argument("--cells", required=True, help="folder of the platform's cell models")
     parser.add_argument("--macros", required=True, help="folder of the macro models")
+    parser.add_argument("--synth", action="store_true",
+                        help="take each unit's synthesized netlist from the work folder")
     parser.add_argument("blocks", nargs="+", help="layout blocks, parts named <unit>_p<n>")
     args = parser.parse_args()
 
@@ -194,7 +203,7 @@ def main():
     for unit in units:
         out = pathlib.Path(args.out) / unit
         out.mkdir(parents=True, exist_ok=True)
-        sources, top_file = block_sources(work, unit)
+        sources, top_file = (synth_sources if args.synth else block_sources)(work, unit)
         ports = top_ports(top_file, unit)
         bench = out / "tb_gates.v"
         controls = write_bench(bench, unit, ports)

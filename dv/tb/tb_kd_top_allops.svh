@@ -813,7 +813,9 @@ endfunction
 // runs host writes, commands, threshold changes and error log checks
 // while the cores run. Between kernels every core releases, a flush-all
 // runs, the host rewrites lines that the GPU wrote, and every core
-// acquires before the next kernel.
+// acquires before the next kernel. A short run must lower +wraps, because
+// one kernel of 600 requests advances the epoch of the reduced slice only
+// three times.
 task automatic test_allops(int unsigned requests);
   kd_tb_random                        random;
   line_addr_t                         shared        [$];
@@ -827,6 +829,7 @@ task automatic test_allops(int unsigned requests);
   int unsigned                        rresp_percent;
   int unsigned                        bresp_percent;
   int unsigned                        far_percent;
+  int unsigned                        wraps;
   bit                                 kernel_done;
   longint unsigned                    count;
   longint unsigned                    advances;
@@ -838,6 +841,7 @@ task automatic test_allops(int unsigned requests);
   rresp_percent = plusarg_or("rresp", 2);
   bresp_percent = plusarg_or("bresp", 2);
   far_percent   = plusarg_or("far_errors", 4);
+  wraps         = plusarg_or("wraps", 2);
   commands      = '{0, 0};
   host_writes   = 0;
   thresholds    = 0;
@@ -970,7 +974,7 @@ task automatic test_allops(int unsigned requests);
             1);
   end
   require("system releases", env.releases.size(), 4 * CORES);
-  require("epoch wraps", advances / (1 << EPOCH_W), 2);
+  require("epoch wraps", advances / (1 << EPOCH_W), wraps);
   require("journal overflows", allops_overflows, kernels);
   require("host writes", host_writes, 2);
   require("flush-all commands", commands[0], kernels + 1);

@@ -1,0 +1,266 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gates_top.py
+# Top-level test of the reduced build with unit netlists
+# ============================================================================
+
+import argparse
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+from syn_gates import top_ports  # noqa: E402
+
+ROOT = pathlib.Path(run_tests.ROOT)
+TESTBENCH_LIST = "dv/tb/tb.f"
+TEST_LIST = "dv/tests.list"
+BUILD_NAME = "gates_reduced"
+BUILD_DEFINES = ["+define+KD_CFG_REDUCED"]
+
+# The cell models raise one warning per timing check they cannot use. A
+# wrapper's elaboration check must stop the build, which -Wno-fatal would not.
+BUILD_FLAGS = ["-Wno-SPECIFYIGN", "-Werror-USERFATAL"]
+
+# The epoch freshness checker reads signals inside the tag pipeline and the
+# epoch unit, which the netlists do not keep, so its bind is left out. The
+# other slice checkers watch the slice ports and stay.
+SLICE_CHECKERS = "formal/kd_l2slice_sva.sv"
+DROPPED_BIND = re.compile(r"^bind\s+kd_l2slice\s+kd_epoch_fresh_sva\b.*?^\);\s*$", re.S | re.M)
+
+# Each netlist is synthesized with the default parameter values
+NETLIST_PARAMETERS = {"CORE_ID": "0"}
+
+CELL = re.compile(r"^\s*\w+_ASAP7_75t_R\s", re.M)
+MACRO = re.compile(r"^\s*fake\w+\s", re.M)
+
+
+def fail(message):
+    print(f"gates_top: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+# ----------------------------------------------------------------------------
+# Netlists
+# ----------------------------------------------------------------------------
+
+
+def netlist_path(work, unit):
+    return work / unit / "results" / "asap7" / unit / "base" / "1_2_yosys.v"
+
+
+def rename_netlist(source, target, unit):
+    text = source.read_text(errors="replace")
+    modules = re.findall(r"^module\s+(\S+?)\s*\(", text, re.M)
+    if modules != [unit]:
+        fail(f"{source} holds modules {' '.join(modules) or 'none'}, expected {unit} alone")
+    text = re.sub(rf"^module\s+{unit}\s*\(", f"module {unit}_netlist(", text, count=1, flags=re.M)
+    target.write_text(text)
+    return len(CELL.findall(text)), len(MACRO.findall(text))
+
+
+# ----------------------------------------------------------------------------
+# Wrappers
+# ----------------------------------------------------------------------------
+
+
+def rtl_header(path, unit):
+    text = path.read_text()
+    start = re.search(rf"^module\s+{unit}\b", text, re.M)
+    end = re.search(r"^\);\s*$", text[start.end():], re.M) if start else None
+    if not end:
+        fail(f"no port list of {unit} in {path}")
+    return text[start.start():start.end() + end.end()]
+
+
+def unpacked_ports(header):
+    found = set()
+    for line in header.splitlines():
+        code = line.split("//", 1)[0]
+        match = re.match(r"^\s*(?:input|output)\b.*?\b(\w+)\s*\[[^\]]+\]\s*,?\s*$", code)
+        if match:
+            found.add(match.group(1))
+    return found
+
+
+def write_wrapper(path, unit, header, ports):
+    arrays = unpacked_ports(header)
+    declared = set(re.findall(r"\b(\w+)\s*(?:\[[^\]]+\]\s*)?,?\s*(?://.*)?$", header, re.M))
+    lines = [
+        "// " + "=" * 76,
+        f"// {path.name}",
+        f"// {unit} ports around its netlist",
+        "// " + "=" * 76,
+        "",
+        header,
+        "",
+    ]
+
+    # Elaboration checks
+    for name, value in NETLIST_PARAMETERS.items():
+        if re.search(rf"\bparameter\b[^;,)]*\b{name}\b", header):
+            lines += [
+                f"  if ({name} != {value}) begin : g_netlist_{name.lower()}",
+                f"    $fatal(1, \"{unit} netlist is synthesized for {name} {value}\");",
+                "  end",
+                "",
+            ]
+    for direction, name, width in ports:
+        if name not in declared:
+            fail(f"{unit} netlist port {name} is not in the RTL port list")
+        lines += [
+            f"  if ($bits({name}) != {width}) begin : g_width_{name}",
+            f"    $fatal(1, \"{unit} netlist port {name} has {width} bits\");",
+            "  end",
+        ]
+    lines.append("")
+
+    # Unpacked arrays. Element 0 is the top bit of the netlist port.
+    for direction, name, width in ports:
+        if name not in arrays:
+            continue
+        lines += [f"  logic [{width - 1}:0] {name}_bits;", ""]
+        lines += [f"  for (genvar index = 0; index < {width}; index++) begin : g_{name}"]
+        if direction == "input":
+            lines.append(f"    assign {name}_bits[{width - 1} - index] = {name}[index];")
+        else:
+            lines.append(f"    assign {name}[index] = {name}_bits[{width - 1} - index];")
+        lines += ["  end", ""]
+
+    lines.append(f"  {unit}_netlist u_netlist (")
+    width = max(len(name) for _, name, _ in ports)
+    connections = []
+    for _, name, _ in ports:
+        signal = f"{name}_bits" if name in arrays else name
+        connections.append(f"    .{name:<{width}}({signal})")
+    lines += [",\n".join(connections), "  );", "", "endmodule", ""]
+    path.write_text("\n".join(lines))
+
+
+# ----------------------------------------------------------------------------
+# File list and test list
+# ----------------------------------------------------------------------------
+
+
+def expand(list_path):
+    items = []
+    for raw in (ROOT / list_path).read_text().splitlines():
+        line = raw.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            items += expand(line[3:].strip())
+        else:
+            items.append(line)
+    return items
+
+
+def find_test(name):
+    _, tests = run_tests.read_list(str(ROOT / TEST_LIST))
+    for test in tests:
+        if test["name"] == name:
+            return test
+    fail(f"no test {name} in {TEST_LIST} or the lists it includes")
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--syn", required=True, help="synthesis work folder, one folder per unit")
+    parser.add_argument("--out", required=True, help="folder for the wrappers, lists and build")
+    parser.add_argument("--cells", required=True, help="folder of the platform's cell models")
+    parser.add_argument("--test", required=True, help="reduced-build test of the test lists")
+    parser.add_argument("--timeout", type=int, default=3600, help="test time limit in seconds")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("units", nargs="+", help="units run as netlists")
+    args = parser.parse_args()
+
+    syn = pathlib.Path(args.syn).resolve()
+    out = pathlib.Path(args.out).resolve()
+    netlists = out / "netlists"
+    netlists.mkdir(parents=True, exist_ok=True)
+
+    cells = pathlib.Path(args.cells)
+    cell_models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+    if len(cell_models) < 2 or not all(path.is_file() for path in cell_models):
+        fail(f"cell models missing in {cells}")
+
+    test = find_test(args.test)
+    if test["build"] != "top_reduced":
+        fail(f"{args.test} runs on {test['build']}, not on the reduced build")
+
+    # Netlists and wrappers
+    design = expand("rtl/kd_units.f")
+    replaced = {}
+    print(f"{'unit':<12} {'cells':>8} {'macros':>7}  netlist")
+    for unit in args.units:
+        source = netlist_path(syn, unit)
+        if not source.is_file():
+            fail(f"no netlist of {unit}, expected {source}")
+        rtl = [item for item in design if pathlib.Path(item).name == f"{unit}.sv"]
+        if len(rtl) != 1:
+            fail(f"no single RTL file of {unit} in rtl/kd_units.f")
+        renamed = netlists / f"{unit}_netlist.v"
+        count, macros = rename_netlist(source, renamed, unit)
+        wrapper = netlists / f"{unit}_wrap.sv"
+        write_wrapper(wrapper, unit, rtl_header(ROOT / rtl[0], unit), top_ports(source, unit))
+        replaced[rtl[0]] = [renamed, wrapper]
+        print(f"{unit:<12} {count:>8} {macros:>7}  {os.path.relpath(source, ROOT)}")
+
+    # The RAM wrappers and macro models of the ASAP7 build take the place of
+    # the behavioral RAMs, as in the netlists
+    checkers = out / "kd_l2slice_sva.sv"
+    text = (ROOT / SLICE_CHECKERS).read_text()
+    text, count = DROPPED_BIND.subn("", text)
+    if count != 1:
+        fail(f"epoch freshness bind not found in {SLICE_CHECKERS}")
+    checkers.write_text(text)
+
+    sim_rams = expand("rtl/kd_ram_sim.f")
+    entries = ["+incdir+rtl", "+incdir+dv/tb", *map(str, cell_models)]
+    for item in expand(TESTBENCH_LIST):
+        if item == sim_rams[0]:
+            entries += [ram for ram in expand("rtl/kd_ram_asap7.f") if not ram.startswith("+")]
+        if item in sim_rams or (item.startswith("+") and item in entries):
+            continue
+        if item in replaced:
+            entries += map(str, replaced.pop(item))
+        elif item == SLICE_CHECKERS:
+            entries.append(str(checkers))
+        else:
+            entries.append(item)
+    if replaced:
+        fail(f"{' '.join(replaced)} not in {TESTBENCH_LIST}")
+    file_list = out / "tb_gates.f"
+    file_list.write_text("\n".join(entries) + "\n")
+
+    # One build and the chosen test, run by the test runner
+    gate_test = f"gates_{args.test}"
+    test_list = out / "tests.list"
+    build_words = [BUILD_NAME, "tb_kd_top", os.path.relpath(file_list, ROOT)]
+    build_words += BUILD_DEFINES + BUILD_FLAGS
+    test_list.write_text(
+        "build " + " ".join(build_words) + "\n"
+        + "test " + " ".join([gate_test, BUILD_NAME] + [shlex.quote(arg) for arg in test["args"]])
+        + "\n")
+    print(f"test {gate_test}: {' '.join(test['args'])}", flush=True)
+
+    environment = dict(os.environ, KD_BUILD_DIR=str(out / "test"))
+    command = [sys.executable, str(ROOT / "scripts" / "run_tests.py"), "--list", str(test_list),
+               "--known", os.devnull, "--no-coverage", "--jobs", str(args.jobs),
+               "--timeout", str(args.timeout), gate_test]
+    status = subprocess.run(command, cwd=ROOT, env=environment).returncode
+    if status:
+        fail(f"{gate_test} failed, see {out / 'test'}")
+
+
+if __name__ == "__main__":
+    main()
