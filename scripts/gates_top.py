@@ -20,7 +20,9 @@ ROOT = pathlib.Path(run_tests.ROOT)
 TESTBENCH_LIST = "dv/tb/tb.f"
 TEST_LIST = "dv/tests.list"
 BUILD_NAME = "gates_reduced"
-BUILD_DEFINES = ["+define+KD_CFG_REDUCED"]
+# The netlists make several hundred megabytes of C++, which compiles far
+# faster without optimization than the short test then runs
+BUILD_OPTIONS = ["+define+KD_CFG_REDUCED", "cxx=-O0"]
 
 # The cell models raise one warning per timing check they cannot use. A
 # wrapper's elaboration check must stop the build, which -Wno-fatal would not.
@@ -246,7 +248,7 @@ def main():
     gate_test = f"gates_{args.test}"
     test_list = out / "tests.list"
     build_words = [BUILD_NAME, "tb_kd_top", os.path.relpath(file_list, ROOT)]
-    build_words += BUILD_DEFINES + BUILD_FLAGS
+    build_words += BUILD_OPTIONS + BUILD_FLAGS
     test_list.write_text(
         "build " + " ".join(build_words) + "\n"
         + "test " + " ".join([gate_test, BUILD_NAME] + [shlex.quote(arg) for arg in test["args"]])

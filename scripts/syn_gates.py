@@ -11,12 +11,13 @@ import re
 import subprocess
 import sys
 
-# Control outputs are the handshake, credit, status and stall outputs, chosen
-# by the ending of their names: every 1-bit output ending in one of
-# CONTROL_ENDINGS, and the per-entry flag vectors of CONTROL_VECTORS. Payloads
-# that happen to share an ending (done_o of kd_evict is a write response) are
-# wider than one bit and are left out. Every bit of a control output must be
-# known from the first cycle after reset until the end of the run.
+# Control outputs are the handshake, credit, status, stall and event outputs,
+# chosen by the ending of their names: every 1-bit output ending in one of
+# CONTROL_ENDINGS, and the per-entry flag vectors and the slice epoch of
+# CONTROL_VECTORS. Payloads that happen to share an ending (done_o of
+# kd_evict is a write response) are wider than one bit and are left out.
+# Every bit of a control output must be known from the first cycle after
+# reset until the end of the run.
 CONTROL_ENDINGS = (
     "valid_o",
     "ready_o",
@@ -31,8 +32,13 @@ CONTROL_ENDINGS = (
     "replay_o",
     "pass_o",
     "take_o",
+    "hold_o",
+    "park_o",
+    "advance_o",
+    "miss_o",
+    "stamp_o",
 )
-CONTROL_VECTORS = ("busy_o", "free_o", "current_o")
+CONTROL_VECTORS = ("busy_o", "free_o", "current_o", "epoch_o")
 
 # Inputs of one bit are the neighbours' valid, ready and pulse signals and
 # are held low, as every neighbour keeps them low in and after reset. Wider
