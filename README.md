@@ -95,6 +95,8 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make synth-hier` | The same with the hierarchy kept (outside CI)                 |
 | `make pnr`    | Layout of the reduced build unit by unit, and its report (outside CI) |
 | `make gates`  | Icarus reset check of each laid-out block from unknown state (outside CI) |
+| `make gates-synth` | The same reset check on the synthesized netlists of every unit (outside CI) |
+| `make gates-top` | A top-level test of the reduced build with the unit netlists in place of their RTL (outside CI) |
 
 Builds compile their C++ at `-O1` unless their line in a test list gives
 another level (`cxx=-O0`). When `ccache` is on the path, every build and
@@ -169,6 +171,38 @@ figures are from the routed design at the WC and BC corners.
 
 `make gates` found every control output known after reset in these three
 netlists, started from unknown state in Icarus.
+
+The reset check simulates one unit netlist with the ASAP7 cell models and the
+macro models of `dv/macros`. Every flop and macro word starts unknown. The
+1-bit inputs are held low and the configuration inputs (`slice_id_i`,
+`journal_limit_i`, `journal_watermark_i`) at zero, while every other input
+stays unknown. Reset is released after four cycles, and the control outputs
+are sampled at every falling clock edge of the next 300 cycles. A control
+output is a 1-bit output whose name ends in `valid_o`, `ready_o`, `credit_o`,
+`hit_o`, `busy_o`, `done_o`, `stall_o`, `clear_o`, `current_o`, `urgent_o`,
+`replay_o`, `pass_o`, `take_o`, `hold_o`, `park_o`, `advance_o`, `miss_o` or
+`stamp_o`, or one of the vectors `busy_o`, `free_o`, `current_o` and
+`epoch_o`. Wider outputs are payloads and may stay unknown.
+
+The following table gives the reset check of every unit of the reduced build
+on its netlist after synthesis, measured with `make gates-synth`. No unit had
+an unknown control output bit.
+
+| Unit | Cells | Macros | Control outputs | Bits | Unknown bits |
+|------|-------|--------|-----------------|------|--------------|
+| `kd_scope` | 1,977 | 0 | 6 | 6 | 0 |
+| `kd_l1d` with `kd_l1_mshr` | 89,729 | 2 | 8 | 8 | 0 |
+| `kd_l2tag` with `kd_l2action` | 32,792 | 10 | 22 | 22 | 0 |
+| `kd_l2data` with `kd_atomic` | 31,917 | 12 | 7 | 7 | 0 |
+| `kd_mshr` with `kd_far` | 205,141 | 30 | 12 | 106 | 0 |
+| `kd_evict` | 48,755 | 12 | 8 | 39 | 0 |
+| `kd_journal` | 3,185 | 8 | 4 | 4 | 0 |
+| `kd_epoch` | 2,426 | 0 | 9 | 12 | 0 |
+| `kd_axi` | 14,973 | 4 | 9 | 9 | 0 |
+
+The cell counts are of the synthesized netlist before buffering and
+placement, so they differ from the layout figures. The Icarus run of
+`kd_mshr` peaks at 2.5 GB.
 
 A `make ci` on the shared eight-core machine, with other jobs running and an
 empty compiler cache, took 32 minutes of wall time and 94 minutes of CPU time
