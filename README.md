@@ -204,6 +204,21 @@ The cell counts are of the synthesized netlist before buffering and
 placement, so they differ from the layout figures. The Icarus run of
 `kd_mshr` peaks at 2.5 GB.
 
+`make gates-top` synthesizes each unit alone with its layout configuration
+and runs one top-level test of the reduced build in Verilator with the unit
+netlists in place of their RTL. The shells of `kd_core_group` and
+`kd_l2slice`, `kd_xbar`, `kd_csr` and `kd_top` stay RTL, and the macros are
+simulated with the models of `dv/macros`. A generated wrapper gives each
+netlist the ports of its RTL module and stops the build when a parameter or
+port width differs from the synthesized one. The netlists carry no
+assertions, so the testbench checks and the reference model decide the
+result. The epoch freshness checker reads signals inside `kd_l2tag` and
+`kd_epoch` and is left out of this build, while the other slice checkers
+watch the slice ports and stay in. `GATES_TOP_UNITS` selects the units run
+as netlists and `GATES_TOP_TEST` the test, by default `reduced_allops_short`
+(one kernel of 400 requests of every kind, with system releases and
+acquires, host writes, commands and injected errors).
+
 A `make ci` on the shared eight-core machine, with other jobs running and an
 empty compiler cache, took 32 minutes of wall time and 94 minutes of CPU time
 (lint, elab, mutants, test and coverage, with formal beside them). It was
@@ -225,8 +240,13 @@ Not built or not run yet:
   change. Before placement, `kd_l2tag` is 386 ps short from `target_op_i` to
   `core_ready_o` and `kd_l2data` 247 ps short from `rsp_ready_i` to `stall_o`
   in the layout budgets. These paths are not yet fixed in the RTL.
-- The gate-level top-level test of the reduced `kd_top` with the synthesized
-  units in place.
+- `make gates-top` has not yet been run to its end. Every unit was
+  synthesized for it and passed the reset check, but the Verilator build of
+  the testbench with the netlists could not be started on the shared machine
+  in the time available. Verilator alone took 20 s of CPU time and 420 MB to
+  read the 15,000-cell `kd_axi` netlist, and had passed 2.2 GB and 155 s on
+  the 90,000 cells of `kd_l1d` without finishing, so the build with all
+  431,000 cells will need several times the memory of the RTL build.
 - The full-size `kd_top` has not been synthesized. The hierarchical target
   maps every instance apart, because the slang front end makes a module per
   instance, and it was run only on the formal build.
