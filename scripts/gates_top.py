@@ -20,8 +20,8 @@ ROOT = pathlib.Path(run_tests.ROOT)
 TESTBENCH_LIST = "dv/tb/tb.f"
 TEST_LIST = "dv/tests.list"
 BUILD_NAME = "gates_reduced"
-# The netlists make several hundred megabytes of C++, which compiles far
-# faster without optimization than the short test then runs
+# The netlists make about 1.5 kB of C++ per cell (23 MB for kd_axi), so they
+# are compiled without optimization to keep the build short
 BUILD_OPTIONS = ["+define+KD_CFG_REDUCED", "cxx=-O0"]
 
 # The cell models raise one warning per timing check they cannot use. A
