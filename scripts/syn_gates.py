@@ -11,12 +11,13 @@ import re
 import subprocess
 import sys
 
-# Control outputs are the handshake, credit, status and stall outputs, chosen
-# by the ending of their names: every 1-bit output ending in one of
-# CONTROL_ENDINGS, and the per-entry flag vectors of CONTROL_VECTORS. Payloads
-# that happen to share an ending (done_o of kd_evict is a write response) are
-# wider than one bit and are left out. Every bit of a control output must be
-# known from the first cycle after reset until the end of the run.
+# Control outputs are the handshake, credit, status, stall and event outputs,
+# chosen by the ending of their names: every 1-bit output ending in one of
+# CONTROL_ENDINGS, and the per-entry flag vectors and the slice epoch of
+# CONTROL_VECTORS. Payloads that happen to share an ending (done_o of
+# kd_evict is a write response) are wider than one bit and are left out.
+# Every bit of a control output must be known from the first cycle after
+# reset until the end of the run.
 CONTROL_ENDINGS = (
     "valid_o",
     "ready_o",
@@ -31,8 +32,13 @@ CONTROL_ENDINGS = (
     "replay_o",
     "pass_o",
     "take_o",
+    "hold_o",
+    "park_o",
+    "advance_o",
+    "miss_o",
+    "stamp_o",
 )
-CONTROL_VECTORS = ("busy_o", "free_o", "current_o")
+CONTROL_VECTORS = ("busy_o", "free_o", "current_o", "epoch_o")
 
 # Inputs of one bit are the neighbours' valid, ready and pulse signals and
 # are held low, as every neighbour keeps them low in and after reset. Wider
@@ -75,6 +81,13 @@ def top_ports(netlist, top):
     if not ports:
         fail(f"no ports of {top} in {netlist}")
     return ports
+
+
+def synth_sources(work, unit):
+    netlist = work / unit / "results" / "asap7" / unit / "base" / "1_2_yosys.v"
+    if not netlist.is_file():
+        fail(f"no synthesized netlist of {unit}")
+    return [netlist], netlist
 
 
 def block_sources(work, unit):
@@ -173,6 +186,8 @@ def main():
     parser.add_argument("--out", required=True, help="folder for the benches and logs")
     parser.add_argument("--cells", required=True, help="folder of the platform's cell models")
     parser.add_argument("--macros", required=True, help="folder of the macro models")
+    parser.add_argument("--synth", action="store_true",
+                        help="take each unit's synthesized netlist from the work folder")
     parser.add_argument("blocks", nargs="+", help="layout blocks, parts named <unit>_p<n>")
     args = parser.parse_args()
 
@@ -194,7 +209,7 @@ def main():
     for unit in units:
         out = pathlib.Path(args.out) / unit
         out.mkdir(parents=True, exist_ok=True)
-        sources, top_file = block_sources(work, unit)
+        sources, top_file = (synth_sources if args.synth else block_sources)(work, unit)
         ports = top_ports(top_file, unit)
         bench = out / "tb_gates.v"
         controls = write_bench(bench, unit, ports)

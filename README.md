@@ -95,6 +95,8 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make synth-hier` | The same with the hierarchy kept (outside CI)                 |
 | `make pnr`    | Layout of the reduced build unit by unit, and its report (outside CI) |
 | `make gates`  | Icarus reset check of each laid-out block from unknown state (outside CI) |
+| `make gates-synth` | The same reset check on the synthesized netlists of every unit (outside CI) |
+| `make gates-top` | A top-level test of the reduced build with the unit netlists in place of their RTL (outside CI) |
 
 Builds compile their C++ at `-O1` unless their line in a test list gives
 another level (`cxx=-O0`). When `ccache` is on the path, every build and
@@ -170,6 +172,53 @@ figures are from the routed design at the WC and BC corners.
 `make gates` found every control output known after reset in these three
 netlists, started from unknown state in Icarus.
 
+The reset check simulates one unit netlist with the ASAP7 cell models and the
+macro models of `dv/macros`. Every flop and macro word starts unknown. The
+1-bit inputs are held low and the configuration inputs (`slice_id_i`,
+`journal_limit_i`, `journal_watermark_i`) at zero, while every other input
+stays unknown. Reset is released after four cycles, and the control outputs
+are sampled at every falling clock edge of the next 300 cycles. A control
+output is a 1-bit output whose name ends in `valid_o`, `ready_o`, `credit_o`,
+`hit_o`, `busy_o`, `done_o`, `stall_o`, `clear_o`, `current_o`, `urgent_o`,
+`replay_o`, `pass_o`, `take_o`, `hold_o`, `park_o`, `advance_o`, `miss_o` or
+`stamp_o`, or one of the vectors `busy_o`, `free_o`, `current_o` and
+`epoch_o`. Wider outputs are payloads and may stay unknown.
+
+The following table gives the reset check of every unit of the reduced build
+on its netlist after synthesis, measured with `make gates-synth`. No unit had
+an unknown control output bit.
+
+| Unit | Cells | Macros | Control outputs | Bits | Unknown bits |
+|------|-------|--------|-----------------|------|--------------|
+| `kd_scope` | 1,977 | 0 | 6 | 6 | 0 |
+| `kd_l1d` with `kd_l1_mshr` | 89,729 | 2 | 8 | 8 | 0 |
+| `kd_l2tag` with `kd_l2action` | 32,792 | 10 | 22 | 22 | 0 |
+| `kd_l2data` with `kd_atomic` | 31,917 | 12 | 7 | 7 | 0 |
+| `kd_mshr` with `kd_far` | 205,141 | 30 | 12 | 106 | 0 |
+| `kd_evict` | 48,755 | 12 | 8 | 39 | 0 |
+| `kd_journal` | 3,185 | 8 | 4 | 4 | 0 |
+| `kd_epoch` | 2,426 | 0 | 9 | 12 | 0 |
+| `kd_axi` | 14,973 | 4 | 9 | 9 | 0 |
+
+The cell counts are of the synthesized netlist before buffering and
+placement, so they differ from the layout figures. The Icarus run of
+`kd_mshr` peaks at 2.5 GB.
+
+`make gates-top` synthesizes each unit alone with its layout configuration
+and runs one top-level test of the reduced build in Verilator with the unit
+netlists in place of their RTL. The shells of `kd_core_group` and
+`kd_l2slice`, `kd_xbar`, `kd_csr` and `kd_top` stay RTL, and the macros are
+simulated with the models of `dv/macros`. A generated wrapper gives each
+netlist the ports of its RTL module and stops the build when a parameter or
+port width differs from the synthesized one. The netlists carry no
+assertions, so the testbench checks and the reference model decide the
+result. The epoch freshness checker reads signals inside `kd_l2tag` and
+`kd_epoch` and is left out of this build, while the other slice checkers
+watch the slice ports and stay in. `GATES_TOP_UNITS` selects the units run
+as netlists and `GATES_TOP_TEST` the test, by default `reduced_allops_short`
+(one kernel of 400 requests of every kind, with system releases and
+acquires, host writes, commands and injected errors).
+
 A `make ci` on the shared eight-core machine, with other jobs running and an
 empty compiler cache, took 32 minutes of wall time and 94 minutes of CPU time
 (lint, elab, mutants, test and coverage, with formal beside them). It was
@@ -191,8 +240,13 @@ Not built or not run yet:
   change. Before placement, `kd_l2tag` is 386 ps short from `target_op_i` to
   `core_ready_o` and `kd_l2data` 247 ps short from `rsp_ready_i` to `stall_o`
   in the layout budgets. These paths are not yet fixed in the RTL.
-- The gate-level top-level test of the reduced `kd_top` with the synthesized
-  units in place.
+- `make gates-top` has not yet been run to its end. Every unit was
+  synthesized for it and passed the reset check, but the Verilator build of
+  the testbench with the netlists could not be started on the shared machine
+  in the time available. Verilator alone took 20 s of CPU time and 420 MB to
+  read the 15,000-cell `kd_axi` netlist, and had passed 2.2 GB and 155 s on
+  the 90,000 cells of `kd_l1d` without finishing, so the build with all
+  431,000 cells will need several times the memory of the RTL build.
 - The full-size `kd_top` has not been synthesized. The hierarchical target
   maps every instance apart, because the slang front end makes a module per
   instance, and it was run only on the formal build.
