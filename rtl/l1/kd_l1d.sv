@@ -62,6 +62,7 @@ module kd_l1d
   localparam int unsigned XreqCountW = $clog2(XreqDepth + 1);
   localparam int unsigned CreditW = $clog2(L1_RSP_DEPTH + 1);
   localparam int unsigned RspCountW = $clog2(L1_RSP_DEPTH + 1);
+  localparam int unsigned RspPtrW = (L1_RSP_DEPTH > 1) ? $clog2(L1_RSP_DEPTH) : 1;
 
   typedef logic [L1_SET_W-1:0] set_t;
   typedef logic [WayWidth-1:0] way_t;
@@ -72,6 +73,9 @@ module kd_l1d
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [CreditW-1:0] credit_t;
   typedef tag_t [L1_WAYS-1:0] tag_set_t;
+  typedef logic [RspPtrW-1:0] rsp_ptr_t;
+
+  localparam rsp_ptr_t RspLastSlot = rsp_ptr_t'(L1_RSP_DEPTH - 1);
 
   // Request fields kept by the lookup stage
   typedef struct packed {
@@ -95,30 +99,43 @@ module kd_l1d
     req_id_t      id;
   } l1_tag_t;
 
-  // Response buffer entry
+  // Response buffer entry, control part in flops
   typedef struct packed {
     kd_xrsp_kind_e kind;
-    slice_id_t     src;
     l1_tag_t       tag;
     logic          err;
-    line_data_t    data;
   } l1_rsp_t;
+
+  // Response buffer entry, payload part in RAM
+  typedef struct packed {
+    slice_id_t  src;
+    line_data_t data;
+  } l1_payload_t;
 
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
 
   // Tag array and epoch
-  tag_set_t     [   L1_SETS-1:0] tags_q;
   logic         [   L1_WAYS-1:0] valid_q            [   L1_SETS];
   l1_epoch_t                     epoch_q;
   way_t                          victim_q;
+  logic                          tag_re;
+  set_t                          tag_raddr;
+  tag_set_t                      tag_rdata;
+  logic                          tag_we;
+  tag_set_t                      tag_wdata;
+  logic                          tag_written_q;
+  set_t                          tag_written_set_q;
+  tag_set_t                      tag_written_row_q;
 
   // Stage 1: lookup
   logic                          s1_valid_q;
   l1_req_t                       s1_req_q;
   set_t                          s1_set;
   tag_t                          s1_tag;
+  logic                          s1_tag_bypass;
+  tag_set_t                      s1_tags;
   logic         [   L1_WAYS-1:0] s1_way_hit;
   logic                          s1_hit;
   way_t                          s1_hit_way;
@@ -177,10 +194,21 @@ module kd_l1d
   l1_rsp_t                       buf_head;
   logic                          buf_in_ready;
   logic         [ RspCountW-1:0] buf_count;
+  logic                          buf_push;
+  rsp_ptr_t                      buf_write_ptr_q;
+  rsp_ptr_t                      buf_read_ptr_q;
+  rsp_ptr_t                      payload_raddr;
+  l1_payload_t                   payload_in;
+  l1_payload_t                   payload_rdata;
+  l1_payload_t                   payload_written_q;
+  logic                          payload_bypass_q;
+  l1_payload_t                   head_payload;
   l1_tag_t                       head_tag;
   logic                          head_fence;
   logic                          head_fill;
   logic                          head_direct;
+  logic                          fill_lookup;
+  logic                          fill_read_q;
   logic                          fill_start;
   logic                          fill_current;
   logic                          fill_install;
@@ -215,15 +243,16 @@ module kd_l1d
   // Request acceptance
   // --------------------------------------------------------------------------
 
-  // The core is held off while the request queue could overflow, for the
-  // cycle a fill or flash clear needs an empty lookup stage, and when a
-  // waiting buffered response would otherwise lose the response port again.
+  // The core is held off while the request queue could overflow, while a
+  // flash clear waits for an empty lookup stage, for the cycle a fill reads
+  // its set from the tag array, and when a waiting buffered response would
+  // otherwise lose the response port again.
   always_comb begin
     req_ready_o = (XreqCountW'(xq_count) + XreqCountW'(s1_valid_q) < XreqCountW'(XreqDepth));
     if (inval_valid_i) begin
       req_ready_o = 1'b0;
     end
-    if (head_fill && !drain_active_q && s1_valid_q) begin
+    if (fill_lookup) begin
       req_ready_o = 1'b0;
     end
     if (drain_rsp_valid && s2_valid_q && s1_valid_q) begin
@@ -257,13 +286,18 @@ module kd_l1d
   // Stage 1: tag and MSHR lookup
   // --------------------------------------------------------------------------
 
-  assign s1_set = l1_set_of(s1_req_q.addr);
-  assign s1_tag = l1_tag_of(s1_req_q.addr);
+  assign s1_set        = l1_set_of(s1_req_q.addr);
+  assign s1_tag        = l1_tag_of(s1_req_q.addr);
+
+  // A request accepted in the cycle of a fill install read its set while the
+  // row was being written, so a lookup in the same set takes the written row.
+  assign s1_tag_bypass = tag_written_q && (tag_written_set_q == s1_set);
+  assign s1_tags       = s1_tag_bypass ? tag_written_row_q : tag_rdata;
 
   always_comb begin
     s1_hit_way = '0;
     for (int unsigned w = 0; w < L1_WAYS; w++) begin
-      s1_way_hit[w] = valid_q[s1_set][w] && (tags_q[s1_set][w] == s1_tag);
+      s1_way_hit[w] = valid_q[s1_set][w] && (s1_tags[w] == s1_tag);
       if (s1_way_hit[w]) begin
         s1_hit_way = s1_hit_way | way_t'(w);
       end
@@ -387,15 +421,45 @@ module kd_l1d
     end
   end
 
-  // The tags are one packed vector with a write enable per entry, so that
-  // synthesis keeps them in flops instead of inferring a memory.
+  // Tag RAM, one row of every way per set
+  assign tag_re    = req_valid_i || fill_lookup;
+  assign tag_raddr = fill_lookup ? fill_set : l1_set_of(req_i.addr);
+  assign tag_we    = fill_install;
+
+  // The fill read its own row a cycle earlier, so the install writes that row
+  // back with the new tag in the chosen way.
+  always_comb begin
+    tag_wdata           = tag_rdata;
+    tag_wdata[fill_way] = l1_tag_of(mshr_retire_addr);
+  end
+
+  kd_ram_1r1w #(
+    .WIDTH($bits(tag_set_t)),
+    .DEPTH(L1_SETS)
+  ) u_tags (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (tag_re),
+    .raddr_i(tag_raddr),
+    .rdata_o(tag_rdata),
+    .we_i   (tag_we),
+    .waddr_i(fill_set),
+    .wdata_i(tag_wdata)
+  );
+
+  // Written row, kept one cycle for the lookup bypass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_written_q <= 1'b0;
+    end else begin
+      tag_written_q <= tag_we;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < L1_SETS; s++) begin
-      for (int unsigned w = 0; w < L1_WAYS; w++) begin
-        if (fill_install && (fill_set == set_t'(s)) && (fill_way == way_t'(w))) begin
-          tags_q[s][w] <= l1_tag_of(mshr_retire_addr);
-        end
-      end
+    if (tag_we) begin
+      tag_written_set_q <= fill_set;
+      tag_written_row_q <= tag_wdata;
     end
   end
 
@@ -416,7 +480,7 @@ module kd_l1d
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_addr),
-    .wdata_i(buf_head.data),
+    .wdata_i(head_payload.data),
     .rdata_o(ram_rdata)
   );
 
@@ -471,11 +535,11 @@ module kd_l1d
   // --------------------------------------------------------------------------
 
   always_comb begin
-    buf_in.kind = xrsp_i.kind;
-    buf_in.src  = xrsp_i.src;
-    buf_in.tag  = l1_tag_t'(xrsp_i.tag);
-    buf_in.err  = xrsp_i.err;
-    buf_in.data = xrsp_i.data;
+    buf_in.kind     = xrsp_i.kind;
+    buf_in.tag      = l1_tag_t'(xrsp_i.tag);
+    buf_in.err      = xrsp_i.err;
+    payload_in.src  = xrsp_i.src;
+    payload_in.data = xrsp_i.data;
   end
 
   kd_fifo #(
@@ -492,6 +556,62 @@ module kd_l1d
     .out_data_o (buf_head),
     .count_o    (buf_count)
   );
+
+  assign buf_push = xrsp_valid_i && buf_in_ready;
+
+  // Payload pointers, in step with the control FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_write_ptr_q <= '0;
+      buf_read_ptr_q  <= '0;
+    end else begin
+      if (buf_push) begin
+        buf_write_ptr_q <= (buf_write_ptr_q == RspLastSlot) ? '0 : buf_write_ptr_q + 1'b1;
+      end
+      if (buf_pop) begin
+        buf_read_ptr_q <= payload_raddr;
+      end
+    end
+  end
+
+  // The payload RAM reads the next head every cycle, so the head payload is
+  // on its output whenever the head is valid. An entry written into the slot
+  // being read is taken from the input register instead, because the RAM
+  // output is undefined for that read.
+  always_comb begin
+    payload_raddr = buf_read_ptr_q;
+    if (buf_pop) begin
+      payload_raddr = (buf_read_ptr_q == RspLastSlot) ? '0 : buf_read_ptr_q + 1'b1;
+    end
+  end
+
+  kd_ram_1r1w #(
+    .WIDTH($bits(l1_payload_t)),
+    .DEPTH(L1_RSP_DEPTH)
+  ) u_payload (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (1'b1),
+    .raddr_i(payload_raddr),
+    .rdata_o(payload_rdata),
+    .we_i   (buf_push),
+    .waddr_i(buf_write_ptr_q),
+    .wdata_i(payload_in)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_bypass_q <= 1'b0;
+    end else begin
+      payload_bypass_q <= buf_push && (buf_write_ptr_q == payload_raddr);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    payload_written_q <= payload_in;
+  end
+
+  assign head_payload = payload_bypass_q ? payload_written_q : payload_rdata;
 
   // Credits start owed so that the crossbar learns the buffer depth one pulse
   // per cycle after reset, and every freed entry adds one more.
@@ -522,9 +642,13 @@ module kd_l1d
   // Drain: fill start and install
   // --------------------------------------------------------------------------
 
-  // A fill starts in a cycle with an empty lookup stage, so no load can join
-  // its MSHR while the target list is copied out and the entry freed.
-  assign fill_start    = head_fill && !drain_active_q && !s1_valid_q && !inval_fire;
+  // A fill first reads its set from the tag array and holds off the core for
+  // that cycle. It starts in the next cycle, when the lookup stage is empty, so
+  // no load can join its MSHR while the target list is copied out and the
+  // entry freed. A flash clear in the start cycle sends the fill back to the
+  // read.
+  assign fill_lookup   = head_fill && !drain_active_q && !fill_read_q;
+  assign fill_start    = fill_read_q && !inval_fire;
   assign fill_current  = (head_tag.epoch == epoch_q) && !mshr_retire_closed && !buf_head.err;
   assign fill_install  = fill_start && fill_current;
   assign fill_set      = l1_set_of(mshr_retire_addr);
@@ -545,11 +669,18 @@ module kd_l1d
 
   assign fill_way = fill_has_free ? fill_free_way : victim_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_read_q <= 1'b0;
+    end else begin
+      fill_read_q <= fill_lookup;
+    end
+  end
+
   always_comb begin
     fill_line_present = 1'b0;
     for (int unsigned w = 0; w < L1_WAYS; w++) begin
-      fill_line_present |= valid_q[fill_set][w] &&
-          (tags_q[fill_set][w] == l1_tag_of(mshr_retire_addr));
+      fill_line_present |= valid_q[fill_set][w] && (tag_rdata[w] == l1_tag_of(mshr_retire_addr));
     end
   end
 
@@ -583,7 +714,7 @@ module kd_l1d
   always_comb begin
     drain_rsp       = '0;
     drain_rsp.err   = buf_head.err;
-    drain_rsp.data  = buf_head.data;
+    drain_rsp.data  = head_payload.data;
     drain_rsp_valid = 1'b0;
     if (drain_active_q) begin
       drain_rsp_valid = 1'b1;
@@ -622,7 +753,7 @@ module kd_l1d
       rsp_slice_d = s2_slice_q;
     end else if (drain_rsp_valid) begin
       rsp_d       = drain_rsp;
-      rsp_slice_d = buf_head.src;
+      rsp_slice_d = head_payload.src;
     end else if (fence_rsp_valid_i) begin
       rsp_d.kind = RSP_FENCE;
       rsp_d.id   = fence_rsp_id_i;
@@ -687,15 +818,45 @@ module kd_l1d
   `KD_ASSERT(FillEpochMatchesMshr_A, fill_start |-> head_tag.epoch == mshr_retire_epoch)
   `KD_ASSERT(FillIsData_A, buf_valid && head_tag.fill && !head_fence |-> buf_head.kind == XRSP_DATA)
   `KD_ASSERT(FillLineAbsent_A, fill_install |-> !fill_line_present)
+  `KD_ASSERT(FillStartIdle_A, fill_read_q |-> head_fill && !drain_active_q && !s1_valid_q)
+  `KD_ASSERT(FillReadNotWritten_A, fill_lookup |-> !tag_we)
+  `KD_ASSERT(FillLookupExclusive_A, fill_lookup |-> !req_ready_o)
   `KD_ASSERT(DrainTargetsInRange_A,
              drain_active_q |-> drain_count_q != '0 && count_t'(drain_slot_q) < drain_count_q)
 
   // Responses
   `KD_ASSERT(RspHitData_A, s2_valid_q && s2_hit_q |-> s2_kind_q == RSP_LOAD)
 
+`ifndef SYNTHESIS
+  // Tags as written, to check the RAM read and its same-cycle bypass
+  tag_set_t shadow_tags_q[L1_SETS];
+
+  always_ff @(posedge clk_i) begin
+    if (tag_we) begin
+      shadow_tags_q[fill_set][fill_way] <= l1_tag_of(mshr_retire_addr);
+    end
+  end
+
+  for (genvar w = 0; w < L1_WAYS; w++) begin : g_tag_checks
+    `KD_ASSERT(LookupTagCurrent_A,
+               s1_valid_q && valid_q[s1_set][w] |-> s1_tags[w] == shadow_tags_q[s1_set][w])
+  end
+
+  // Payloads as written, to check the RAM read and its bypass
+  l1_payload_t shadow_payload_q[L1_RSP_DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (buf_push) begin
+      shadow_payload_q[buf_write_ptr_q] <= payload_in;
+    end
+  end
+
+  `KD_ASSERT(HeadPayloadCurrent_A, buf_valid |-> head_payload == shadow_payload_q[buf_read_ptr_q])
+  `KD_ASSERT(PayloadPointersAgree_A,
+             rsp_ptr_t'(buf_write_ptr_q - buf_read_ptr_q) == rsp_ptr_t'(buf_count))
+
   // Every accepted request gets one response: the count of requests without
   // a response never goes negative.
-`ifndef SYNTHESIS
   int unsigned open_requests_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
