@@ -60,6 +60,7 @@ module kd_l1d
   localparam int unsigned SlotWidth = (L1_TARGETS > 1) ? $clog2(L1_TARGETS) : 1;
   localparam int unsigned XreqDepth = 4;
   localparam int unsigned XreqCountW = $clog2(XreqDepth + 1);
+  localparam int unsigned XreqPtrW = $clog2(XreqDepth);
   localparam int unsigned CreditW = $clog2(L1_RSP_DEPTH + 1);
   localparam int unsigned RspCountW = $clog2(L1_RSP_DEPTH + 1);
   localparam int unsigned RspPtrW = (L1_RSP_DEPTH > 1) ? $clog2(L1_RSP_DEPTH) : 1;
@@ -74,6 +75,7 @@ module kd_l1d
   typedef logic [CreditW-1:0] credit_t;
   typedef tag_t [L1_WAYS-1:0] tag_set_t;
   typedef logic [RspPtrW-1:0] rsp_ptr_t;
+  typedef logic [XreqPtrW-1:0] xreq_ptr_t;
 
   localparam rsp_ptr_t RspLastSlot = rsp_ptr_t'(L1_RSP_DEPTH - 1);
 
@@ -83,12 +85,28 @@ module kd_l1d
     kd_scope_e    scope;
     kd_amo_e      amo;
     kd_amo_size_e size;
+    logic         amo_ok;
     req_id_t      id;
     line_addr_t   addr;
-    byte_mask_t   be;
-    line_data_t   data;
-    amo_data_t    compare;
   } l1_req_t;
+
+  // Crossbar request, control part in the queue FIFO
+  typedef struct packed {
+    kd_xop_e      op;
+    kd_scope_e    scope;
+    kd_amo_e      amo;
+    kd_amo_size_e size;
+    core_id_t     src;
+    src_tag_t     tag;
+    line_addr_t   addr;
+  } l1_xctl_t;
+
+  // Crossbar request, payload part written at acceptance
+  typedef struct packed {
+    byte_mask_t be;
+    line_data_t data;
+    amo_data_t  compare;
+  } l1_xdata_t;
 
   // Low bits of the source tag, the rest sent as zero
   typedef struct packed {
@@ -153,7 +171,7 @@ module kd_l1d
   kd_rsp_kind_e                  s1_kind;
   kd_xop_e                       s1_xop;
   l1_tag_t                       s1_xtag;
-  kd_xreq_t                      s1_xreq;
+  l1_xctl_t                      s1_xreq;
 
   // Stage 2: local response
   logic                          s2_valid_q;
@@ -184,8 +202,16 @@ module kd_l1d
   // Crossbar request queue
   logic                          xq_in_ready;
   logic                          xq_valid;
-  kd_xreq_t                      xq_data;
+  l1_xctl_t                      xq_data;
   logic         [XreqCountW-1:0] xq_count;
+  logic                          xq_push;
+  logic                          xq_pop;
+  xreq_ptr_t                     xq_write_ptr_q;
+  xreq_ptr_t                     xq_read_ptr_q;
+  xreq_ptr_t                     xdata_slot;
+  l1_xdata_t    [ XreqDepth-1:0] xdata_q;
+  l1_xdata_t                     xdata_head;
+  kd_xreq_t                      xq_head;
 
   // Response buffer and drain
   logic                          buf_valid;
@@ -270,15 +296,26 @@ module kd_l1d
 
   always_ff @(posedge clk_i) begin
     if (req_valid_i && req_ready_o) begin
-      s1_req_q.op      <= req_i.op;
-      s1_req_q.scope   <= req_i.scope;
-      s1_req_q.amo     <= req_i.amo;
-      s1_req_q.size    <= req_i.size;
-      s1_req_q.id      <= req_i.id;
-      s1_req_q.addr    <= req_i.addr;
-      s1_req_q.be      <= req_i.be;
-      s1_req_q.data    <= req_i.data;
-      s1_req_q.compare <= req_i.compare;
+      s1_req_q.op     <= req_i.op;
+      s1_req_q.scope  <= req_i.scope;
+      s1_req_q.amo    <= req_i.amo;
+      s1_req_q.size   <= req_i.size;
+      s1_req_q.amo_ok <= amo_be_ok(req_i.be, req_i.size) && amo_op_ok(req_i.amo);
+      s1_req_q.id     <= req_i.id;
+      s1_req_q.addr   <= req_i.addr;
+    end
+  end
+
+  // The payload goes straight into the queue slot the request will take if
+  // the lookup sends it. That slot is free, because the core is held off
+  // while the queue and the lookup stage together could fill it.
+  assign xdata_slot = xq_push ? xq_write_ptr_q + 1'b1 : xq_write_ptr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i && req_ready_o) begin
+      xdata_q[xdata_slot].be      <= req_i.be;
+      xdata_q[xdata_slot].data    <= req_i.data;
+      xdata_q[xdata_slot].compare <= req_i.compare;
     end
   end
 
@@ -310,7 +347,7 @@ module kd_l1d
   always_comb begin
     s1_bad = (s1_req_q.scope == SCOPE_RSVD);
     if (s1_req_q.op == OP_ATOMIC) begin
-      s1_bad = s1_bad || !amo_be_ok(s1_req_q.be, s1_req_q.size) || !amo_op_ok(s1_req_q.amo);
+      s1_bad = s1_bad || !s1_req_q.amo_ok;
     end
   end
 
@@ -345,24 +382,21 @@ module kd_l1d
 
   // Crossbar request
   always_comb begin
-    s1_xtag         = '0;
-    s1_xtag.fill    = s1_alloc;
-    s1_xtag.epoch   = epoch_q;
-    s1_xtag.kind    = s1_kind;
-    s1_xtag.mshr    = mshr_free_idx;
-    s1_xtag.id      = s1_req_q.id;
+    s1_xtag       = '0;
+    s1_xtag.fill  = s1_alloc;
+    s1_xtag.epoch = epoch_q;
+    s1_xtag.kind  = s1_kind;
+    s1_xtag.mshr  = mshr_free_idx;
+    s1_xtag.id    = s1_req_q.id;
 
-    s1_xreq         = '0;
-    s1_xreq.op      = s1_xop;
-    s1_xreq.scope   = s1_req_q.scope;
-    s1_xreq.amo     = s1_req_q.amo;
-    s1_xreq.size    = s1_req_q.size;
-    s1_xreq.src     = core_id_t'(CORE_ID);
-    s1_xreq.tag     = src_tag_t'(s1_xtag);
-    s1_xreq.addr    = s1_req_q.addr;
-    s1_xreq.be      = s1_req_q.be;
-    s1_xreq.data    = s1_req_q.data;
-    s1_xreq.compare = s1_req_q.compare;
+    s1_xreq       = '0;
+    s1_xreq.op    = s1_xop;
+    s1_xreq.scope = s1_req_q.scope;
+    s1_xreq.amo   = s1_req_q.amo;
+    s1_xreq.size  = s1_req_q.size;
+    s1_xreq.src   = core_id_t'(CORE_ID);
+    s1_xreq.tag   = src_tag_t'(s1_xtag);
+    s1_xreq.addr  = s1_req_q.addr;
   end
 
   kd_l1_mshr u_mshr (
@@ -510,7 +544,7 @@ module kd_l1d
   // --------------------------------------------------------------------------
 
   kd_fifo #(
-    .T    (kd_xreq_t),
+    .T    (l1_xctl_t),
     .DEPTH(XreqDepth)
   ) u_xreq_queue (
     .clk_i      (clk_i),
@@ -524,10 +558,44 @@ module kd_l1d
     .count_o    (xq_count)
   );
 
+  assign xq_push = s1_send && xq_in_ready;
+  assign xq_pop  = xq_valid && xreq_ready_i;
+
+  // Payload pointers, in step with the queue FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xq_write_ptr_q <= '0;
+      xq_read_ptr_q  <= '0;
+    end else begin
+      if (xq_push) begin
+        xq_write_ptr_q <= xq_write_ptr_q + 1'b1;
+      end
+      if (xq_pop) begin
+        xq_read_ptr_q <= xq_read_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  assign xdata_head = xdata_q[xq_read_ptr_q];
+
+  always_comb begin
+    xq_head         = '0;
+    xq_head.op      = xq_data.op;
+    xq_head.scope   = xq_data.scope;
+    xq_head.amo     = xq_data.amo;
+    xq_head.size    = xq_data.size;
+    xq_head.src     = xq_data.src;
+    xq_head.tag     = xq_data.tag;
+    xq_head.addr    = xq_data.addr;
+    xq_head.be      = xdata_head.be;
+    xq_head.data    = xdata_head.data;
+    xq_head.compare = xdata_head.compare;
+  end
+
   // Fence messages are sent only once every earlier request has completed,
   // so they never overtake queued requests.
   assign xreq_valid_o = xq_valid || msg_valid_i;
-  assign xreq_o       = xq_valid ? xq_data : msg_i;
+  assign xreq_o       = xq_valid ? xq_head : msg_i;
   assign msg_ready_o  = !xq_valid && xreq_ready_i;
 
   // --------------------------------------------------------------------------
@@ -805,6 +873,10 @@ module kd_l1d
 
   // Queues and credits
   `KD_ASSERT(XreqNoOverflow_A, s1_send |-> xq_in_ready)
+  `KD_ASSERT(XreqPointersAgree_A,
+             xreq_ptr_t'(xq_write_ptr_q - xq_read_ptr_q) == xreq_ptr_t'(xq_count))
+  `KD_ASSERT(XdataSlotFree_A,
+             req_valid_i && req_ready_o |-> 32'(xq_count) + 32'(xq_push) < XreqDepth)
   `KD_ASSERT(RspNoOverflow_A, xrsp_valid_i |-> buf_in_ready)
   `KD_ASSERT(RspForThisCore_A, xrsp_valid_i |-> xrsp_i.dst == core_id_t'(CORE_ID))
   `KD_ASSERT(CreditsConserved_A,
