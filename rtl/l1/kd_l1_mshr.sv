@@ -63,6 +63,7 @@ module kd_l1_mshr
   logic       [L1_MSHRS-1:0] free_entries;
   logic       [L1_MSHRS-1:0] epoch_match;
   mshr_idx_t                 open_idx;
+  logic                      epoch_busy_q;
 
   // --------------------------------------------------------------------------
   // Lookup
@@ -96,8 +97,20 @@ module kd_l1_mshr
     .valid_o(free_valid_o)
   );
 
-  assign open_full_o     = (count_q[open_idx] == FullCount);
-  assign epoch_busy_o    = (epoch_match != '0);
+  assign open_full_o = (count_q[open_idx] == FullCount);
+
+  // The wrap guard is registered against the epoch of the next cycle. An
+  // entry allocated meanwhile holds the current epoch and cannot match, and
+  // a retire only clears a match, so the registered guard is never late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_busy_q <= 1'b0;
+    end else begin
+      epoch_busy_q <= (epoch_match != '0);
+    end
+  end
+
+  assign epoch_busy_o    = epoch_busy_q;
 
   // --------------------------------------------------------------------------
   // Retire read
@@ -180,6 +193,8 @@ module kd_l1_mshr
 
   for (genvar m = 0; m < L1_MSHRS; m++) begin : g_entry_checks
     `KD_ASSERT(CountInRange_A, valid_q[m] |-> (count_q[m] != '0) && (count_q[m] <= FullCount))
+    `KD_ASSERT(EpochBusyNotLate_A,
+               valid_q[m] && (epoch_q[m] == l1_epoch_t'(epoch_i + 1'b1)) |-> epoch_busy_q)
   end
 
 endmodule

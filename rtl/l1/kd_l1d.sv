@@ -258,6 +258,7 @@ module kd_l1d
 
   // Output
   logic                          inval_fire;
+  logic                          inval_wait_q;
   logic                          rsp_valid_d;
   kd_core_rsp_t                  rsp_d;
   slice_id_t                     rsp_slice_d;
@@ -272,10 +273,12 @@ module kd_l1d
   // The core is held off while the request queue could overflow, while a
   // flash clear waits for an empty lookup stage, for the cycle a fill reads
   // its set from the tag array, and when a waiting buffered response would
-  // otherwise lose the response port again.
+  // otherwise lose the response port again. The clear holds off the core
+  // from its second cycle only, so that ready does not depend on the clear
+  // request of kd_scope in the same cycle.
   always_comb begin
     req_ready_o = (XreqCountW'(xq_count) + XreqCountW'(s1_valid_q) < XreqCountW'(XreqDepth));
-    if (inval_valid_i) begin
+    if (inval_wait_q) begin
       req_ready_o = 1'b0;
     end
     if (fill_lookup) begin
@@ -420,7 +423,7 @@ module kd_l1d
     .retire_addr_o  (mshr_retire_addr),
     .retire_count_o (mshr_retire_count),
     .retire_ids_o   (mshr_retire_ids),
-    .next_epoch_i   (epoch_q + 1'b1),
+    .next_epoch_i   (epoch_q + l1_epoch_t'(inval_fire ? 2 : 1)),
     .epoch_busy_o   (epoch_busy)
   );
 
@@ -432,6 +435,14 @@ module kd_l1d
   // at most one writer of the tags, valid bits and MSHRs.
   assign inval_ready_o = !s1_valid_q && !epoch_busy;
   assign inval_fire    = inval_valid_i && inval_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_wait_q <= 1'b0;
+    end else begin
+      inval_wait_q <= inval_valid_i && !inval_fire;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
