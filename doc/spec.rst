@@ -24,7 +24,8 @@ Unit               Instances       Contents
 ``kd_core_group``  8               One ``kd_scope`` and one ``kd_l1d``
 ``kd_scope``       1 per group     Outstanding-request counters, fence sequencing,
                                    release-latency measurement
-``kd_l1d``         1 per group     L1 tags, valid bits, data, 16 MSHRs, response buffer
+``kd_l1d``         1 per group     L1 tag and data arrays, valid bits, 16 MSHRs,
+                                   response buffer
 ``kd_xbar``        1               8x4 request and 4x8 response crossbars, credits
 ``kd_l2slice``     4               Ingress, credit counters, response queue, error events
 ``kd_l2tag``       1 per slice     Tag array, tree PLRU, lookup stages P0 to P4,
@@ -122,16 +123,45 @@ by ``kd_l1d``, which hands their acknowledgements back.
 3.1 L1 Organization
 -------------------
 
-The L1 holds 64 sets of 4 ways with 64-byte lines. Tags and valid bits are
-flops, so every valid bit can be cleared in one cycle. The data array is one
-single-port ``kd_ram_sp`` of 256 rows of 512 bits, with the row given by set
-and way. A fill that is installed takes the data port for one cycle and holds
-the core off for that cycle.
+The L1 holds 64 sets of 4 ways with 64-byte lines. The valid bits are flops,
+so every valid bit can be cleared in one cycle. The tags are one
+``kd_ram_1r1w`` with a row per set that holds the tags of all four ways. The
+data array is one single-port ``kd_ram_sp`` of 256 rows of 512 bits, with the
+row given by set and way.
 
-The L1 accepts one request per cycle into a two-stage lookup. Stage 1 compares
-the tags, matches the open MSHRs and starts the SRAM read (about 220 ps from
-clock to data). Stage 2 forms the local response, so the SRAM read never
-shares a cycle with the response mux. The core response is registered.
+The L1 accepts one request per cycle into a two-stage lookup. The tag row of
+the request's set is read in the cycle of acceptance. Stage 1 compares the
+tags with the valid bits, matches the open MSHRs and starts the data read
+(about 220 ps from clock to data). Stage 2 forms the local response, so the
+data read never shares a cycle with the response mux. The core response is
+registered, so a hit is answered on the core port in the third cycle after
+acceptance.
+
+A fill at the head of the response buffer takes two cycles, which are listed
+in the following table.
+
+=========  ==================================================================
+Cycle      Work
+=========  ==================================================================
+Read       The tag row of the fill's set is read. No request is accepted.
+Start      The lookup stage is empty. The MSHR is retired and its targets are
+           copied out. An installed fill writes the tag row back with its tag
+           in the chosen way, sets the valid bit and writes the data array.
+=========  ==================================================================
+
+A request may be accepted in the start cycle. Its tag read then meets the
+write of the same row, and the register file leaves that read undefined, so
+the written row is kept for one cycle and replaces the read row in stage 1
+when the sets are equal. The read cycle never meets a tag write, because the
+next fill cannot reach its read cycle before its predecessor has delivered its
+targets. A clear in the start cycle takes priority, and the fill returns to
+its read cycle.
+
+The crossbar request queue keeps the control fields of a request in flops and
+its byte enables, data and compare value in a payload array of the same depth.
+The payload is written at acceptance into the slot that the request will take
+if the lookup sends it. That slot is always free, because the core is held off
+while the queue and the lookup stage together could fill the queue.
 
 3.2 Scope Rules
 ---------------
@@ -182,9 +212,17 @@ cannot alias.
 An ``inval_all_i`` pulse is held pending in ``kd_scope`` and served by the
 same clear and epoch advance as an acquire. When both are waiting, one clear
 serves both. The clear waits for an empty lookup stage and for the alias rule
-above, and the core is held off from the cycle after the pulse until the clear
-is done. An invalidate-all can therefore stall the core until the oldest stale
-fill has returned.
+above. The core is held off from the second cycle of ``inval_valid_i`` until
+the clear is done, so a request accepted in its first cycle is ordered before
+the clear, or after it when the clear is done in that cycle. An invalidate-all
+can therefore stall the core until the oldest stale fill has returned. A
+fence never meets this case, because ``kd_scope`` passes no request while it
+sequences a fence.
+
+The alias rule is checked against a registered copy of the MSHR epochs'
+match, computed for the epoch of the next cycle. An MSHR allocated in the
+meantime holds the current epoch and cannot match, so the registered rule may
+hold a clear one cycle longer but never lets one through early.
 
 Through fences alone the epoch compare never rejects a fill, because an
 acquire waits for every earlier read of its core before it clears the L1. It
@@ -201,9 +239,14 @@ crossbar and the slices return the tag unchanged. Its layout is private to
 a zero tag, and ``kd_l1d`` recognizes their acknowledgements by
 ``XRSP_FENCE`` alone.
 
-The response buffer holds ``L1_RSP_DEPTH`` (8) crossbar responses. Each freed
-entry returns one credit pulse on ``xrsp_credit_o``, and after reset the L1
-sends its 8 initial credits as pulses, one per cycle. Hits and buffered
+The response buffer holds ``L1_RSP_DEPTH`` (8) crossbar responses. The kind,
+source tag and ``err`` bit of each entry are kept in flops, and its data and
+source slice in a ``kd_ram_1r1w`` that reads the slot of the next head in
+every cycle. A response written into that slot in the same cycle is taken from
+a register of the last written payload instead, so a response reaches the core
+port in the same cycle as with a buffer in flops. Each freed entry returns one
+credit pulse on ``xrsp_credit_o``, and after reset the L1 sends its 8 initial
+credits as pulses, one per cycle. Hits and buffered
 responses share the core port, and the L1 holds the core off as needed so that
 no response is dropped. Since the core never back-pressures, the L1 always
 drains its buffer, and the response network always makes progress.
@@ -270,14 +313,15 @@ response lowers it.
 
 - its crossbar request queue (4 entries) could overflow with the request in
   the lookup stage,
-- ``inval_valid_i`` is high, until the clear has been done,
-- a fill at the head of the response buffer needs a cycle with an empty lookup
-  stage to install,
+- ``inval_valid_i`` was high in the previous cycle and the clear has not been
+  done,
+- a fill at the head of the response buffer reads its tag row,
 - a buffered response has lost the core response port to a hit and would lose
   it again.
 
-``inval_ready_o`` is high only when the lookup stage is empty and no
-outstanding MSHR holds the epoch value that the advance would reach.
+``inval_ready_o`` is high only when the lookup stage is empty and the
+registered alias rule of section 3.3 allows the advance. Both ready outputs
+therefore depend on registers of ``kd_l1d`` only.
 For a release, ``msg_valid_i`` is raised only once every earlier access of
 the core has completed, so the crossbar request queue is then empty and the
 message leaves at once. An acquire waits only for the core's reads, so its

@@ -193,8 +193,8 @@ module kd_l1_mshr
 
   for (genvar m = 0; m < L1_MSHRS; m++) begin : g_entry_checks
     `KD_ASSERT(CountInRange_A, valid_q[m] |-> (count_q[m] != '0) && (count_q[m] <= FullCount))
-    `KD_ASSERT(EpochBusyNotLate_A,
-               valid_q[m] && (epoch_q[m] == l1_epoch_t'(epoch_i + 1'b1)) |-> epoch_busy_q)
+    `KD_PROVE(EpochBusyNotLate_A,
+              !(valid_q[m] && (epoch_q[m] == l1_epoch_t'(epoch_i + 1'b1))) || epoch_busy_q)
   end
 
 endmodule

@@ -130,12 +130,25 @@ module kd_l1d
     line_data_t data;
   } l1_payload_t;
 
+  // Response buffer entry, decoded for the drain
+  typedef struct packed {
+    logic fill;
+    logic direct;
+  } l1_class_t;
+
+  function automatic l1_class_t rsp_class_of(kd_xrsp_kind_e kind, logic fill);
+    l1_class_t result;
+    result.fill   = (kind != XRSP_FENCE) && fill;
+    result.direct = (kind != XRSP_FENCE) && !fill;
+    return result;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
 
   // Tag array and epoch
-  logic         [   L1_WAYS-1:0] valid_q            [   L1_SETS];
+  logic         [   L1_WAYS-1:0] valid_q            [     L1_SETS];
   l1_epoch_t                     epoch_q;
   way_t                          victim_q;
   logic                          tag_re;
@@ -190,7 +203,7 @@ module kd_l1d
   l1_epoch_t                     mshr_retire_epoch;
   line_addr_t                    mshr_retire_addr;
   count_t                        mshr_retire_count;
-  req_id_t                       mshr_retire_ids    [L1_TARGETS];
+  req_id_t                       mshr_retire_ids    [  L1_TARGETS];
   logic                          epoch_busy;
 
   // Data array
@@ -230,6 +243,9 @@ module kd_l1d
   logic                          payload_bypass_q;
   l1_payload_t                   head_payload;
   l1_tag_t                       head_tag;
+  l1_class_t                     class_q            [L1_RSP_DEPTH];
+  l1_class_t                     head_class_d;
+  l1_class_t                     head_class_q;
   logic                          head_fence;
   logic                          head_fill;
   logic                          head_direct;
@@ -247,7 +263,7 @@ module kd_l1d
   logic                          drain_active_q;
   count_t                        drain_count_q;
   slot_t                         drain_slot_q;
-  req_id_t                       drain_ids_q        [L1_TARGETS];
+  req_id_t                       drain_ids_q        [  L1_TARGETS];
   logic                          drain_last;
   logic                          drain_rsp_valid;
   kd_core_rsp_t                  drain_rsp;
@@ -710,12 +726,38 @@ module kd_l1d
   // Drain: head decode
   // --------------------------------------------------------------------------
 
-  assign head_tag      = buf_head.tag;
-  assign head_fence    = buf_valid && (buf_head.kind == XRSP_FENCE);
-  assign head_fill     = buf_valid && !head_fence && head_tag.fill;
-  assign head_direct   = buf_valid && !head_fence && !head_tag.fill;
-  assign ack_valid_o   = head_fence;
-  assign ack_err_o     = buf_head.err;
+  // The class of every entry is kept beside the buffer, and the class of the
+  // next head is registered, so that the ready outputs to kd_scope do not
+  // wait for the buffer's read mux.
+  always_ff @(posedge clk_i) begin
+    if (buf_push) begin
+      class_q[buf_write_ptr_q] <= rsp_class_of(buf_in.kind, buf_in.tag.fill);
+    end
+  end
+
+  always_comb begin
+    head_class_d = '0;
+    if (buf_count != RspCountW'(buf_pop)) begin
+      head_class_d = class_q[payload_raddr];
+    end else if (buf_push) begin
+      head_class_d = rsp_class_of(buf_in.kind, buf_in.tag.fill);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_class_q <= '0;
+    end else begin
+      head_class_q <= head_class_d;
+    end
+  end
+
+  assign head_tag     = buf_head.tag;
+  assign head_fill    = head_class_q.fill;
+  assign head_direct  = head_class_q.direct;
+  assign head_fence   = buf_valid && !head_fill && !head_direct;
+  assign ack_valid_o  = head_fence;
+  assign ack_err_o    = buf_head.err;
 
   // --------------------------------------------------------------------------
   // Drain: fill start and install
@@ -726,11 +768,11 @@ module kd_l1d
   // no load can join its MSHR while the target list is copied out and the
   // entry freed. A flash clear in the start cycle sends the fill back to the
   // read.
-  assign fill_lookup   = head_fill && !drain_active_q && !fill_read_q;
-  assign fill_start    = fill_read_q && !inval_fire;
-  assign fill_current  = (head_tag.epoch == epoch_q) && !mshr_retire_closed && !buf_head.err;
-  assign fill_install  = fill_start && fill_current;
-  assign fill_set      = l1_set_of(mshr_retire_addr);
+  assign fill_lookup  = head_fill && !drain_active_q && !fill_read_q;
+  assign fill_start   = fill_read_q && !inval_fire;
+  assign fill_current = (head_tag.epoch == epoch_q) && !mshr_retire_closed && !buf_head.err;
+  assign fill_install = fill_start && fill_current;
+  assign fill_set     = l1_set_of(mshr_retire_addr);
 
   always_comb begin
     for (int unsigned w = 0; w < L1_WAYS; w++) begin
@@ -901,7 +943,7 @@ module kd_l1d
   `KD_ASSERT(FillEpochMatchesMshr_A, fill_start |-> head_tag.epoch == mshr_retire_epoch)
   `KD_ASSERT(FillIsData_A, buf_valid && head_tag.fill && !head_fence |-> buf_head.kind == XRSP_DATA)
   `KD_ASSERT(FillLineAbsent_A, fill_install |-> !fill_line_present)
-  `KD_ASSERT(FillStartIdle_A, fill_read_q |-> head_fill && !drain_active_q && !s1_valid_q)
+  `KD_PROVE(FillStartIdle_A, !fill_read_q || (head_fill && !drain_active_q && !s1_valid_q))
   `KD_ASSERT(FillReadNotWritten_A, fill_lookup |-> !tag_we)
   `KD_ASSERT(FillLookupExclusive_A, fill_lookup |-> !req_ready_o)
   `KD_ASSERT(DrainTargetsInRange_A,
@@ -935,6 +977,31 @@ module kd_l1d
   end
 
   `KD_ASSERT(HeadPayloadCurrent_A, buf_valid |-> head_payload == shadow_payload_q[buf_read_ptr_q])
+`endif
+
+  // Buffer pointers and classes against the control FIFO, also used by the
+  // fill proof as induction strengthening
+  `KD_PROVE(RspReadPointerAgrees_A, buf_read_ptr_q == u_rsp_buffer.read_ptr_q)
+  `KD_PROVE(RspWritePointerAgrees_A, buf_write_ptr_q == u_rsp_buffer.write_ptr_q)
+  l1_class_t buf_head_class;
+
+  assign buf_head_class = buf_valid ? rsp_class_of(buf_head.kind, buf_head.tag.fill) : '0;
+
+  `KD_PROVE(HeadClassCurrent_A, head_class_q == buf_head_class)
+
+`ifndef SYNTHESIS
+  for (genvar i = 0; i < L1_RSP_DEPTH; i++) begin : g_class_checks
+    kd_xrsp_kind_e stored_kind;
+    logic          stored_fill;
+    logic          live;
+
+    assign stored_kind = u_rsp_buffer.storage_q[i].kind;
+    assign stored_fill = u_rsp_buffer.storage_q[i].tag.fill;
+    assign live        = 32'(rsp_ptr_t'(rsp_ptr_t'(i) - buf_read_ptr_q)) < 32'(buf_count);
+
+    `KD_PROVE(ClassCurrent_A, !live || (class_q[i] == rsp_class_of(stored_kind, stored_fill)))
+  end
+
   `KD_ASSERT(PayloadPointersAgree_A,
              rsp_ptr_t'(buf_write_ptr_q - buf_read_ptr_q) == rsp_ptr_t'(buf_count))
 
