@@ -983,25 +983,21 @@ module kd_l1d
   // fill proof as induction strengthening
   `KD_PROVE(RspReadPointerAgrees_A, buf_read_ptr_q == u_rsp_buffer.read_ptr_q)
   `KD_PROVE(RspWritePointerAgrees_A, buf_write_ptr_q == u_rsp_buffer.write_ptr_q)
+
   l1_class_t buf_head_class;
 
   assign buf_head_class = buf_valid ? rsp_class_of(buf_head.kind, buf_head.tag.fill) : '0;
 
   `KD_PROVE(HeadClassCurrent_A, head_class_q == buf_head_class)
 
-`ifndef SYNTHESIS
   for (genvar i = 0; i < L1_RSP_DEPTH; i++) begin : g_class_checks
-    kd_xrsp_kind_e stored_kind;
-    logic          stored_fill;
-    logic          live;
-
-    assign stored_kind = u_rsp_buffer.storage_q[i].kind;
-    assign stored_fill = u_rsp_buffer.storage_q[i].tag.fill;
-    assign live        = 32'(rsp_ptr_t'(rsp_ptr_t'(i) - buf_read_ptr_q)) < 32'(buf_count);
-
-    `KD_PROVE(ClassCurrent_A, !live || (class_q[i] == rsp_class_of(stored_kind, stored_fill)))
+    `KD_PROVE(ClassCurrent_A,
+              (32'(rsp_ptr_t'(rsp_ptr_t'(i) - buf_read_ptr_q)) >= 32'(buf_count)) ||
+              (class_q[i] == rsp_class_of(
+              u_rsp_buffer.storage_q[i].kind, u_rsp_buffer.storage_q[i].tag.fill)))
   end
 
+`ifndef SYNTHESIS
   `KD_ASSERT(PayloadPointersAgree_A,
              rsp_ptr_t'(buf_write_ptr_q - buf_read_ptr_q) == rsp_ptr_t'(buf_count))
 
