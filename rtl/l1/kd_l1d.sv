@@ -134,12 +134,14 @@ module kd_l1d
   typedef struct packed {
     logic fill;
     logic direct;
+    logic err;
   } l1_class_t;
 
-  function automatic l1_class_t rsp_class_of(kd_xrsp_kind_e kind, logic fill);
+  function automatic l1_class_t rsp_class_of(kd_xrsp_kind_e kind, logic fill, logic err);
     l1_class_t result;
     result.fill   = (kind != XRSP_FENCE) && fill;
     result.direct = (kind != XRSP_FENCE) && !fill;
+    result.err    = err;
     return result;
   endfunction
 
@@ -726,12 +728,12 @@ module kd_l1d
   // Drain: head decode
   // --------------------------------------------------------------------------
 
-  // The class of every entry is kept beside the buffer, and the class of the
-  // next head is registered, so that the ready outputs to kd_scope do not
-  // wait for the buffer's read mux.
+  // The class and error bit of every entry are kept beside the buffer, and
+  // those of the next head are registered, so that the outputs to kd_scope
+  // do not wait for the buffer's read mux.
   always_ff @(posedge clk_i) begin
     if (buf_push) begin
-      class_q[buf_write_ptr_q] <= rsp_class_of(buf_in.kind, buf_in.tag.fill);
+      class_q[buf_write_ptr_q] <= rsp_class_of(buf_in.kind, buf_in.tag.fill, buf_in.err);
     end
   end
 
@@ -740,7 +742,7 @@ module kd_l1d
     if (buf_count != RspCountW'(buf_pop)) begin
       head_class_d = class_q[payload_raddr];
     end else if (buf_push) begin
-      head_class_d = rsp_class_of(buf_in.kind, buf_in.tag.fill);
+      head_class_d = rsp_class_of(buf_in.kind, buf_in.tag.fill, buf_in.err);
     end
   end
 
@@ -757,7 +759,7 @@ module kd_l1d
   assign head_direct  = head_class_q.direct;
   assign head_fence   = buf_valid && !head_fill && !head_direct;
   assign ack_valid_o  = head_fence;
-  assign ack_err_o    = buf_head.err;
+  assign ack_err_o    = head_class_q.err;
 
   // --------------------------------------------------------------------------
   // Drain: fill start and install
@@ -770,7 +772,7 @@ module kd_l1d
   // read.
   assign fill_lookup  = head_fill && !drain_active_q && !fill_read_q;
   assign fill_start   = fill_read_q && !inval_fire;
-  assign fill_current = (head_tag.epoch == epoch_q) && !mshr_retire_closed && !buf_head.err;
+  assign fill_current = (head_tag.epoch == epoch_q) && !mshr_retire_closed && !head_class_q.err;
   assign fill_install = fill_start && fill_current;
   assign fill_set     = l1_set_of(mshr_retire_addr);
 
@@ -834,7 +836,7 @@ module kd_l1d
 
   always_comb begin
     drain_rsp       = '0;
-    drain_rsp.err   = buf_head.err;
+    drain_rsp.err   = head_class_q.err;
     drain_rsp.data  = head_payload.data;
     drain_rsp_valid = 1'b0;
     if (drain_active_q) begin
@@ -986,7 +988,9 @@ module kd_l1d
 
   l1_class_t buf_head_class;
 
-  assign buf_head_class = buf_valid ? rsp_class_of(buf_head.kind, buf_head.tag.fill) : '0;
+  assign buf_head_class = buf_valid ? rsp_class_of(
+      buf_head.kind, buf_head.tag.fill, buf_head.err
+  ) : '0;
 
   `KD_PROVE(HeadClassCurrent_A, head_class_q == buf_head_class)
 
@@ -994,7 +998,10 @@ module kd_l1d
     `KD_PROVE(ClassCurrent_A,
               (32'(rsp_ptr_t'(rsp_ptr_t'(i) - buf_read_ptr_q)) >= 32'(buf_count)) ||
               (class_q[i] == rsp_class_of(
-              u_rsp_buffer.storage_q[i].kind, u_rsp_buffer.storage_q[i].tag.fill)))
+              u_rsp_buffer.storage_q[i].kind,
+              u_rsp_buffer.storage_q[i].tag.fill,
+              u_rsp_buffer.storage_q[i].err
+              )))
   end
 
 `ifndef SYNTHESIS
