@@ -244,7 +244,10 @@ source tag and ``err`` bit of each entry are kept in flops, and its data and
 source slice in a ``kd_ram_1r1w`` that reads the slot of the next head in
 every cycle. A response written into that slot in the same cycle is taken from
 a register of the last written payload instead, so a response reaches the core
-port in the same cycle as with a buffer in flops. Each freed entry returns one
+port in the same cycle as with a buffer in flops. The class of the head entry
+(fill, direct response or fence acknowledgement) and its ``err`` bit are
+registered from a copy kept beside the buffer, so the drain decisions and the
+outputs to ``kd_scope`` do not wait for the buffer's read mux. Each freed entry returns one
 credit pulse on ``xrsp_credit_o``, and after reset the L1 sends its 8 initial
 credits as pulses, one per cycle. Hits and buffered
 responses share the core port, and the L1 holds the core off as needed so that
