@@ -60,8 +60,10 @@ module kd_l1d
   localparam int unsigned SlotWidth = (L1_TARGETS > 1) ? $clog2(L1_TARGETS) : 1;
   localparam int unsigned XreqDepth = 4;
   localparam int unsigned XreqCountW = $clog2(XreqDepth + 1);
+  localparam int unsigned XreqPtrW = $clog2(XreqDepth);
   localparam int unsigned CreditW = $clog2(L1_RSP_DEPTH + 1);
   localparam int unsigned RspCountW = $clog2(L1_RSP_DEPTH + 1);
+  localparam int unsigned RspPtrW = (L1_RSP_DEPTH > 1) ? $clog2(L1_RSP_DEPTH) : 1;
 
   typedef logic [L1_SET_W-1:0] set_t;
   typedef logic [WayWidth-1:0] way_t;
@@ -72,6 +74,10 @@ module kd_l1d
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [CreditW-1:0] credit_t;
   typedef tag_t [L1_WAYS-1:0] tag_set_t;
+  typedef logic [RspPtrW-1:0] rsp_ptr_t;
+  typedef logic [XreqPtrW-1:0] xreq_ptr_t;
+
+  localparam rsp_ptr_t RspLastSlot = rsp_ptr_t'(L1_RSP_DEPTH - 1);
 
   // Request fields kept by the lookup stage
   typedef struct packed {
@@ -79,12 +85,28 @@ module kd_l1d
     kd_scope_e    scope;
     kd_amo_e      amo;
     kd_amo_size_e size;
+    logic         amo_ok;
     req_id_t      id;
     line_addr_t   addr;
-    byte_mask_t   be;
-    line_data_t   data;
-    amo_data_t    compare;
   } l1_req_t;
+
+  // Crossbar request, control part in the queue FIFO
+  typedef struct packed {
+    kd_xop_e      op;
+    kd_scope_e    scope;
+    kd_amo_e      amo;
+    kd_amo_size_e size;
+    core_id_t     src;
+    src_tag_t     tag;
+    line_addr_t   addr;
+  } l1_xctl_t;
+
+  // Crossbar request, payload part written at acceptance
+  typedef struct packed {
+    byte_mask_t be;
+    line_data_t data;
+    amo_data_t  compare;
+  } l1_xdata_t;
 
   // Low bits of the source tag, the rest sent as zero
   typedef struct packed {
@@ -95,30 +117,58 @@ module kd_l1d
     req_id_t      id;
   } l1_tag_t;
 
-  // Response buffer entry
+  // Response buffer entry, control part in flops
   typedef struct packed {
     kd_xrsp_kind_e kind;
-    slice_id_t     src;
     l1_tag_t       tag;
     logic          err;
-    line_data_t    data;
   } l1_rsp_t;
+
+  // Response buffer entry, payload part in RAM
+  typedef struct packed {
+    slice_id_t  src;
+    line_data_t data;
+  } l1_payload_t;
+
+  // Response buffer entry, decoded for the drain
+  typedef struct packed {
+    logic fill;
+    logic direct;
+    logic err;
+  } l1_class_t;
+
+  function automatic l1_class_t rsp_class_of(kd_xrsp_kind_e kind, logic fill, logic err);
+    l1_class_t result;
+    result.fill   = (kind != XRSP_FENCE) && fill;
+    result.direct = (kind != XRSP_FENCE) && !fill;
+    result.err    = err;
+    return result;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
 
   // Tag array and epoch
-  tag_set_t     [   L1_SETS-1:0] tags_q;
-  logic         [   L1_WAYS-1:0] valid_q            [   L1_SETS];
+  logic         [   L1_WAYS-1:0] valid_q            [     L1_SETS];
   l1_epoch_t                     epoch_q;
   way_t                          victim_q;
+  logic                          tag_re;
+  set_t                          tag_raddr;
+  tag_set_t                      tag_rdata;
+  logic                          tag_we;
+  tag_set_t                      tag_wdata;
+  logic                          tag_written_q;
+  set_t                          tag_written_set_q;
+  tag_set_t                      tag_written_row_q;
 
   // Stage 1: lookup
   logic                          s1_valid_q;
   l1_req_t                       s1_req_q;
   set_t                          s1_set;
   tag_t                          s1_tag;
+  logic                          s1_tag_bypass;
+  tag_set_t                      s1_tags;
   logic         [   L1_WAYS-1:0] s1_way_hit;
   logic                          s1_hit;
   way_t                          s1_hit_way;
@@ -136,7 +186,7 @@ module kd_l1d
   kd_rsp_kind_e                  s1_kind;
   kd_xop_e                       s1_xop;
   l1_tag_t                       s1_xtag;
-  kd_xreq_t                      s1_xreq;
+  l1_xctl_t                      s1_xreq;
 
   // Stage 2: local response
   logic                          s2_valid_q;
@@ -155,7 +205,7 @@ module kd_l1d
   l1_epoch_t                     mshr_retire_epoch;
   line_addr_t                    mshr_retire_addr;
   count_t                        mshr_retire_count;
-  req_id_t                       mshr_retire_ids    [L1_TARGETS];
+  req_id_t                       mshr_retire_ids    [  L1_TARGETS];
   logic                          epoch_busy;
 
   // Data array
@@ -167,8 +217,16 @@ module kd_l1d
   // Crossbar request queue
   logic                          xq_in_ready;
   logic                          xq_valid;
-  kd_xreq_t                      xq_data;
+  l1_xctl_t                      xq_data;
   logic         [XreqCountW-1:0] xq_count;
+  logic                          xq_push;
+  logic                          xq_pop;
+  xreq_ptr_t                     xq_write_ptr_q;
+  xreq_ptr_t                     xq_read_ptr_q;
+  xreq_ptr_t                     xdata_slot;
+  l1_xdata_t    [ XreqDepth-1:0] xdata_q;
+  l1_xdata_t                     xdata_head;
+  kd_xreq_t                      xq_head;
 
   // Response buffer and drain
   logic                          buf_valid;
@@ -177,10 +235,24 @@ module kd_l1d
   l1_rsp_t                       buf_head;
   logic                          buf_in_ready;
   logic         [ RspCountW-1:0] buf_count;
+  logic                          buf_push;
+  rsp_ptr_t                      buf_write_ptr_q;
+  rsp_ptr_t                      buf_read_ptr_q;
+  rsp_ptr_t                      payload_raddr;
+  l1_payload_t                   payload_in;
+  l1_payload_t                   payload_rdata;
+  l1_payload_t                   payload_written_q;
+  logic                          payload_bypass_q;
+  l1_payload_t                   head_payload;
   l1_tag_t                       head_tag;
+  l1_class_t                     class_q            [L1_RSP_DEPTH];
+  l1_class_t                     head_class_d;
+  l1_class_t                     head_class_q;
   logic                          head_fence;
   logic                          head_fill;
   logic                          head_direct;
+  logic                          fill_lookup;
+  logic                          fill_read_q;
   logic                          fill_start;
   logic                          fill_current;
   logic                          fill_install;
@@ -193,7 +265,7 @@ module kd_l1d
   logic                          drain_active_q;
   count_t                        drain_count_q;
   slot_t                         drain_slot_q;
-  req_id_t                       drain_ids_q        [L1_TARGETS];
+  req_id_t                       drain_ids_q        [  L1_TARGETS];
   logic                          drain_last;
   logic                          drain_rsp_valid;
   kd_core_rsp_t                  drain_rsp;
@@ -204,6 +276,7 @@ module kd_l1d
 
   // Output
   logic                          inval_fire;
+  logic                          inval_wait_q;
   logic                          rsp_valid_d;
   kd_core_rsp_t                  rsp_d;
   slice_id_t                     rsp_slice_d;
@@ -215,15 +288,18 @@ module kd_l1d
   // Request acceptance
   // --------------------------------------------------------------------------
 
-  // The core is held off while the request queue could overflow, for the
-  // cycle a fill or flash clear needs an empty lookup stage, and when a
-  // waiting buffered response would otherwise lose the response port again.
+  // The core is held off while the request queue could overflow, while a
+  // flash clear waits for an empty lookup stage, for the cycle a fill reads
+  // its set from the tag array, and when a waiting buffered response would
+  // otherwise lose the response port again. The clear holds off the core
+  // from its second cycle only, so that ready does not depend on the clear
+  // request of kd_scope in the same cycle.
   always_comb begin
     req_ready_o = (XreqCountW'(xq_count) + XreqCountW'(s1_valid_q) < XreqCountW'(XreqDepth));
-    if (inval_valid_i) begin
+    if (inval_wait_q) begin
       req_ready_o = 1'b0;
     end
-    if (head_fill && !drain_active_q && s1_valid_q) begin
+    if (fill_lookup) begin
       req_ready_o = 1'b0;
     end
     if (drain_rsp_valid && s2_valid_q && s1_valid_q) begin
@@ -241,15 +317,26 @@ module kd_l1d
 
   always_ff @(posedge clk_i) begin
     if (req_valid_i && req_ready_o) begin
-      s1_req_q.op      <= req_i.op;
-      s1_req_q.scope   <= req_i.scope;
-      s1_req_q.amo     <= req_i.amo;
-      s1_req_q.size    <= req_i.size;
-      s1_req_q.id      <= req_i.id;
-      s1_req_q.addr    <= req_i.addr;
-      s1_req_q.be      <= req_i.be;
-      s1_req_q.data    <= req_i.data;
-      s1_req_q.compare <= req_i.compare;
+      s1_req_q.op     <= req_i.op;
+      s1_req_q.scope  <= req_i.scope;
+      s1_req_q.amo    <= req_i.amo;
+      s1_req_q.size   <= req_i.size;
+      s1_req_q.amo_ok <= amo_be_ok(req_i.be, req_i.size) && amo_op_ok(req_i.amo);
+      s1_req_q.id     <= req_i.id;
+      s1_req_q.addr   <= req_i.addr;
+    end
+  end
+
+  // The payload goes straight into the queue slot the request will take if
+  // the lookup sends it. That slot is free, because the core is held off
+  // while the queue and the lookup stage together could fill it.
+  assign xdata_slot = xq_push ? xq_write_ptr_q + 1'b1 : xq_write_ptr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i && req_ready_o) begin
+      xdata_q[xdata_slot].be      <= req_i.be;
+      xdata_q[xdata_slot].data    <= req_i.data;
+      xdata_q[xdata_slot].compare <= req_i.compare;
     end
   end
 
@@ -257,13 +344,18 @@ module kd_l1d
   // Stage 1: tag and MSHR lookup
   // --------------------------------------------------------------------------
 
-  assign s1_set = l1_set_of(s1_req_q.addr);
-  assign s1_tag = l1_tag_of(s1_req_q.addr);
+  assign s1_set        = l1_set_of(s1_req_q.addr);
+  assign s1_tag        = l1_tag_of(s1_req_q.addr);
+
+  // A request accepted in the cycle of a fill install read its set while the
+  // row was being written, so a lookup in the same set takes the written row.
+  assign s1_tag_bypass = tag_written_q && (tag_written_set_q == s1_set);
+  assign s1_tags       = s1_tag_bypass ? tag_written_row_q : tag_rdata;
 
   always_comb begin
     s1_hit_way = '0;
     for (int unsigned w = 0; w < L1_WAYS; w++) begin
-      s1_way_hit[w] = valid_q[s1_set][w] && (tags_q[s1_set][w] == s1_tag);
+      s1_way_hit[w] = valid_q[s1_set][w] && (s1_tags[w] == s1_tag);
       if (s1_way_hit[w]) begin
         s1_hit_way = s1_hit_way | way_t'(w);
       end
@@ -276,7 +368,7 @@ module kd_l1d
   always_comb begin
     s1_bad = (s1_req_q.scope == SCOPE_RSVD);
     if (s1_req_q.op == OP_ATOMIC) begin
-      s1_bad = s1_bad || !amo_be_ok(s1_req_q.be, s1_req_q.size) || !amo_op_ok(s1_req_q.amo);
+      s1_bad = s1_bad || !s1_req_q.amo_ok;
     end
   end
 
@@ -311,24 +403,21 @@ module kd_l1d
 
   // Crossbar request
   always_comb begin
-    s1_xtag         = '0;
-    s1_xtag.fill    = s1_alloc;
-    s1_xtag.epoch   = epoch_q;
-    s1_xtag.kind    = s1_kind;
-    s1_xtag.mshr    = mshr_free_idx;
-    s1_xtag.id      = s1_req_q.id;
+    s1_xtag       = '0;
+    s1_xtag.fill  = s1_alloc;
+    s1_xtag.epoch = epoch_q;
+    s1_xtag.kind  = s1_kind;
+    s1_xtag.mshr  = mshr_free_idx;
+    s1_xtag.id    = s1_req_q.id;
 
-    s1_xreq         = '0;
-    s1_xreq.op      = s1_xop;
-    s1_xreq.scope   = s1_req_q.scope;
-    s1_xreq.amo     = s1_req_q.amo;
-    s1_xreq.size    = s1_req_q.size;
-    s1_xreq.src     = core_id_t'(CORE_ID);
-    s1_xreq.tag     = src_tag_t'(s1_xtag);
-    s1_xreq.addr    = s1_req_q.addr;
-    s1_xreq.be      = s1_req_q.be;
-    s1_xreq.data    = s1_req_q.data;
-    s1_xreq.compare = s1_req_q.compare;
+    s1_xreq       = '0;
+    s1_xreq.op    = s1_xop;
+    s1_xreq.scope = s1_req_q.scope;
+    s1_xreq.amo   = s1_req_q.amo;
+    s1_xreq.size  = s1_req_q.size;
+    s1_xreq.src   = core_id_t'(CORE_ID);
+    s1_xreq.tag   = src_tag_t'(s1_xtag);
+    s1_xreq.addr  = s1_req_q.addr;
   end
 
   kd_l1_mshr u_mshr (
@@ -352,7 +441,7 @@ module kd_l1d
     .retire_addr_o  (mshr_retire_addr),
     .retire_count_o (mshr_retire_count),
     .retire_ids_o   (mshr_retire_ids),
-    .next_epoch_i   (epoch_q + 1'b1),
+    .next_epoch_i   (epoch_q + l1_epoch_t'(inval_fire ? 2 : 1)),
     .epoch_busy_o   (epoch_busy)
   );
 
@@ -364,6 +453,14 @@ module kd_l1d
   // at most one writer of the tags, valid bits and MSHRs.
   assign inval_ready_o = !s1_valid_q && !epoch_busy;
   assign inval_fire    = inval_valid_i && inval_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_wait_q <= 1'b0;
+    end else begin
+      inval_wait_q <= inval_valid_i && !inval_fire;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -387,15 +484,45 @@ module kd_l1d
     end
   end
 
-  // The tags are one packed vector with a write enable per entry, so that
-  // synthesis keeps them in flops instead of inferring a memory.
+  // Tag RAM, one row of every way per set
+  assign tag_re    = req_valid_i || fill_lookup;
+  assign tag_raddr = fill_lookup ? fill_set : l1_set_of(req_i.addr);
+  assign tag_we    = fill_install;
+
+  // The fill read its own row a cycle earlier, so the install writes that row
+  // back with the new tag in the chosen way.
+  always_comb begin
+    tag_wdata           = tag_rdata;
+    tag_wdata[fill_way] = l1_tag_of(mshr_retire_addr);
+  end
+
+  kd_ram_1r1w #(
+    .WIDTH($bits(tag_set_t)),
+    .DEPTH(L1_SETS)
+  ) u_tags (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (tag_re),
+    .raddr_i(tag_raddr),
+    .rdata_o(tag_rdata),
+    .we_i   (tag_we),
+    .waddr_i(fill_set),
+    .wdata_i(tag_wdata)
+  );
+
+  // Written row, kept one cycle for the lookup bypass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_written_q <= 1'b0;
+    end else begin
+      tag_written_q <= tag_we;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < L1_SETS; s++) begin
-      for (int unsigned w = 0; w < L1_WAYS; w++) begin
-        if (fill_install && (fill_set == set_t'(s)) && (fill_way == way_t'(w))) begin
-          tags_q[s][w] <= l1_tag_of(mshr_retire_addr);
-        end
-      end
+    if (tag_we) begin
+      tag_written_set_q <= fill_set;
+      tag_written_row_q <= tag_wdata;
     end
   end
 
@@ -416,7 +543,7 @@ module kd_l1d
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_addr),
-    .wdata_i(buf_head.data),
+    .wdata_i(head_payload.data),
     .rdata_o(ram_rdata)
   );
 
@@ -446,7 +573,7 @@ module kd_l1d
   // --------------------------------------------------------------------------
 
   kd_fifo #(
-    .T    (kd_xreq_t),
+    .T    (l1_xctl_t),
     .DEPTH(XreqDepth)
   ) u_xreq_queue (
     .clk_i      (clk_i),
@@ -460,10 +587,44 @@ module kd_l1d
     .count_o    (xq_count)
   );
 
+  assign xq_push = s1_send && xq_in_ready;
+  assign xq_pop  = xq_valid && xreq_ready_i;
+
+  // Payload pointers, in step with the queue FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xq_write_ptr_q <= '0;
+      xq_read_ptr_q  <= '0;
+    end else begin
+      if (xq_push) begin
+        xq_write_ptr_q <= xq_write_ptr_q + 1'b1;
+      end
+      if (xq_pop) begin
+        xq_read_ptr_q <= xq_read_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  assign xdata_head = xdata_q[xq_read_ptr_q];
+
+  always_comb begin
+    xq_head         = '0;
+    xq_head.op      = xq_data.op;
+    xq_head.scope   = xq_data.scope;
+    xq_head.amo     = xq_data.amo;
+    xq_head.size    = xq_data.size;
+    xq_head.src     = xq_data.src;
+    xq_head.tag     = xq_data.tag;
+    xq_head.addr    = xq_data.addr;
+    xq_head.be      = xdata_head.be;
+    xq_head.data    = xdata_head.data;
+    xq_head.compare = xdata_head.compare;
+  end
+
   // Fence messages are sent only once every earlier request has completed,
   // so they never overtake queued requests.
   assign xreq_valid_o = xq_valid || msg_valid_i;
-  assign xreq_o       = xq_valid ? xq_data : msg_i;
+  assign xreq_o       = xq_valid ? xq_head : msg_i;
   assign msg_ready_o  = !xq_valid && xreq_ready_i;
 
   // --------------------------------------------------------------------------
@@ -471,11 +632,11 @@ module kd_l1d
   // --------------------------------------------------------------------------
 
   always_comb begin
-    buf_in.kind = xrsp_i.kind;
-    buf_in.src  = xrsp_i.src;
-    buf_in.tag  = l1_tag_t'(xrsp_i.tag);
-    buf_in.err  = xrsp_i.err;
-    buf_in.data = xrsp_i.data;
+    buf_in.kind     = xrsp_i.kind;
+    buf_in.tag      = l1_tag_t'(xrsp_i.tag);
+    buf_in.err      = xrsp_i.err;
+    payload_in.src  = xrsp_i.src;
+    payload_in.data = xrsp_i.data;
   end
 
   kd_fifo #(
@@ -492,6 +653,62 @@ module kd_l1d
     .out_data_o (buf_head),
     .count_o    (buf_count)
   );
+
+  assign buf_push = xrsp_valid_i && buf_in_ready;
+
+  // Payload pointers, in step with the control FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_write_ptr_q <= '0;
+      buf_read_ptr_q  <= '0;
+    end else begin
+      if (buf_push) begin
+        buf_write_ptr_q <= (buf_write_ptr_q == RspLastSlot) ? '0 : buf_write_ptr_q + 1'b1;
+      end
+      if (buf_pop) begin
+        buf_read_ptr_q <= payload_raddr;
+      end
+    end
+  end
+
+  // The payload RAM reads the next head every cycle, so the head payload is
+  // on its output whenever the head is valid. An entry written into the slot
+  // being read is taken from the input register instead, because the RAM
+  // output is undefined for that read.
+  always_comb begin
+    payload_raddr = buf_read_ptr_q;
+    if (buf_pop) begin
+      payload_raddr = (buf_read_ptr_q == RspLastSlot) ? '0 : buf_read_ptr_q + 1'b1;
+    end
+  end
+
+  kd_ram_1r1w #(
+    .WIDTH($bits(l1_payload_t)),
+    .DEPTH(L1_RSP_DEPTH)
+  ) u_payload (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (1'b1),
+    .raddr_i(payload_raddr),
+    .rdata_o(payload_rdata),
+    .we_i   (buf_push),
+    .waddr_i(buf_write_ptr_q),
+    .wdata_i(payload_in)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_bypass_q <= 1'b0;
+    end else begin
+      payload_bypass_q <= buf_push && (buf_write_ptr_q == payload_raddr);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    payload_written_q <= payload_in;
+  end
+
+  assign head_payload = payload_bypass_q ? payload_written_q : payload_rdata;
 
   // Credits start owed so that the crossbar learns the buffer depth one pulse
   // per cycle after reset, and every freed entry adds one more.
@@ -511,23 +728,53 @@ module kd_l1d
   // Drain: head decode
   // --------------------------------------------------------------------------
 
-  assign head_tag      = buf_head.tag;
-  assign head_fence    = buf_valid && (buf_head.kind == XRSP_FENCE);
-  assign head_fill     = buf_valid && !head_fence && head_tag.fill;
-  assign head_direct   = buf_valid && !head_fence && !head_tag.fill;
-  assign ack_valid_o   = head_fence;
-  assign ack_err_o     = buf_head.err;
+  // The class and error bit of every entry are kept beside the buffer, and
+  // those of the next head are registered, so that the outputs to kd_scope
+  // do not wait for the buffer's read mux.
+  always_ff @(posedge clk_i) begin
+    if (buf_push) begin
+      class_q[buf_write_ptr_q] <= rsp_class_of(buf_in.kind, buf_in.tag.fill, buf_in.err);
+    end
+  end
+
+  always_comb begin
+    head_class_d = '0;
+    if (buf_count != RspCountW'(buf_pop)) begin
+      head_class_d = class_q[payload_raddr];
+    end else if (buf_push) begin
+      head_class_d = rsp_class_of(buf_in.kind, buf_in.tag.fill, buf_in.err);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_class_q <= '0;
+    end else begin
+      head_class_q <= head_class_d;
+    end
+  end
+
+  assign head_tag     = buf_head.tag;
+  assign head_fill    = head_class_q.fill;
+  assign head_direct  = head_class_q.direct;
+  assign head_fence   = buf_valid && !head_fill && !head_direct;
+  assign ack_valid_o  = head_fence;
+  assign ack_err_o    = head_class_q.err;
 
   // --------------------------------------------------------------------------
   // Drain: fill start and install
   // --------------------------------------------------------------------------
 
-  // A fill starts in a cycle with an empty lookup stage, so no load can join
-  // its MSHR while the target list is copied out and the entry freed.
-  assign fill_start    = head_fill && !drain_active_q && !s1_valid_q && !inval_fire;
-  assign fill_current  = (head_tag.epoch == epoch_q) && !mshr_retire_closed && !buf_head.err;
-  assign fill_install  = fill_start && fill_current;
-  assign fill_set      = l1_set_of(mshr_retire_addr);
+  // A fill first reads its set from the tag array and holds off the core for
+  // that cycle. It starts in the next cycle, when the lookup stage is empty, so
+  // no load can join its MSHR while the target list is copied out and the
+  // entry freed. A flash clear in the start cycle sends the fill back to the
+  // read.
+  assign fill_lookup  = head_fill && !drain_active_q && !fill_read_q;
+  assign fill_start   = fill_read_q && !inval_fire;
+  assign fill_current = (head_tag.epoch == epoch_q) && !mshr_retire_closed && !head_class_q.err;
+  assign fill_install = fill_start && fill_current;
+  assign fill_set     = l1_set_of(mshr_retire_addr);
 
   always_comb begin
     for (int unsigned w = 0; w < L1_WAYS; w++) begin
@@ -545,11 +792,18 @@ module kd_l1d
 
   assign fill_way = fill_has_free ? fill_free_way : victim_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_read_q <= 1'b0;
+    end else begin
+      fill_read_q <= fill_lookup;
+    end
+  end
+
   always_comb begin
     fill_line_present = 1'b0;
     for (int unsigned w = 0; w < L1_WAYS; w++) begin
-      fill_line_present |= valid_q[fill_set][w] &&
-          (tags_q[fill_set][w] == l1_tag_of(mshr_retire_addr));
+      fill_line_present |= valid_q[fill_set][w] && (tag_rdata[w] == l1_tag_of(mshr_retire_addr));
     end
   end
 
@@ -582,8 +836,8 @@ module kd_l1d
 
   always_comb begin
     drain_rsp       = '0;
-    drain_rsp.err   = buf_head.err;
-    drain_rsp.data  = buf_head.data;
+    drain_rsp.err   = head_class_q.err;
+    drain_rsp.data  = head_payload.data;
     drain_rsp_valid = 1'b0;
     if (drain_active_q) begin
       drain_rsp_valid = 1'b1;
@@ -622,7 +876,7 @@ module kd_l1d
       rsp_slice_d = s2_slice_q;
     end else if (drain_rsp_valid) begin
       rsp_d       = drain_rsp;
-      rsp_slice_d = buf_head.src;
+      rsp_slice_d = head_payload.src;
     end else if (fence_rsp_valid_i) begin
       rsp_d.kind = RSP_FENCE;
       rsp_d.id   = fence_rsp_id_i;
@@ -674,6 +928,10 @@ module kd_l1d
 
   // Queues and credits
   `KD_ASSERT(XreqNoOverflow_A, s1_send |-> xq_in_ready)
+  `KD_ASSERT(XreqPointersAgree_A,
+             xreq_ptr_t'(xq_write_ptr_q - xq_read_ptr_q) == xreq_ptr_t'(xq_count))
+  `KD_ASSERT(XdataSlotFree_A,
+             req_valid_i && req_ready_o |-> 32'(xq_count) + 32'(xq_push) < XreqDepth)
   `KD_ASSERT(RspNoOverflow_A, xrsp_valid_i |-> buf_in_ready)
   `KD_ASSERT(RspForThisCore_A, xrsp_valid_i |-> xrsp_i.dst == core_id_t'(CORE_ID))
   `KD_ASSERT(CreditsConserved_A,
@@ -687,15 +945,71 @@ module kd_l1d
   `KD_ASSERT(FillEpochMatchesMshr_A, fill_start |-> head_tag.epoch == mshr_retire_epoch)
   `KD_ASSERT(FillIsData_A, buf_valid && head_tag.fill && !head_fence |-> buf_head.kind == XRSP_DATA)
   `KD_ASSERT(FillLineAbsent_A, fill_install |-> !fill_line_present)
+  `KD_PROVE(FillStartIdle_A, !fill_read_q || (head_fill && !drain_active_q && !s1_valid_q))
+  `KD_ASSERT(FillReadNotWritten_A, fill_lookup |-> !tag_we)
+  `KD_ASSERT(FillLookupExclusive_A, fill_lookup |-> !req_ready_o)
   `KD_ASSERT(DrainTargetsInRange_A,
              drain_active_q |-> drain_count_q != '0 && count_t'(drain_slot_q) < drain_count_q)
 
   // Responses
   `KD_ASSERT(RspHitData_A, s2_valid_q && s2_hit_q |-> s2_kind_q == RSP_LOAD)
 
+`ifndef SYNTHESIS
+  // Tags as written, to check the RAM read and its same-cycle bypass
+  tag_set_t shadow_tags_q[L1_SETS];
+
+  always_ff @(posedge clk_i) begin
+    if (tag_we) begin
+      shadow_tags_q[fill_set][fill_way] <= l1_tag_of(mshr_retire_addr);
+    end
+  end
+
+  for (genvar w = 0; w < L1_WAYS; w++) begin : g_tag_checks
+    `KD_ASSERT(LookupTagCurrent_A,
+               s1_valid_q && valid_q[s1_set][w] |-> s1_tags[w] == shadow_tags_q[s1_set][w])
+  end
+
+  // Payloads as written, to check the RAM read and its bypass
+  l1_payload_t shadow_payload_q[L1_RSP_DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (buf_push) begin
+      shadow_payload_q[buf_write_ptr_q] <= payload_in;
+    end
+  end
+
+  `KD_ASSERT(HeadPayloadCurrent_A, buf_valid |-> head_payload == shadow_payload_q[buf_read_ptr_q])
+`endif
+
+  // Buffer pointers and classes against the control FIFO, also used by the
+  // fill proof as induction strengthening
+  `KD_PROVE(RspReadPointerAgrees_A, buf_read_ptr_q == u_rsp_buffer.read_ptr_q)
+  `KD_PROVE(RspWritePointerAgrees_A, buf_write_ptr_q == u_rsp_buffer.write_ptr_q)
+
+  l1_class_t buf_head_class;
+
+  assign buf_head_class = buf_valid ? rsp_class_of(
+      buf_head.kind, buf_head.tag.fill, buf_head.err
+  ) : '0;
+
+  `KD_PROVE(HeadClassCurrent_A, head_class_q == buf_head_class)
+
+  for (genvar i = 0; i < L1_RSP_DEPTH; i++) begin : g_class_checks
+    `KD_PROVE(ClassCurrent_A,
+              (32'(rsp_ptr_t'(rsp_ptr_t'(i) - buf_read_ptr_q)) >= 32'(buf_count)) ||
+              (class_q[i] == rsp_class_of(
+              u_rsp_buffer.storage_q[i].kind,
+              u_rsp_buffer.storage_q[i].tag.fill,
+              u_rsp_buffer.storage_q[i].err
+              )))
+  end
+
+`ifndef SYNTHESIS
+  `KD_ASSERT(PayloadPointersAgree_A,
+             rsp_ptr_t'(buf_write_ptr_q - buf_read_ptr_q) == rsp_ptr_t'(buf_count))
+
   // Every accepted request gets one response: the count of requests without
   // a response never goes negative.
-`ifndef SYNTHESIS
   int unsigned open_requests_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
