@@ -60,6 +60,8 @@ module tb_kd_evict;
   logic         r_valid;
   logic         r_ready;
   kd_axi_r_t    r;
+  logic         rd_err_valid;
+  line_addr_t   rd_err_addr;
 
   kd_evict u_dut (
     .clk_i          (clk_i),
@@ -118,7 +120,9 @@ module tb_kd_evict;
     .m_axi_ar_o      (ar),
     .m_axi_r_valid_i (r_valid),
     .m_axi_r_ready_o (r_ready),
-    .m_axi_r_i       (r)
+    .m_axi_r_i       (r),
+    .rd_err_valid_o  (rd_err_valid),
+    .rd_err_addr_o   (rd_err_addr)
   );
 
   tb_axi_mem u_mem (
