@@ -196,12 +196,13 @@ module kd_evict
   assign fwd_go          = fwd_req_valid_i && fwd_req_ready_o;
 
   // Freshness at the time of the forward. An epoch advance in the same cycle
-  // counts as earlier, so a system entry is refused then.
+  // counts as earlier, so a system entry is refused then. The advance is
+  // applied after the response register because epoch_adv_i arrives late.
   always_comb begin
     fwd_fresh = busy_q[fwd_req_i.id] && (addr_q[fwd_req_i.id] == fwd_req_i.addr)
         && full_q[fwd_req_i.id];
     if (sys_q[fwd_req_i.id]) begin
-      fwd_fresh = fwd_fresh && current_q[fwd_req_i.id] && !epoch_adv_i;
+      fwd_fresh = fwd_fresh && current_q[fwd_req_i.id];
     end else begin
       fwd_fresh = fwd_fresh && !fwd_req_i.sys;
     end
@@ -246,7 +247,7 @@ module kd_evict
     held_d    = held_q;
     full_d    = full_q;
     sys_d     = sys_q;
-    current_d = epoch_adv_i ? '0 : current_q;
+    current_d = current_q;
     older_d   = older_q;
 
     // Release entries queued behind a retiring one
@@ -267,7 +268,7 @@ module kd_evict
       held_d[free_idx]    = ahead_found;
       full_d[free_idx]    = alloc_i.full;
       sys_d[free_idx]     = alloc_i.sys;
-      current_d[free_idx] = !epoch_adv_i;
+      current_d[free_idx] = 1'b1;
       for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
         older_d[i][free_idx] = 1'b0;
       end
@@ -279,7 +280,13 @@ module kd_evict
     if (combine && alloc_i.full) begin
       full_d[combine_idx]    = 1'b1;
       sys_d[combine_idx]     = alloc_i.sys;
-      current_d[combine_idx] = !epoch_adv_i;
+      current_d[combine_idx] = 1'b1;
+    end
+
+    // A current clear in the same cycle wins over a set, and is applied last
+    // because epoch_adv_i arrives late
+    if (epoch_adv_i) begin
+      current_d = '0;
     end
   end
 
@@ -390,6 +397,8 @@ module kd_evict
   logic     fwd_younger;
   logic     fwd_valid_q;
   logic     fwd_ok_q;
+  logic     fwd_sys_q;
+  logic     fwd_advance_q;
   mshr_id_t fwd_mshr_q;
 
   // A younger entry of the line, held behind this one or placed in this
@@ -403,20 +412,24 @@ module kd_evict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_valid_q <= 1'b0;
-      fwd_ok_q    <= 1'b0;
-      fwd_mshr_q  <= '0;
+      fwd_valid_q   <= 1'b0;
+      fwd_ok_q      <= 1'b0;
+      fwd_sys_q     <= 1'b0;
+      fwd_advance_q <= 1'b0;
+      fwd_mshr_q    <= '0;
     end else begin
-      fwd_valid_q <= fwd_go;
+      fwd_valid_q   <= fwd_go;
+      fwd_advance_q <= epoch_adv_i;
       if (fwd_go) begin
         fwd_ok_q   <= fwd_fresh && !fwd_younger;
+        fwd_sys_q  <= sys_q[fwd_req_i.id];
         fwd_mshr_q <= fwd_req_i.mshr;
       end
     end
   end
 
   assign fwd_rsp_valid_o = fwd_valid_q;
-  assign fwd_rsp_ok_o    = fwd_ok_q;
+  assign fwd_rsp_ok_o    = fwd_ok_q && !(fwd_sys_q && fwd_advance_q);
   assign fwd_rsp_o.id    = fwd_mshr_q;
   assign fwd_rsp_o.data  = ram_rdata;
   assign fwd_rsp_o.err   = 1'b0;
