@@ -222,7 +222,6 @@ Tests that fail or no longer reach their case:
   and 20 at the top level) need the wrap guard to close. Since the scrubber
   is pressed when it falls behind, their acquire streams no longer close it,
   so the acquire is answered at once. The slice tests of both rows pass.
-- `formal_allops_levanter` fails on the error-log latency listed below.
 
 Weaknesses found and not yet covered:
 
@@ -232,10 +231,6 @@ Weaknesses found and not yet covered:
   before. It can let a walk end while a scan is still out, so it is no
   equivalent. Until a test kills it again, the `kd_journal` rows are left out
   of `MUTANT_UNITS`, so CI does not run them.
-- The read error of a slice may reach `ERR_STATUS` more than the 8 cycles
-  after its failing R beat that the Interface Specification allows
-  (`formal_allops_levanter`). Whether the bound runs from the beat or the
-  burst is not settled, and `error_log_latency` allows 4 cycles of slack.
 - Until an atomic is answered, the reference model accepts for each of its
   bytes the operation applied to each legal old value, and any value past a
   chain of 4 unanswered atomics or 64 computations. Memory checks skip bytes
