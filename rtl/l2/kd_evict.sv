@@ -36,7 +36,7 @@ module kd_evict
   output line_addr_t   done_addr_o
 );
 
-  localparam int unsigned WrDepth = 2;
+  localparam int unsigned WrDepth = 3;
   localparam int unsigned WrCountWidth = $clog2(WrDepth + 1);
   localparam int unsigned CreditWidth = $clog2(WB_ENTRIES + 1) + 1;
 
@@ -146,7 +146,6 @@ module kd_evict
   logic       free_found;
   logic       combine;
   logic       place;
-  wb_id_t     target_idx;
 
   // An entry retiring this cycle no longer blocks a newcomer
   assign combine_vec   = alloc_match & ~issued_q;
@@ -166,9 +165,8 @@ module kd_evict
     .valid_o(free_found)
   );
 
-  assign combine    = alloc_valid_i && combine_found;
-  assign place      = alloc_valid_i && !combine_found;
-  assign target_idx = combine ? combine_idx : free_idx;
+  assign combine = alloc_valid_i && combine_found;
+  assign place   = alloc_valid_i && !combine_found;
 
   // ----------------------------------------------------------------------------
   // Read port arbitration
@@ -176,6 +174,8 @@ module kd_evict
 
   // The data RAM has one read port. A combining write-back reads its old line
   // first because allocations are never refused, then forwards, then issue.
+  // The winner is registered and reads the RAM in the next cycle, so the
+  // macro address pins are driven from flops.
   logic                          stage_valid_q;
   wb_id_t                        stage_row_q;
   logic                          fwd_go;
@@ -186,18 +186,22 @@ module kd_evict
   logic                          issue_found;
   logic                          issue_go;
   logic                          issue_room;
+  logic                          issue_read_q;
+  wb_id_t                        issue_read_row_q;
   logic                          issue_pending_q;
   wb_id_t                        issue_row_q;
   logic       [WrCountWidth-1:0] wr_count;
   logic                          ram_re;
   wb_id_t                        ram_raddr;
+  logic                          read_valid_q;
+  logic                          read_combine_q;
+  wb_id_t                        read_row_q;
 
   assign fwd_req_ready_o = !combine && !(stage_valid_q && (stage_row_q == fwd_req_i.id));
   assign fwd_go          = fwd_req_valid_i && fwd_req_ready_o;
 
   // Freshness at the time of the forward. An epoch advance in the same cycle
-  // counts as earlier, so a system entry is refused then. The advance is
-  // applied after the response register because epoch_adv_i arrives late.
+  // counts as earlier, so a system entry is refused then (applied below).
   always_comb begin
     fwd_fresh = busy_q[fwd_req_i.id] && (addr_q[fwd_req_i.id] == fwd_req_i.addr)
         && full_q[fwd_req_i.id];
@@ -208,7 +212,9 @@ module kd_evict
     end
   end
 
-  // Oldest first among entries that are neither issued, held nor being written
+  // Oldest first among entries that are neither issued, held nor being
+  // written. The row in the first merge stage is written while a read picked
+  // now takes place.
   always_comb begin
     eligible = busy_q & ~issued_q & ~held_q;
     if (stage_valid_q) begin
@@ -219,13 +225,14 @@ module kd_evict
     end
   end
 
-  assign issue_idx   = onehot_index(oldest);
+  assign issue_idx = onehot_index(oldest);
   assign issue_found = (oldest != '0);
 
-  assign issue_room  = (WrCountWidth'(issue_pending_q) + wr_count) < WrCountWidth'(WrDepth);
-  assign issue_go    = issue_found && issue_room && !combine && !fwd_go;
+  assign issue_room  = (WrCountWidth'(issue_read_q) + WrCountWidth'(issue_pending_q) + wr_count)
+      < WrCountWidth'(WrDepth);
+  assign issue_go = issue_found && issue_room && !combine && !fwd_go;
 
-  assign ram_re      = combine || fwd_go || issue_go;
+  assign ram_re = combine || fwd_go || issue_go;
 
   always_comb begin
     if (combine) begin
@@ -234,6 +241,18 @@ module kd_evict
       ram_raddr = fwd_req_i.id;
     end else begin
       ram_raddr = issue_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q   <= 1'b0;
+      read_combine_q <= 1'b0;
+      read_row_q     <= '0;
+    end else begin
+      read_valid_q   <= ram_re;
+      read_combine_q <= combine;
+      read_row_q     <= ram_raddr;
     end
   end
 
@@ -334,12 +353,17 @@ module kd_evict
   // Data RAM and merge stage
   // ----------------------------------------------------------------------------
 
-  // Allocations write one cycle late, after the old line of a combining entry
-  // has been read. Back-to-back combines into one entry take the previous
-  // merge from merged_q because the RAM read missed that write.
+  // An allocation passes two stages. In the first the old line of a combining
+  // entry is read, and in the second the line is merged and written.
+  // Back-to-back combines into one entry take the previous merge from
+  // merged_q because the RAM read missed that write.
   line_data_t ram_rdata;
   line_data_t stage_data_q;
   byte_mask_t stage_wmask_q;
+  logic       merge_valid_q;
+  wb_id_t     merge_row_q;
+  line_data_t merge_data_q;
+  byte_mask_t merge_wmask_q;
   line_data_t old_data;
   line_data_t merged;
   logic       merged_valid_q;
@@ -349,30 +373,35 @@ module kd_evict
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
+      merge_valid_q  <= 1'b0;
       merged_valid_q <= 1'b0;
     end else begin
       stage_valid_q  <= alloc_valid_i;
-      merged_valid_q <= stage_valid_q;
+      merge_valid_q  <= stage_valid_q;
+      merged_valid_q <= merge_valid_q;
     end
   end
 
+  // The stage registers load in every cycle and count only with their valid,
+  // which keeps the late alloc_valid_i off their enables
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) begin
-      stage_row_q   <= target_idx;
-      stage_data_q  <= alloc_i.data;
-      stage_wmask_q <= (combine && !alloc_i.full) ? alloc_i.mask : '1;
-    end
-    if (stage_valid_q) begin
-      merged_row_q <= stage_row_q;
+    stage_row_q   <= combine_found ? combine_idx : free_idx;
+    stage_data_q  <= alloc_i.data;
+    stage_wmask_q <= (combine_found && !alloc_i.full) ? alloc_i.mask : '1;
+    merge_row_q   <= stage_row_q;
+    merge_data_q  <= stage_data_q;
+    merge_wmask_q <= stage_wmask_q;
+    if (merge_valid_q) begin
+      merged_row_q <= merge_row_q;
       merged_q     <= merged;
     end
   end
 
-  assign old_data = (merged_valid_q && (merged_row_q == stage_row_q)) ? merged_q : ram_rdata;
+  assign old_data = (merged_valid_q && (merged_row_q == merge_row_q)) ? merged_q : ram_rdata;
 
   always_comb begin
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
-      merged[b*8+:8] = stage_wmask_q[b] ? stage_data_q[b*8+:8] : old_data[b*8+:8];
+      merged[b*8+:8] = merge_wmask_q[b] ? merge_data_q[b*8+:8] : old_data[b*8+:8];
     end
   end
 
@@ -382,11 +411,11 @@ module kd_evict
   ) u_data (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .re_i   (ram_re),
-    .raddr_i(ram_raddr),
+    .re_i   (read_valid_q),
+    .raddr_i(read_row_q),
     .rdata_o(ram_rdata),
-    .we_i   (stage_valid_q),
-    .waddr_i(stage_row_q),
+    .we_i   (merge_valid_q),
+    .waddr_i(merge_row_q),
     .wdata_i(merged)
   );
 
@@ -394,12 +423,18 @@ module kd_evict
   // Forward response
   // ----------------------------------------------------------------------------
 
-  logic     fwd_younger;
-  logic     fwd_valid_q;
-  logic     fwd_ok_q;
-  logic     fwd_sys_q;
-  logic     fwd_advance_q;
-  mshr_id_t fwd_mshr_q;
+  typedef struct packed {
+    logic     ok;
+    logic     sys;
+    logic     advance;
+    mshr_id_t mshr;
+  } fwd_info_t;
+
+  logic      fwd_younger;
+  logic      fwd_read_q;
+  fwd_info_t fwd_read_info_q;
+  logic      fwd_valid_q;
+  fwd_info_t fwd_info_q;
 
   // A younger entry of the line, held behind this one or placed in this
   // cycle, has newer bytes, so the forward is refused.
@@ -410,27 +445,32 @@ module kd_evict
     end
   end
 
+  // The current clear of the forward cycle is applied after the registers,
+  // because epoch_adv_i arrives late
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_valid_q   <= 1'b0;
-      fwd_ok_q      <= 1'b0;
-      fwd_sys_q     <= 1'b0;
-      fwd_advance_q <= 1'b0;
-      fwd_mshr_q    <= '0;
+      fwd_read_q      <= 1'b0;
+      fwd_read_info_q <= '0;
+      fwd_valid_q     <= 1'b0;
+      fwd_info_q      <= '0;
     end else begin
-      fwd_valid_q   <= fwd_go;
-      fwd_advance_q <= epoch_adv_i;
+      fwd_read_q  <= fwd_go;
+      fwd_valid_q <= fwd_read_q;
       if (fwd_go) begin
-        fwd_ok_q   <= fwd_fresh && !fwd_younger;
-        fwd_sys_q  <= sys_q[fwd_req_i.id];
-        fwd_mshr_q <= fwd_req_i.mshr;
+        fwd_read_info_q.ok      <= fwd_fresh && !fwd_younger;
+        fwd_read_info_q.sys     <= sys_q[fwd_req_i.id];
+        fwd_read_info_q.advance <= epoch_adv_i;
+        fwd_read_info_q.mshr    <= fwd_req_i.mshr;
+      end
+      if (fwd_read_q) begin
+        fwd_info_q <= fwd_read_info_q;
       end
     end
   end
 
   assign fwd_rsp_valid_o = fwd_valid_q;
-  assign fwd_rsp_ok_o    = fwd_ok_q && !(fwd_sys_q && fwd_advance_q);
-  assign fwd_rsp_o.id    = fwd_mshr_q;
+  assign fwd_rsp_ok_o    = fwd_info_q.ok && !(fwd_info_q.sys && fwd_info_q.advance);
+  assign fwd_rsp_o.id    = fwd_info_q.mshr;
   assign fwd_rsp_o.data  = ram_rdata;
   assign fwd_rsp_o.err   = 1'b0;
 
@@ -443,13 +483,15 @@ module kd_evict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_pending_q <= 1'b0;
-      issue_row_q     <= '0;
+      issue_read_q     <= 1'b0;
+      issue_read_row_q <= '0;
+      issue_pending_q  <= 1'b0;
+      issue_row_q      <= '0;
     end else begin
-      issue_pending_q <= issue_go;
-      if (issue_go) begin
-        issue_row_q <= issue_idx;
-      end
+      issue_read_q     <= issue_go;
+      issue_read_row_q <= issue_idx;
+      issue_pending_q  <= issue_read_q;
+      issue_row_q      <= issue_read_row_q;
     end
   end
 
@@ -458,20 +500,55 @@ module kd_evict
   assign wr_push_data.data = ram_rdata;
   assign wr_push_data.strb = strb_q[issue_row_q];
 
-  kd_fifo #(
-    .T    (kd_wr_req_t),
-    .DEPTH(WrDepth)
-  ) u_wr_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (issue_pending_q),
-    .in_ready_o (wr_push_ready),
-    .in_data_i  (wr_push_data),
-    .out_valid_o(wr_req_valid_o),
-    .out_ready_i(wr_req_ready_i),
-    .out_data_o (wr_req_o),
-    .count_o    (wr_count)
-  );
+  // The queue head is picked by a one-hot read pointer held in flops, so the
+  // wide wr_req_o leaves through one select after them
+  typedef logic [WrDepth-1:0] wr_vec_t;
+
+  kd_wr_req_t [WrDepth-1:0] wr_place_q;
+  wr_vec_t                  wr_valid_q;
+  wr_vec_t                  wr_write_sel_q;
+  wr_vec_t                  wr_read_sel_q;
+  logic                     wr_take;
+
+  assign wr_push_ready  = ((wr_valid_q & wr_write_sel_q) == '0);
+  assign wr_req_valid_o = (wr_valid_q != '0);
+  assign wr_take        = wr_req_valid_o && wr_req_ready_i;
+
+  always_comb begin
+    wr_req_o = '0;
+    wr_count = '0;
+    for (int unsigned k = 0; k < WrDepth; k++) begin
+      if (wr_read_sel_q[k]) begin
+        wr_req_o = wr_req_o | wr_place_q[k];
+      end
+      wr_count = wr_count + WrCountWidth'(wr_valid_q[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q     <= '0;
+      wr_write_sel_q <= wr_vec_t'(1);
+      wr_read_sel_q  <= wr_vec_t'(1);
+    end else begin
+      if (issue_pending_q) begin
+        wr_write_sel_q <= {wr_write_sel_q[WrDepth-2:0], wr_write_sel_q[WrDepth-1]};
+      end
+      if (wr_take) begin
+        wr_read_sel_q <= {wr_read_sel_q[WrDepth-2:0], wr_read_sel_q[WrDepth-1]};
+      end
+      wr_valid_q <= (wr_valid_q & ~(wr_take ? wr_read_sel_q : '0))
+          | (issue_pending_q ? wr_write_sel_q : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < WrDepth; k++) begin
+      if (issue_pending_q && wr_write_sel_q[k]) begin
+        wr_place_q[k] <= wr_push_data;
+      end
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Retirement and credits
@@ -543,6 +620,10 @@ module kd_evict
   `KD_ASSERT(OldestOneHot_A, $onehot0(oldest))
   `KD_ASSERT(LookupOneHot_A, $onehot0(lookup_waiting) && $onehot0(lookup_sent))
   `KD_ASSERT(WriteQueueRoom_A, issue_pending_q |-> wr_push_ready)
+  `KD_ASSERT(WritePointers_A, $onehot(wr_read_sel_q) && $onehot(wr_write_sel_q))
+  `KD_ASSERT(WriteHeadValid_A, wr_req_valid_o |-> (wr_valid_q & wr_read_sel_q) != '0)
+  `KD_ASSERT(ReadNotBeingWritten_A,
+             read_valid_q && !read_combine_q && merge_valid_q |-> read_row_q != merge_row_q)
   `KD_ASSERT(WriteHasStrobe_A, wr_req_valid_o |-> wr_req_o.strb != '0)
   `KD_ASSERT(WriteHeld_A, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
   `KD_ASSERT(
