@@ -74,6 +74,8 @@ module kd_evict
   entry_vec_t sys_d;
   entry_vec_t current_q;
   entry_vec_t current_d;
+  entry_vec_t current;
+  logic       clear_q;
 
   // older_q[i][j] is set when entry j was allocated before entry i
   entry_vec_t older_q      [WB_ENTRIES];
@@ -104,33 +106,28 @@ module kd_evict
   assign check_hit_o = (check_match != '0);
 
   // A line has at most one entry on AXI and one held behind it, and the held
-  // one is the younger, so a waiting match is reported first. Both candidates
-  // are encoded in parallel to keep the compare-to-output path short.
-  entry_vec_t lookup_waiting;
-  entry_vec_t lookup_sent;
-  logic       waiting_found;
-
-  assign lookup_waiting = lookup_match & ~issued_q;
-  assign lookup_sent    = lookup_match & issued_q;
-  assign waiting_found  = (lookup_waiting != '0);
-
-  assign lookup_hit_o   = (lookup_match != '0);
+  // one is the younger. An entry with another held behind it is shadowed, a
+  // set taken from flops alone, so the youngest match is found without a
+  // priority select after the compare.
+  entry_vec_t shadowed;
+  entry_vec_t lookup_pick;
 
   always_comb begin
-    if (waiting_found) begin
-      lookup_o.id      = onehot_index(lookup_waiting);
-      lookup_o.full    = ((lookup_waiting & full_q) != '0);
-      lookup_o.sys     = ((lookup_waiting & sys_q) != '0);
-      lookup_o.current = ((lookup_waiting & current_q) != '0);
-      lookup_o.issued  = 1'b0;
-    end else begin
-      lookup_o.id      = onehot_index(lookup_sent);
-      lookup_o.full    = ((lookup_sent & full_q) != '0);
-      lookup_o.sys     = ((lookup_sent & sys_q) != '0);
-      lookup_o.current = ((lookup_sent & current_q) != '0);
-      lookup_o.issued  = (lookup_sent != '0);
+    shadowed = '0;
+    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
+      if (held_q[i]) begin
+        shadowed[held_by_q[i]] = 1'b1;
+      end
     end
   end
+
+  assign lookup_pick      = lookup_match & ~shadowed;
+  assign lookup_hit_o     = (lookup_match != '0);
+  assign lookup_o.id      = onehot_index(lookup_pick);
+  assign lookup_o.full    = ((lookup_pick & full_q) != '0);
+  assign lookup_o.sys     = ((lookup_pick & sys_q) != '0);
+  assign lookup_o.current = ((lookup_pick & current) != '0);
+  assign lookup_o.issued  = ((lookup_pick & issued_q) != '0);
 
   // ----------------------------------------------------------------------------
   // Allocation
@@ -206,7 +203,7 @@ module kd_evict
     fwd_fresh = busy_q[fwd_req_i.id] && (addr_q[fwd_req_i.id] == fwd_req_i.addr)
         && full_q[fwd_req_i.id];
     if (sys_q[fwd_req_i.id]) begin
-      fwd_fresh = fwd_fresh && current_q[fwd_req_i.id];
+      fwd_fresh = fwd_fresh && current[fwd_req_i.id];
     end else begin
       fwd_fresh = fwd_fresh && !fwd_req_i.sys;
     end
@@ -266,7 +263,7 @@ module kd_evict
     held_d    = held_q;
     full_d    = full_q;
     sys_d     = sys_q;
-    current_d = current_q;
+    current_d = current;
     older_d   = older_q;
 
     // Release entries queued behind a retiring one
@@ -288,10 +285,6 @@ module kd_evict
       full_d[free_idx]    = alloc_i.full;
       sys_d[free_idx]     = alloc_i.sys;
       current_d[free_idx] = 1'b1;
-      for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
-        older_d[i][free_idx] = 1'b0;
-      end
-      older_d[free_idx] = busy_q;
     end
 
     // A full line replaces the entry and brings its own state. A partial one
@@ -302,12 +295,25 @@ module kd_evict
       current_d[combine_idx] = 1'b1;
     end
 
-    // A current clear in the same cycle wins over a set, and is applied last
-    // because epoch_adv_i arrives late
-    if (epoch_adv_i) begin
-      current_d = '0;
+    // The row of a free entry follows the busy set, so it holds every older
+    // entry when the entry is placed. A retiring entry leaves every row.
+    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
+      if (!busy_q[i]) begin
+        older_d[i] = busy_q & ~retire_vec;
+      end
+      for (int unsigned j = 0; j < WB_ENTRIES; j++) begin
+        if (retire_vec[j]) begin
+          older_d[i][j] = 1'b0;
+        end
+      end
     end
   end
+
+  // A current clear is registered and masks the current bits in the next
+  // cycle, where it also clears them, because epoch_adv_i arrives too late to
+  // reach every bit. A bit set in the cycle of the clear is masked with the
+  // rest, as the clear counts as later than the set.
+  assign current = clear_q ? '0 : current_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,6 +323,7 @@ module kd_evict
       full_q    <= '0;
       sys_q     <= '0;
       current_q <= '0;
+      clear_q   <= 1'b0;
       for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
         older_q[i]   <= '0;
         held_by_q[i] <= '0;
@@ -328,6 +335,7 @@ module kd_evict
       full_q    <= full_d;
       sys_q     <= sys_d;
       current_q <= current_d;
+      clear_q   <= epoch_adv_i;
       older_q   <= older_d;
       if (place) begin
         held_by_q[free_idx] <= ahead_idx;
@@ -335,10 +343,14 @@ module kd_evict
     end
   end
 
+  // A free entry loads the incoming line in every cycle, so placement needs no
+  // enable of its own
   always_ff @(posedge clk_i) begin
-    if (place) begin
-      addr_q[free_idx] <= alloc_i.addr;
-      strb_q[free_idx] <= alloc_i.mask;
+    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
+      if (!busy_q[i]) begin
+        addr_q[i] <= alloc_i.addr;
+        strb_q[i] <= alloc_i.mask;
+      end
     end
     if (combine) begin
       strb_q[combine_idx] <= strb_q[combine_idx] | alloc_i.mask;
@@ -618,7 +630,8 @@ module kd_evict
   `KD_ASSERT(RetireIssued_A, wr_rsp_valid_i |-> busy_q[wr_rsp_i.id] && issued_q[wr_rsp_i.id])
   `KD_ASSERT(IssueNotHeld_A, issue_go |-> !held_q[issue_idx] && !issued_q[issue_idx])
   `KD_ASSERT(OldestOneHot_A, $onehot0(oldest))
-  `KD_ASSERT(LookupOneHot_A, $onehot0(lookup_waiting) && $onehot0(lookup_sent))
+  `KD_ASSERT(LookupOneHot_A, $onehot0(lookup_pick))
+  `KD_ASSERT(LookupYoungest_A, lookup_hit_o |-> lookup_pick != '0)
   `KD_ASSERT(WriteQueueRoom_A, issue_pending_q |-> wr_push_ready)
   `KD_ASSERT(WritePointers_A, $onehot(wr_read_sel_q) && $onehot(wr_write_sel_q))
   `KD_ASSERT(WriteHeadValid_A, wr_req_valid_o |-> (wr_valid_q & wr_read_sel_q) != '0)
@@ -628,7 +641,7 @@ module kd_evict
   `KD_ASSERT(WriteHeld_A, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
   `KD_ASSERT(
       ForwardFresh_A,
-      fwd_go && fwd_fresh |-> full_q[fwd_req_i.id] && busy_q[fwd_req_i.id] && (sys_q[fwd_req_i.id] ? current_q[fwd_req_i.id] : !fwd_req_i.sys))
+      fwd_go && fwd_fresh |-> full_q[fwd_req_i.id] && busy_q[fwd_req_i.id] && (sys_q[fwd_req_i.id] ? current[fwd_req_i.id] : !fwd_req_i.sys))
   `KD_ASSERT(ForwardLine_A, fwd_go && fwd_fresh |-> addr_q[fwd_req_i.id] == fwd_req_i.addr)
   `KD_ASSERT(ForwardNewest_A, fwd_go && fwd_fresh && !fwd_younger |-> !newer_of_line)
   `KD_ASSERT(ForwardHeld_A, fwd_req_valid_i && !fwd_req_ready_o |=> fwd_req_valid_i && $stable
