@@ -611,15 +611,16 @@ between different ids.
    correct, because it merges under the merge mask, which covers every byte the
    write-back carries.
 
-The data RAM has one read port. A combining write-back reads the entry's old
-line first, then a forward reads its entry, then the oldest entry that may be
-sent. The winner is picked one cycle before its read, so the RAM address
-comes from flops. An allocation therefore writes its line two cycles after it
-arrives, a forward is answered two cycles after it is accepted, and an entry
+An allocation passes three stages. A combining write-back reads the entry's
+old line in the second and merges the new bytes in the third, which writes
+the line. The data RAM has one read port, taken by the combining write-back
+first, then by a forward, then by the oldest entry that may be sent. The
+winner is picked one cycle before its read, so the RAM address comes from
+flops. A forward is answered two cycles after it is accepted, and an entry
 reaches the write queue to ``kd_axi`` two cycles after it is picked. A forward
-or a send is not picked for the entry that the allocation of the previous
-cycle will write. Back-to-back combines into one entry merge with the
-previous result, because the second read misses the first write.
+or a send is not picked for an entry that the first or second stage will
+still write. Back-to-back combines into one entry merge with the previous
+result, because the second read misses the first write.
 
 Allocations are never refused, because the slice takes a credit first.
 ``alloc_credit_o`` pulses once per freed entry and once per allocation that

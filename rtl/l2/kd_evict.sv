@@ -169,12 +169,17 @@ module kd_evict
   // Read port arbitration
   // ----------------------------------------------------------------------------
 
-  // The data RAM has one read port. A combining write-back reads its old line
-  // first because allocations are never refused, then forwards, then issue.
-  // The winner is registered and reads the RAM in the next cycle, so the
-  // macro address pins are driven from flops.
+  // The data RAM has one read port. A combining write-back in the first stage
+  // reads its old line first because allocations are never refused, then
+  // forwards, then issue. The winner is registered and reads the RAM in the
+  // next cycle, so the macro address pins are driven from flops and the port
+  // is given away without alloc_valid_i.
   logic                          stage_valid_q;
+  logic                          stage_found_q;
   wb_id_t                        stage_row_q;
+  logic                          fetch_valid_q;
+  wb_id_t                        fetch_row_q;
+  logic                          stage_combine;
   logic                          fwd_go;
   logic                          fwd_fresh;
   entry_vec_t                    eligible;
@@ -194,8 +199,12 @@ module kd_evict
   logic                          read_combine_q;
   wb_id_t                        read_row_q;
 
-  assign fwd_req_ready_o = !combine && !(stage_valid_q && (stage_row_q == fwd_req_i.id));
-  assign fwd_go          = fwd_req_valid_i && fwd_req_ready_o;
+  // A forward or a send must not read a row that the first or second stage
+  // will still write
+  assign stage_combine = stage_valid_q && stage_found_q;
+  assign fwd_req_ready_o = !stage_combine && !(stage_valid_q && (stage_row_q == fwd_req_i.id))
+      && !(fetch_valid_q && (fetch_row_q == fwd_req_i.id));
+  assign fwd_go = fwd_req_valid_i && fwd_req_ready_o;
 
   // Freshness at the time of the forward. An epoch advance in the same cycle
   // counts as earlier, so a system entry is refused then (applied below).
@@ -210,12 +219,14 @@ module kd_evict
   end
 
   // Oldest first among entries that are neither issued, held nor being
-  // written. The row in the first merge stage is written while a read picked
-  // now takes place.
+  // written
   always_comb begin
     eligible = busy_q & ~issued_q & ~held_q;
     if (stage_valid_q) begin
       eligible[stage_row_q] = 1'b0;
+    end
+    if (fetch_valid_q) begin
+      eligible[fetch_row_q] = 1'b0;
     end
     for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
       oldest[i] = eligible[i] && ((older_q[i] & eligible) == '0);
@@ -227,13 +238,13 @@ module kd_evict
 
   assign issue_room  = (WrCountWidth'(issue_read_q) + WrCountWidth'(issue_pending_q) + wr_count)
       < WrCountWidth'(WrDepth);
-  assign issue_go = issue_found && issue_room && !combine && !fwd_go;
+  assign issue_go = issue_found && issue_room && !combine && !stage_combine && !fwd_go;
 
-  assign ram_re = combine || fwd_go || issue_go;
+  assign ram_re = stage_combine || fwd_go || issue_go;
 
   always_comb begin
-    if (combine) begin
-      ram_raddr = combine_idx;
+    if (stage_combine) begin
+      ram_raddr = stage_row_q;
     end else if (fwd_go) begin
       ram_raddr = fwd_req_i.id;
     end else begin
@@ -248,7 +259,7 @@ module kd_evict
       read_row_q     <= '0;
     end else begin
       read_valid_q   <= ram_re;
-      read_combine_q <= combine;
+      read_combine_q <= stage_combine;
       read_row_q     <= ram_raddr;
     end
   end
@@ -365,13 +376,15 @@ module kd_evict
   // Data RAM and merge stage
   // ----------------------------------------------------------------------------
 
-  // An allocation passes two stages. In the first the old line of a combining
-  // entry is read, and in the second the line is merged and written.
-  // Back-to-back combines into one entry take the previous merge from
-  // merged_q because the RAM read missed that write.
+  // An allocation passes three stages. The old line of a combining entry is
+  // read in the second and merged with the new bytes in the third, which
+  // writes the line. Back-to-back combines into one entry take the previous
+  // merge from merged_q because the RAM read missed that write.
   line_data_t ram_rdata;
   line_data_t stage_data_q;
   byte_mask_t stage_wmask_q;
+  line_data_t fetch_data_q;
+  byte_mask_t fetch_wmask_q;
   logic       merge_valid_q;
   wb_id_t     merge_row_q;
   line_data_t merge_data_q;
@@ -385,11 +398,13 @@ module kd_evict
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
+      fetch_valid_q  <= 1'b0;
       merge_valid_q  <= 1'b0;
       merged_valid_q <= 1'b0;
     end else begin
       stage_valid_q  <= alloc_valid_i;
-      merge_valid_q  <= stage_valid_q;
+      fetch_valid_q  <= stage_valid_q;
+      merge_valid_q  <= fetch_valid_q;
       merged_valid_q <= merge_valid_q;
     end
   end
@@ -397,12 +412,16 @@ module kd_evict
   // The stage registers load in every cycle and count only with their valid,
   // which keeps the late alloc_valid_i off their enables
   always_ff @(posedge clk_i) begin
+    stage_found_q <= combine_found;
     stage_row_q   <= combine_found ? combine_idx : free_idx;
     stage_data_q  <= alloc_i.data;
     stage_wmask_q <= (combine_found && !alloc_i.full) ? alloc_i.mask : '1;
-    merge_row_q   <= stage_row_q;
-    merge_data_q  <= stage_data_q;
-    merge_wmask_q <= stage_wmask_q;
+    fetch_row_q   <= stage_row_q;
+    fetch_data_q  <= stage_data_q;
+    fetch_wmask_q <= stage_wmask_q;
+    merge_row_q   <= fetch_row_q;
+    merge_data_q  <= fetch_data_q;
+    merge_wmask_q <= fetch_wmask_q;
     if (merge_valid_q) begin
       merged_row_q <= merge_row_q;
       merged_q     <= merged;
