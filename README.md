@@ -200,8 +200,13 @@ Not built or not run yet:
   before placement against 207 ps), which will not cover that loss alone.
 - `split.tcl` shares the time of a cut net in proportion to the logic on each
   side. A net that ends on macro pins with no logic behind it gets only the
-  overhead share, about 300 ps for the read address of the `kd_evict` data
-  RAM now that it leaves a flop (114 ps before).
+  overhead share. The read address of the `kd_evict` data RAM now leaves a
+  flop and gets about 300 ps (114 ps before), and its paths in the block
+  that holds the macros have 150 ps of slack before placement (-38 ps
+  before). Each of the three blocks cut from `kd_evict`, timed alone with
+  its budgets and buffered before placement, still has a worst slack of
+  -75, -33 and -11 ps on paths between cut ports, which the proportional
+  shares leave with no margin for the blocks' own port buffers.
 - The `kd_epoch` layout misses WC setup by 10.5 ps on the path from the
   acquire at P3 to `clear_current_o`, which continues into `kd_mshr` and
   `kd_evict` in the same cycle. It was laid out before the system acquire
