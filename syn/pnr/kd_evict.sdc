@@ -44,7 +44,8 @@ kd_output near alloc_credit_o
 # Answers of the P1 lookup of kd_l2tag and the read-issue check of kd_mshr
 kd_output answer {lookup_hit_o lookup_o* check_hit_o}
 
-# Forward ready, behind the line compare of a victim in the same cycle
+# Forward ready, from the allocation stage registers and the requested entry.
+# It is kept at the late split that kd_mshr expects.
 kd_output late fwd_req_ready_o
 
 # Forwarded line: flags from flops, data from the register-file read
