@@ -52,9 +52,8 @@ test:
 coverage:
 	python3 scripts/coverage_report.py
 
-# Units whose share of the mutant table runs in CI. kd_journal's rows are
-# left out while m041 survives its test.
-MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr atomic epoch
+# Units whose share of the mutant table runs in CI
+MUTANT_UNITS ?= l1d scope xbar evict axi csr l2action l2tag mshr atomic epoch journal
 MUTANT_TABLE ?= dv/mutants.tsv
 # One mutant copy per core, but at most one per 6 GB of memory, because the
 # larger testbenches take up to 6 GB each to compile
