@@ -14,7 +14,7 @@ timeout 600
 abc &get -n; &scorr; &put; pdr
 
 [script]
-read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_l1d_miter kd_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_sp.sv kd_l1_mshr.sv kd_l1d.sv kd_l1d_mutant.sv kd_l1d_miter.sv
+read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_l1d_miter kd_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l1_mshr.sv kd_l1d.sv kd_l1d_mutant.sv kd_l1d_miter.sv
 prep -top kd_l1d_miter
 flatten
 memory_map
@@ -30,6 +30,7 @@ rtl/kd_assert.svh
 rtl/prim/kd_fifo.sv
 rtl/prim/kd_prio_enc.sv
 rtl/prim/kd_ram_sp.sv
+rtl/prim/kd_ram_1r1w.sv
 rtl/l1/kd_l1_mshr.sv
 rtl/l1/kd_l1d.sv
 kd_l1d_mutant.sv mutant/kd_l1d.sv
