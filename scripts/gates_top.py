@@ -26,7 +26,10 @@ BUILD_OPTIONS = ["+define+KD_CFG_REDUCED", "cxx=-O0"]
 
 # The cell models raise one warning per timing check they cannot use. A
 # wrapper's elaboration check must stop the build, which -Wno-fatal would not.
-BUILD_FLAGS = ["-Wno-SPECIFYIGN", "-Werror-USERFATAL"]
+# The cell models are read last and every other file keeps the 1 ps unit of
+# the RTL build, because their `timescale of 1ns/10ps would otherwise carry
+# into the testbench and round its 1 ps reset delay to zero.
+BUILD_FLAGS = ["-Wno-SPECIFYIGN", "-Werror-USERFATAL", "--timescale", "1ps/1ps"]
 
 # The epoch freshness checker reads signals inside the tag pipeline and the
 # epoch unit, which the netlists do not keep, so its bind is left out. The
@@ -227,7 +230,7 @@ def main():
     checkers.write_text(text)
 
     sim_rams = expand("rtl/kd_ram_sim.f")
-    entries = ["+incdir+rtl", "+incdir+dv/tb", *map(str, cell_models)]
+    entries = ["+incdir+rtl", "+incdir+dv/tb"]
     for item in expand(TESTBENCH_LIST):
         if item == sim_rams[0]:
             entries += [ram for ram in expand("rtl/kd_ram_asap7.f") if not ram.startswith("+")]
@@ -241,6 +244,7 @@ def main():
             entries.append(item)
     if replaced:
         fail(f"{' '.join(replaced)} not in {TESTBENCH_LIST}")
+    entries += map(str, cell_models)
     file_list = out / "tb_gates.f"
     file_list.write_text("\n".join(entries) + "\n")
 

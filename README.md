@@ -240,13 +240,20 @@ Not built or not run yet:
   change. Before placement, `kd_l2tag` is 386 ps short from `target_op_i` to
   `core_ready_o` and `kd_l2data` 247 ps short from `rsp_ready_i` to `stall_o`
   in the layout budgets. These paths are not yet fixed in the RTL.
-- `make gates-top` has not yet been run to its end. Every unit was
-  synthesized for it and passed the reset check, but the Verilator build of
-  the testbench with the netlists could not be started on the shared machine
-  in the time available. Verilator alone took 20 s of CPU time and 420 MB to
-  read the 15,000-cell `kd_axi` netlist, and had passed 2.2 GB and 155 s on
-  the 90,000 cells of `kd_l1d` without finishing, so the build with all
-  431,000 cells will need several times the memory of the RTL build.
+- `make gates-top` has not been run with every unit as a netlist. One run
+  had `kd_scope`, `kd_l2tag`, `kd_l2data`, `kd_journal`, `kd_epoch` and
+  `kd_axi` as netlists (87,000 cells) and `kd_l1d`, `kd_evict` and `kd_mshr`
+  as RTL. Its build took 757 s and 4.5 GiB. In `reduced_allops_short` (then
+  without `+far_errors=20`), the invalidate-all command at the start of the
+  test never finished, though the RTL finishes it 224 cycles after the CTRL
+  write. About 19,800 cycles later `TargetHeld_A` of the RTL `kd_mshr`
+  fired. That run read the cell models first, so their `timescale` of
+  1ns/10ps carried into the testbench and rounded its 1 ps reset delay to
+  zero, and the core was ready 67 cycles after reset against 68 in RTL.
+  Whether the hang comes from the netlists or from this has not been
+  settled. The cell models are now read last with a 1 ps unit elsewhere,
+  and the run has not been repeated. The build with `kd_l1d` and `kd_evict`
+  added (226,000 cells) and the full one (431,000 cells) have not been run.
 - The full-size `kd_top` has not been synthesized. The hierarchical target
   maps every instance apart, because the slang front end makes a module per
   instance, and it was run only on the formal build.
