@@ -173,8 +173,9 @@ figures are from the routed design at the WC and BC corners.
 netlists, started from unknown state in Icarus.
 
 The reset check simulates one unit netlist with the ASAP7 cell models and the
-macro models of `dv/macros`. Every flop and macro word starts unknown. The
-1-bit inputs are held low and the configuration inputs (`slice_id_i`,
+macro models of `dv/macros`. Every flop and macro word starts unknown.
+Apart from the clock and reset, the 1-bit inputs are held low and the
+configuration inputs (`slice_id_i`,
 `journal_limit_i`, `journal_watermark_i`) at zero, while every other input
 stays unknown. Reset is released after four cycles, and the control outputs
 are sampled at every falling clock edge of the next 300 cycles. A control
