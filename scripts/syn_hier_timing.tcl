@@ -63,26 +63,6 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format summary
 puts "paths_end"
 
-# Worst path through the ports of each unit below the top, so that paths
-# between units are listed even when one unit holds every failing endpoint
-puts "boundaries_begin"
-foreach instance [get_cells *] {
-  if {![get_property $instance is_hierarchical]} {
-    continue
-  }
-  set name [get_full_name $instance]
-  set path [lindex [find_timing_paths -path_delay max -through [get_pins $name/*] \
-                      -group_path_count 1 -endpoint_path_count 1] 0]
-  if {$path eq ""} {
-    puts "$name none"
-    continue
-  }
-  puts "$name [format %.2f [get_property $path slack]]\
-        [get_full_name [get_property $path startpoint]]\
-        [get_full_name [get_property $path endpoint]]"
-}
-puts "boundaries_end"
-
 puts "details_begin"
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -format full

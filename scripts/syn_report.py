@@ -24,7 +24,7 @@ def fail(message):
 def read_sections(lines):
     """Split the report into value lines, the path summary and full paths."""
     values = {}
-    sections = {"paths": [], "details": [], "boundaries": []}
+    sections = {"paths": [], "details": []}
     current = None
     for line in lines:
         if LINK_WARNING.match(line):
@@ -98,22 +98,6 @@ def parse_details(lines):
     return details
 
 
-def parse_boundaries(lines):
-    boundaries = []
-    for line in lines:
-        words = line.split()
-        if len(words) == 2 and words[1] == "none":
-            boundaries.append((words[0], None, "", ""))
-        elif len(words) == 4:
-            try:
-                boundaries.append((words[0], float(words[1]), words[2], words[3]))
-            except ValueError:
-                fail(f"unparsed line in the unit boundaries: '{line}'")
-        else:
-            fail(f"unparsed line in the unit boundaries: '{line}'")
-    return boundaries
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("report")
@@ -149,9 +133,6 @@ def main():
         details = parse_details(sections["details"])
         if not details:
             fail(f"no full paths in {args.report}")
-        boundaries = parse_boundaries(sections["boundaries"])
-        if not boundaries:
-            fail(f"no unit boundaries in {args.report}")
 
     # ------------------------------------------------------------------------
     # Summary
@@ -173,14 +154,6 @@ def main():
     print(f"{'slack/ps':>9}  {'startpoint':<48} endpoint")
     for start, end, slack in paths[:20]:
         print(f"{slack:9.2f}  {start:<48} {end}")
-    if args.linked:
-        print()
-        print(f"{'slack/ps':>9}  {'unit':<34} worst path through its ports")
-        for unit, slack, start, end in boundaries:
-            if slack is None:
-                print(f"{'none':>9}  {unit}")
-            else:
-                print(f"{slack:9.2f}  {unit:<34} {start} -> {end}")
     if details:
         print()
         print(f"{'slack/ps':>9}  {'levels':>6}  units on the path")
