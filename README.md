@@ -138,14 +138,16 @@ their traffic (see the known issues).
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in
 `formal/README.md`. The following table gives what each of the four required
-properties reached with `make formal`.
+properties reached with `make formal`. A narrow scenario fixes the requests
+of a trace (for example one store, then a walk command), so that its depth
+exceeds the longest trace the scenario allows.
 
 | Property | Proof | Reach |
 |----------|-------|-------|
-| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | bounded, 32 cycles, one or two requests |
-| No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at the L1, 20 cycles at the slice |
-| Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice |
-| Every release completes within a stated depth | `kd_release_bound`, whole slice | 16 cycles for a release into an idle slice, checked to 26 cycles |
+| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, and the store-then-walk scenario past its longest trace (52 cycles). The store-then-release scenario (55 cycles, 1,341 CPU seconds) passes by hand only |
+| No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at both, by 2-induction |
+| Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice with free requests, and the two-request scenario past its longest trace (44 cycles) |
+| Every release completes within a stated depth | `kd_release_bound`, whole slice | 16 cycles for a release into an idle slice, checked to 26 cycles. Under other traffic no bound is proved (see the known issues) |
 
 The following synthesis results are for the slow corner before placement,
 after pre-placement buffering, against the 1,876 ps clock. They were measured
@@ -158,6 +160,28 @@ before the system acquire change.
 | `kd_l2slice` | 464,825 | 186 | +424 ps | `make synth SYN_DESIGN=kd_l2slice` |
 | `kd_top`, `KD_CFG_FORMAL` build, hierarchy kept | 710,025 | 28 | +152 ps | `make synth-hier` with `SYN_DEFINES=KD_CFG_FORMAL` |
 
+The full-size `kd_top` is synthesized hierarchically by `make synth-hier`
+(`make synth` runs it for `kd_top`). Each unit is synthesized once and
+buffered, with `kd_l1d` and `kd_scope` once per core because their netlists
+differ by core index. The slice and top shells are synthesized with their
+units as black boxes, and OpenSTA links every netlist and times the whole
+top, wiring between units included, at the slow corner with ideal clocks.
+The following table gives the linked results, measured before the `kd_l1d`
+register files and the `kd_axi` and `kd_evict` timing changes.
+
+| Design | Cells | Macros | Area | Worst setup slack | Make target |
+|--------|-------|--------|------|-------------------|-------------|
+| `kd_top`, full build, units linked | 3,297,927 | 760 | 1,345,460 um2 | -159.8 ps | `make synth-hier` |
+| `kd_l2slice`, full build, units linked | 510,555 | 186 | 282,222 um2 | -159.8 ps | `make synth-hier SYNH_TOP=kd_l2slice` |
+
+The failing path is the same in every slice. It starts at the read pointer of
+the far response queue in `kd_mshr`, runs through `far_op_o` into `kd_l2tag`
+and out of `maint_ready_o`, and ends at `scan_next_q` of `kd_journal`, with 51
+cells of which about 20 are buffers on the pointer's fanout. The largest
+units are `kd_xbar` (457,527 cells), `kd_mshr` (228,755) and `kd_l1d`
+(94,990 to 97,864 per core). The whole chain takes about 2.5 to 3 hours on
+one stream and 12 GB for the link of the full top.
+
 The layout runs the reduced build (one L1 and one 64 KiB slice) unit by unit
 through the OpenROAD flow for ASAP7, each unit with its own configuration and
 port budget in `syn/pnr`. The following blocks have been laid out. The
@@ -167,10 +191,19 @@ figures are from the routed design at the WC and BC corners.
 |-------|-------|--------|-----------------|-----------------|-----|-------------|
 | `kd_scope` | 826 | 0 | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | `make pnr PNR_BLOCKS=kd_scope` |
 | `kd_journal` | 2,316 | 8 | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | `make pnr PNR_BLOCKS=kd_journal` |
-| `kd_epoch` | 200 | 0 | -10.5 / +51.6 ps | +42.1 / +16.7 ps | 0 | `make pnr PNR_BLOCKS=kd_epoch` |
+| `kd_epoch` | 549 | 0 | -103.4 / +19.3 ps | +0.4 / +6.4 ps | 0 | `make pnr PNR_BLOCKS=kd_epoch` |
 
 `make gates` found every control output known after reset in these three
 netlists, started from unknown state in Icarus.
+
+The `kd_scope` and `kd_journal` figures are from their first layout, before
+the budgets of `kd_journal`'s write-response inputs changed. The `kd_epoch`
+figures are from its second layout, on the current design. Its die was
+widened to 51.84 um for the 2,059 pins of the parked-acquire ports, and
+both failing paths run from `acquire_valid_i` through two logic cells to
+`clear_current_o` (-103.4 ps) and `advance_o` (-99.1 ps). The first layout,
+before the system acquire change, missed by 10.5 ps on the same kind of
+path.
 
 The reset check simulates one unit netlist with the ASAP7 cell models and the
 macro models of `dv/macros`. Every flop and macro word starts unknown.
