@@ -658,17 +658,6 @@ between different ids.
    correct, because it merges under the merge mask, which covers every byte the
    write-back carries.
 
-An allocation passes three stages. A combining write-back reads the entry's
-old line in the second and merges the new bytes in the third, which writes
-the line. The data RAM has one read port, taken by the combining write-back
-first, then by a forward, then by the oldest entry that may be sent. The
-winner is picked one cycle before its read, so the RAM address comes from
-flops. A forward is answered two cycles after it is accepted, and an entry
-reaches the write queue to ``kd_axi`` two cycles after it is picked. A forward
-or a send is not picked for an entry that the first or second stage will
-still write. Back-to-back combines into one entry merge with the previous
-result, because the second read misses the first write.
-
 Allocations are never refused, because the slice takes a credit first.
 ``alloc_credit_o`` pulses once per freed entry and once per allocation that
 combined into an existing entry, and ``WB_ENTRIES`` times after reset.
@@ -680,19 +669,9 @@ combined into an existing entry, and ``WB_ENTRIES`` times after reset.
 index as ARID. Beats of different ids may interleave, so the first beat of
 each read is kept in a 64 x 256-bit 1R1W RAM indexed by id until the second
 arrives. The fill carries ``err`` if either beat had a response other than
-``OKAY``. Fills leave through a three-place queue, and ``RREADY`` is lowered
-only when that queue is full, counting the line being joined. The third place
+``OKAY``. Fills leave through a three-entry FIFO, and ``RREADY`` is lowered
+only when that FIFO is full, counting the line being joined. The third entry
 lets two lines complete in consecutive cycles without a gap in ``RREADY``.
-A joined line is written into its place from registered state only, and the
-head is selected by a one-hot read pointer held in flops, so ``fill_ready_i``
-moves only the pointer and the place flags.
-
-A read error is reported on ``rd_err_valid_o`` in the cycle after the first
-beat of the burst with a response other than ``OKAY``, with the line address
-on ``rd_err_addr_o``. A second failing beat of the same burst is not reported
-again. The line address of every outstanding read is kept by id from its AR
-request for this purpose. The slice logs ``ERR_RRESP`` from this event and
-not from the fill.
 
 A write sends AW and the W beats as independent handshakes. A line with strobes
 in both halves is a two-beat burst at the line address. A line with strobes in
@@ -1252,9 +1231,7 @@ Malformed requests never reach a slice from the L1, so they are answered in
 the core group and are not logged. A malformed atomic that reaches a slice all
 the same is logged as ``ERR_REQUEST`` when it passes P3 at the ingress head
 (section 5.10). ``kd_mshr`` logs ``ERR_FAR`` with the line address when it
-takes a far response with ``err`` from the channel. ``kd_axi`` reports
-``ERR_RRESP`` at the first failing R beat of a burst (section 5.6), so the log
-does not wait for the second beat or for the fill to pass the pipeline.
+takes a far response with ``err`` from the channel.
 
 A slice cannot tell which core's bytes a failed write carried, so
 ``kd_journal`` marks every core when an entry of ``kd_evict`` retires with
@@ -1504,8 +1481,7 @@ Port                    Dir  Type               Description
                                                 present with the bytes it needs
 ``stat_miss_o``         out  logic              A core load, store or atomic allocated or
                                                 joined an MSHR, or found its line absent
-``fill_err_valid_o``    out  logic              A fill with a read error has passed P4. It is
-                                                not logged (section 5.6).
+``fill_err_valid_o``    out  logic              A fill with a read error has passed P4
 ``fill_err_addr_o``     out  ``line_addr_t``    Line of that fill
 ``scan_valid_o``        out  logic              A scan op has passed P4
 ``scan_set_o``          out  ``l2_set_t``       Set of that scan
@@ -1585,8 +1561,6 @@ Port                                                       Dir   Description
 ``fill_valid_o``, ``fill_ready_i``, ``fill_o``             out   Whole line with both beats collected (``kd_fill_t``)
 ``wr_req_valid_i``, ``wr_req_ready_o``, ``wr_req_i``       in    Write a line with strobes (``kd_wr_req_t``)
 ``wr_rsp_valid_o``, ``wr_rsp_o``                           out   One pulse per B response (``kd_wr_rsp_t``)
-``rd_err_valid_o``, ``rd_err_addr_o``                      out   Pulse per read burst with an error response, the
-                                                                 cycle after its first failing beat (``line_addr_t``)
 ``m_axi_*``                                                both  AXI4 master channels
 =========================================================  ====  ========================================================
 

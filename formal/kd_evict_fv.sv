@@ -83,8 +83,6 @@ module kd_evict_fv
   logic         ar_valid;
   kd_axi_ar_t   ar;
   logic         r_ready;
-  logic         rd_err_valid;
-  line_addr_t   rd_err_addr;
 
   kd_evict u_evict (
     .clk_i          (clk_i),
@@ -144,9 +142,7 @@ module kd_evict_fv
     .m_axi_ar_o      (ar),
     .m_axi_r_valid_i (1'b0),
     .m_axi_r_ready_o (r_ready),
-    .m_axi_r_i       ('0),
-    .rd_err_valid_o  (rd_err_valid),
-    .rd_err_addr_o   (rd_err_addr)
+    .m_axi_r_i       ('0)
   );
 
   // --------------------------------------------------------------------------

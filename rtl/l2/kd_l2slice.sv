@@ -195,8 +195,6 @@ module kd_l2slice
   l2_way_t       journal_way;
   logic          fill_err_valid;
   line_addr_t    fill_err_addr;
-  logic          rd_err_valid;
-  line_addr_t    rd_err_addr;
   logic          far_valid;
   logic          far_ready;
   logic          maint_valid;
@@ -571,9 +569,7 @@ module kd_l2slice
     .m_axi_ar_o      (m_axi_ar_o),
     .m_axi_r_valid_i (m_axi_r_valid_i),
     .m_axi_r_ready_o (m_axi_r_ready_o),
-    .m_axi_r_i       (m_axi_r_i),
-    .rd_err_valid_o  (rd_err_valid),
-    .rd_err_addr_o   (rd_err_addr)
+    .m_axi_r_i       (m_axi_r_i)
   );
 
   assign stat_wb_o = done_valid;
@@ -650,8 +646,8 @@ module kd_l2slice
   assign pass_amo_ok   = amo_op_ok(pass_amo) && amo_be_ok(pass_be, pass_size);
   assign pass_amo_bad  = (pass_op == XOP_ATOMIC) && !pass_amo_ok;
 
-  assign event_new[0]  = rd_err_valid;
-  assign event_addr[0] = rd_err_addr;
+  assign event_new[0]  = fill_err_valid;
+  assign event_addr[0] = fill_err_addr;
   assign event_kind[0] = ERR_RRESP;
   assign event_new[1]  = done_valid && done.err;
   assign event_addr[1] = done_addr;
@@ -701,11 +697,10 @@ module kd_l2slice
   // Unused
   // --------------------------------------------------------------------------
 
-  // The occupancy count is not needed. Read errors are logged from the R beat
-  // in kd_axi, so the error flag of the fill at P4 is left unused.
+  // The occupancy count is not needed
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{core_pass_slot, rsp_count, fill_err_valid, fill_err_addr};
+  assign unused_inputs = ^{core_pass_slot, rsp_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // --------------------------------------------------------------------------

@@ -44,8 +44,6 @@ module tb_kd_axi;
   logic       r_valid;
   logic       r_ready;
   kd_axi_r_t  r;
-  logic       rd_err_valid;
-  line_addr_t rd_err_addr;
 
   kd_axi u_dut (
     .clk_i           (clk_i),
@@ -75,9 +73,7 @@ module tb_kd_axi;
     .m_axi_ar_o      (ar),
     .m_axi_r_valid_i (r_valid),
     .m_axi_r_ready_o (r_ready),
-    .m_axi_r_i       (r),
-    .rd_err_valid_o  (rd_err_valid),
-    .rd_err_addr_o   (rd_err_addr)
+    .m_axi_r_i       (r)
   );
 
   tb_axi_mem u_mem (
@@ -245,42 +241,6 @@ module tb_kd_axi;
   end
 
   // ----------------------------------------------------------------------------
-  // Read error events
-  // ----------------------------------------------------------------------------
-
-  // One event per failing burst, in the cycle after its first failing beat,
-  // naming the line of the read
-  logic        err_due;
-  line_addr_t  err_due_line;
-  logic        burst_failed [L2_MSHRS];
-  int unsigned err_events;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      err_due    = 1'b0;
-      err_events = 0;
-      foreach (burst_failed[i]) burst_failed[i] = 1'b0;
-    end else begin
-      if (rd_err_valid != err_due) begin
-        fail($sformatf("read error event %0b, expected %0b", rd_err_valid, err_due));
-      end else if (rd_err_valid && rd_err_addr != err_due_line) begin
-        fail($sformatf("read error event names line %h, expected %h", rd_err_addr, err_due_line));
-      end
-      if (rd_err_valid) err_events++;
-      err_due = 1'b0;
-      if (r_valid && r_ready) begin
-        automatic logic     bad = (r.resp != AXI_RESP_OKAY);
-        automatic mshr_id_t id = mshr_id_t'(r.id);
-        if (bad && !burst_failed[id]) begin
-          err_due      = 1'b1;
-          err_due_line = rd_line[id];
-        end
-        burst_failed[id] = !r.last && (burst_failed[id] || bad);
-      end
-    end
-  end
-
-  // ----------------------------------------------------------------------------
   // Writes
   // ----------------------------------------------------------------------------
 
@@ -424,8 +384,6 @@ module tb_kd_axi;
     if (u_mem.interleaved_beats == 0) fail("no interleaved read data");
     if (r_ready_low == 0) fail("RREADY never lowered");
     if (fills_err == 0 || fills_err == fills_seen) fail("fill errors not mixed");
-    if (err_events != fills_err)
-      fail($sformatf("%0d read error events for %0d failed fills", err_events, fills_err));
     if (u_mem.one_beat_lower == 0 || u_mem.one_beat_upper == 0 || u_mem.two_beat_writes == 0)
       fail("write burst shapes not all seen");
     errors += u_mem.errors;

@@ -60,8 +60,6 @@ module tb_kd_evict;
   logic         r_valid;
   logic         r_ready;
   kd_axi_r_t    r;
-  logic         rd_err_valid;
-  line_addr_t   rd_err_addr;
 
   kd_evict u_dut (
     .clk_i          (clk_i),
@@ -120,9 +118,7 @@ module tb_kd_evict;
     .m_axi_ar_o      (ar),
     .m_axi_r_valid_i (r_valid),
     .m_axi_r_ready_o (r_ready),
-    .m_axi_r_i       (r),
-    .rd_err_valid_o  (rd_err_valid),
-    .rd_err_addr_o   (rd_err_addr)
+    .m_axi_r_i       (r)
   );
 
   tb_axi_mem u_mem (
@@ -295,11 +291,6 @@ module tb_kd_evict;
   line_data_t  fwd_expect_data_q;
   mshr_id_t    fwd_expect_mshr_q;
   logic        fwd_expect_known_q;
-  logic        fwd_due_q;
-  logic        fwd_due_ok_q;
-  line_data_t  fwd_due_data_q;
-  mshr_id_t    fwd_due_mshr_q;
-  logic        fwd_due_known_q;
   logic        plan_fwd_q;
   line_addr_t  plan_line_q;
   logic        last_combine_q;
@@ -341,30 +332,24 @@ module tb_kd_evict;
       fwd_unknown    = 0;
       max_busy       = 0;
       fwd_expect_q   = 1'b0;
-      fwd_due_q      = 1'b0;
       plan_fwd_q     = 1'b0;
       last_combine_q = 1'b0;
     end else begin
       automatic int          young;
       automatic int unsigned busy_count;
 
-      // Forward response, two cycles after acceptance
-      if (fwd_rsp_valid != fwd_due_q) begin
-        fail($sformatf("forward response valid %0b, expected %0b", fwd_rsp_valid, fwd_due_q));
-      end else if (fwd_due_q && fwd_due_known_q) begin
-        if (fwd_rsp.id != fwd_due_mshr_q) fail("forward response for the wrong MSHR");
+      // Forward response, one cycle after acceptance
+      if (fwd_rsp_valid != fwd_expect_q) begin
+        fail($sformatf("forward response valid %0b, expected %0b", fwd_rsp_valid, fwd_expect_q));
+      end else if (fwd_expect_q && fwd_expect_known_q) begin
+        if (fwd_rsp.id != fwd_expect_mshr_q) fail("forward response for the wrong MSHR");
         if (fwd_rsp.err) fail("forward response with err");
-        if (fwd_rsp_ok != fwd_due_ok_q) begin
-          fail($sformatf("forward ok %0b, expected %0b", fwd_rsp_ok, fwd_due_ok_q));
-        end else if (fwd_rsp_ok && fwd_rsp.data != fwd_due_data_q) begin
+        if (fwd_rsp_ok != fwd_expect_ok_q) begin
+          fail($sformatf("forward ok %0b, expected %0b", fwd_rsp_ok, fwd_expect_ok_q));
+        end else if (fwd_rsp_ok && fwd_rsp.data != fwd_expect_data_q) begin
           fail("forwarded data wrong");
         end
       end
-      fwd_due_q       <= fwd_expect_q;
-      fwd_due_ok_q    <= fwd_expect_ok_q;
-      fwd_due_data_q  <= fwd_expect_data_q;
-      fwd_due_mshr_q  <= fwd_expect_mshr_q;
-      fwd_due_known_q <= fwd_expect_known_q;
 
       // Youngest entry of the looked-up line
       young = youngest(lookup_addr);
