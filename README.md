@@ -118,7 +118,7 @@ The following figures were measured on the full build.
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 281 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
-| Use case 4: system acquire latency at the core port, mean and longest of 303 | none set | 394 and 1,210 cycles (649 and 1,937 with the earlier design, in which an acquire replayed at the ingress head) | `make test` (`top_uc4_host_rewrite`) |
+| Use case 4: system acquire latency at the core port, mean and longest of 303 | none set | 412 and 1,581 cycles (394 and 1,210 before the `kd_l1d` register files, 649 and 1,937 with the design in which an acquire replayed at the ingress head) | `make test` (`top_uc4_host_rewrite`) |
 | Eight system acquires at one kernel boundary under read traffic | one advance per slice | one advance per slice | `make test` (`top_acq_burst`) |
 | Use case 5: forbidden outcomes of the MP, SB and IRIW litmus tests, 300 iterations each | none | none | `make test` (`top_litmus_*`) |
 | Use case 6: release through the tag walk after the journal overflows, byte-exact | passes | passes at a limit of 16 and of 1,024 | `make test` (`top_uc6_overflow_low`, `top_uc6_overflow_full`) |
@@ -129,12 +129,22 @@ The following figures were measured on the full build.
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the mix tests, 134 to 328 per run under the backpressure and errors of `*_allops_*` | `make test` |
 | RTL lines and branches hit, all builds merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
 | Cover points of the test plan hit | every one | 123 of 123 | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most 2 waived | 37 killed, 5 proved equivalent and 1 survived (m041) of 43 standing rows, none waived | `make mutants` |
+| Mutants killed or proved equivalent | every one, at most 2 waived | 38 killed and 5 proved equivalent of 43 standing rows, none survived or waived | `make mutants` |
 
 The system acquire latency runs from the fence's acceptance to its response,
-so it includes the wait for the core's own earlier loads. Two of the acquire
-tests that must push the epoch onto the wrap guard no longer reach it with
-their traffic (see the known issues).
+so it includes the wait for the core's own earlier loads. One of the acquire
+tests that must push the epoch onto the wrap guard does not reach it (see
+the known issues).
+
+The mutant figures combine three runs. A `make ci` on a tree that differed
+from this release only in `kd_axi` and `kd_evict` gave, for the rows of the
+other units, 26 killed and 3 equivalent. In it m027 failed to build while a
+layout run held most of the memory, and killed its test when it was run
+again alone. m002 erred because its miter did not yet read the new
+register-file wrapper of `kd_l1d`, and was proved equivalent once it did.
+The four `kd_journal` rows ran on their own and gave 3 killed and 1
+equivalent. The eight rows of `kd_axi` and `kd_evict` keep their kills from
+an earlier run on the same text of those units.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in
 `formal/README.md`. The following table gives what each of the four required
@@ -151,7 +161,7 @@ exceeds the longest trace the scenario allows.
 
 The following synthesis results are for the slow corner before placement,
 after pre-placement buffering, against the 1,876 ps clock. They were measured
-before the system acquire change.
+before the system acquire change and the `kd_l1d` register files.
 
 | Design | Cells | Macros | Worst setup slack | Make target |
 |--------|-------|--------|-------------------|-------------|
@@ -196,8 +206,7 @@ figures are from the routed design at the WC and BC corners.
 `make gates` found every control output known after reset in these three
 netlists, started from unknown state in Icarus.
 
-The `kd_scope` and `kd_journal` figures are from their first layout, before
-the budgets of `kd_journal`'s write-response inputs changed. The `kd_epoch`
+The `kd_scope` and `kd_journal` figures are from their first layout. The `kd_epoch`
 figures are from its second layout, on the current design. Its die was
 widened to 51.84 um for the 2,059 pins of the parked-acquire ports, and
 both failing paths run from `acquire_valid_i` through two logic cells to
@@ -235,7 +244,9 @@ an unknown control output bit.
 | `kd_axi` | 14,973 | 4 | 9 | 9 | 0 |
 
 The cell counts are of the synthesized netlist before buffering and
-placement, so they differ from the layout figures. The Icarus run of
+placement, so they differ from the layout figures. The `kd_l1d` row is of
+the design before its register files, and the current `kd_l1d` has not had
+the check. The Icarus run of
 `kd_mshr` peaks at 2.5 GB.
 
 `make gates-top` synthesizes each unit alone with its layout configuration
@@ -253,84 +264,138 @@ as netlists and `GATES_TOP_TEST` the test, by default `reduced_allops_short`
 (one kernel of 400 requests of every kind, with system releases and
 acquires, host writes, commands and injected errors).
 
-A `make ci` on the shared eight-core machine, with other jobs running and an
-empty compiler cache, took 32 minutes of wall time and 94 minutes of CPU time
-(lint, elab, mutants, test and coverage, with formal beside them). It was
-measured before the last changes to the tests.
+The following table gives the steps of one `make ci` on the shared
+eight-core machine, with a layout run beside it. It ran on the tree that
+differed from this release in `kd_axi` and `kd_evict` and left out the four
+`kd_journal` mutant rows, whose own run took 1,035 CPU seconds more.
+
+| Step | Wall | CPU |
+|------|------|-----|
+| `lint` | 36 s | 37 s |
+| `elab` | 164 s | 163 s |
+| `mutants` | 1,744 s | 3,898 s |
+| `test` | 891 s | 3,275 s |
+| `coverage` | 5 s | 5 s |
+| `formal`, beside the steps above | 307 s | 722 s |
+| Total | 2,840 s | 8,100 s |
+
+With the `kd_journal` rows the CPU time comes to about 152 minutes, just
+above the 150 minutes aimed at, so a two-core machine would need about 80
+minutes of wall time.
 
 ## Known issues
 
-Not built or not run yet:
+Layout and synthesis targets not met, and blocks not laid out:
 
-- The layout of `kd_l1d`, `kd_l2tag`, `kd_l2data`, `kd_mshr`, `kd_evict`,
-  `kd_axi` and the slice top's queues. `kd_axi` and the first of three parts
-  of `kd_evict` failed setup by about 158 ps and 146 ps at clock-tree
-  synthesis and were stopped. `kd_mshr` (205,171 cells), `kd_l2data` and
-  `kd_l2tag` (about 32,000 each) are yet to be cut into parts. So `make pnr`
-  fails on the blocks not run.
-- The `kd_epoch` layout misses WC setup by 10.5 ps on the path from the
-  acquire at P3 to `clear_current_o`, which continues into `kd_mshr` and
-  `kd_evict` in the same cycle. It was laid out before the system acquire
-  change. Before placement, `kd_l2tag` is 386 ps short from `target_op_i` to
-  `core_ready_o` and `kd_l2data` 247 ps short from `rsp_ready_i` to `stall_o`
-  in the layout budgets. These paths are not yet fixed in the RTL.
-- `make gates-top` has not been run with every unit as a netlist. One run
-  had `kd_scope`, `kd_l2tag`, `kd_l2data`, `kd_journal`, `kd_epoch` and
-  `kd_axi` as netlists (87,000 cells) and `kd_l1d`, `kd_evict` and `kd_mshr`
-  as RTL. Its build took 757 s and 4.5 GiB. In `reduced_allops_short` (then
-  without `+far_errors=20`), the invalidate-all command at the start of the
-  test never finished, though the RTL finishes it 224 cycles after the CTRL
-  write. About 19,800 cycles later `TargetHeld_A` of the RTL `kd_mshr`
-  fired. That run read the cell models first, so their `timescale` of
-  1ns/10ps carried into the testbench and rounded its 1 ps reset delay to
-  zero, and the core was ready 67 cycles after reset against 68 in RTL.
-  Whether the hang comes from the netlists or from this has not been
-  settled. The cell models are now read last with a 1 ps unit elsewhere,
-  and the run has not been repeated. The build with `kd_l1d` and `kd_evict`
-  added (226,000 cells) and the full one (431,000 cells) have not been run.
-- The full-size `kd_top` has not been synthesized. The hierarchical target
-  maps every instance apart, because the slang front end makes a module per
-  instance, and it was run only on the formal build.
+- `kd_l1d` misses setup at clock-tree synthesis. Its second layout, on the
+  current design with tags and response data in register files (33,626
+  cells and 16 macros, laid out whole), had 718 failing endpoints and a
+  worst WC slack of -390.9 ps (`xreq_o` and `req_ready_o`) while the
+  repair ran, and was stopped there. Before placement the same design has
+  at least +64.9 ps. The first layout, of the earlier design (89,731 cells,
+  cut into four parts), failed by 246.7 ps at the same step on
+  `req_ready_o`, which the rework takes from registers.
+- `kd_axi` misses setup at clock-tree synthesis. Its layout failed by about
+  158 ps at that step and was stopped. The outputs lost about 280 ps between
+  placement and clock-tree synthesis, which points to a clock insertion delay
+  well above the 100 ps latency of the virtual clock in the block budgets.
+  A second layout, of a revision with the fill queue head on a one-hot
+  pointer that is not part of this release, failed the same way (528
+  endpoints, -151.3 ps while the repair ran). So the fix is expected in the
+  layout setup as much as in the RTL. The `kd_l1d` loss looks the same but
+  has not been analysed.
+- `kd_epoch` misses WC setup by 103.4 ps on `acquire_valid_i` to
+  `clear_current_o` and 99.1 ps to `advance_o` (second layout, see the
+  table). Both need the clear and the advance taken from registers, which
+  moves the clear in `kd_mshr` and `kd_evict` one cycle later.
+- `kd_evict` is cut into three parts. The first failed setup by about 146
+  ps at clock-tree synthesis and was stopped, and the other two have not
+  been laid out.
+- `kd_l2tag`, `kd_l2data`, `kd_mshr` and the slice top's queues have not
+  been laid out. Before placement `kd_l2tag` is 386 ps short from
+  `target_op_i` to `core_ready_o` and `kd_l2data` 247 ps short from
+  `rsp_ready_i` to `stall_o` in the layout budgets. `kd_mshr` has 205,171
+  cells, far beyond one layout block, and has no cut. So `make pnr` fails on
+  the blocks not run.
+- The full-size `kd_top`, synthesized and linked by `make synth-hier`,
+  misses setup by 159.8 ps in every slice (see the results). The path is
+  not yet fixed in the RTL.
+- `make gates-top` has not passed. Its one completed run had `kd_scope`,
+  `kd_l2tag`, `kd_l2data`, `kd_journal`, `kd_epoch` and `kd_axi` as
+  netlists (87,000 cells, 757 s and 4.5 GiB to build) and the other units as
+  RTL. The invalidate-all command at the start of `reduced_allops_short`
+  never finished, though the RTL finishes it 224 cycles after the CTRL
+  write, and about 19,800 cycles later `TargetHeld_A` of the RTL `kd_mshr`
+  fired. That run read the cell models first, so their `timescale` rounded
+  the testbench's 1 ps reset delay to zero. Whether the hang comes from the
+  netlists or from this has not been settled. The cell models are now read
+  last, and the run has not been repeated. The build with every unit as a
+  netlist (431,000 cells) has not been run. `reduced_allops_short` runs with
+  `+wraps=0`, so it checks no epoch wrap.
 
 Proofs short of the case they must cover:
 
-- The three slice proofs run on the whole slice, but only 26 to 32 cycles
-  past reset and with one or two requests, no atomics and no system acquires.
-  The "not lost at a release or flush" half of `kd_dirty_once` is never
-  reached in that depth and is checked only in simulation, where the same
-  checkers are bound into every slice. A store followed by a completed
-  release needs about 45 cycles.
-- `kd_release_bound` covers only a release into an idle slice. With one more
-  request a release took 28 cycles, and a 28-cycle bound would need a depth
-  of 39. `kd_journal_bound` (70 cycles) rests on a stand-in pipeline whose
-  assumption fails on the real slice at step 5, because an invalidate during
-  tag initialization has its first scan refused for 3 cycles.
-- `kd_epoch_fresh` is bounded at 20 cycles. A fault at step 38 was found and
-  fixed before, and its return would not be caught.
-- `kd_xbar_order` runs to 10 cycles in CI (its 2-induction takes up to six
-  minutes and runs by hand). `kd_evict_once` (15 cycles, 1,228 s) was taken
-  out of `make formal` and runs by hand.
+- No slice proof is unbounded. abc pdr reached frames 10 to 18 in about 13
+  minutes on each slice task without closing. With free requests the three
+  slice proofs reach 26 to 32 cycles, where release and walk completion
+  after a store are not reached. Only the narrow scenarios reach them.
+- The store-then-release scenario of `kd_dirty_once` is proved past its
+  longest trace only by hand (1,341 CPU seconds), because it does not fit the
+  budget of `make formal`.
+- Every release completes within a stated depth only for a release into an
+  idle slice (16 cycles, `kd_release_bound`) and in the store-then-release
+  scenario (answered by step 52, by hand). The composed bound under traffic
+  is not proved. The contract it rests on fails on the real slice at step
+  24, because a walk's scan op waited 9 cycles, first behind a core op of
+  its set and then behind a fill of that set, which has priority. The wait
+  of a maintenance op therefore grows with the fills and re-issues that the
+  MSHRs send to one set. The journal pass bound under the contract did not
+  close by bounded checks at 128 and 160 cycles or by abc pdr in 1,500 s.
+- `kd_epoch_fresh` assumes that a re-issued target works on its own way,
+  which `InternalOnOwnWay_A` of `kd_l2tag` checks in simulation only.
+- `kd_xbar_order` runs to 10 cycles in CI, and its 2-induction runs by hand.
+  `kd_evict_once` (15 cycles) runs by hand.
+- Same-address order is not proved for the response network, and the
+  composition of the crossbar and slice order proofs is an argument.
 
 Tests that fail or no longer reach their case:
 
-- `top_acq_guard_victims` and `top_acq_evict_stream_guard` (review rows 19
-  and 20 at the top level) need the wrap guard to close. Since the scrubber
-  is pressed when it falls behind, their acquire streams no longer close it,
-  so the acquire is answered at once. The slice tests of both rows pass.
-- `formal_allops_levanter` fails on the error-log latency listed below.
+- `top_acq_guard_victims` (review row 19 at the top level) does not reach the
+  wrap guard. Loading and storing its 128 lines after the 15 stamped rounds
+  takes about 550 cycles, so the first pressed scrub pass ends and opens the
+  guard before the acquire. This is a fault of the test's timing, not of the
+  design, and the slice tests of the row pass.
 
 Weaknesses found and not yet covered:
 
-- Mutant m041 of `kd_journal` (the scan count also grows in cycles without
-  an accepted scan) survives `l2slice_release_formal` and
-  `formal_uc6_overflow` since the system acquire change, though it was killed
-  before. It can let a walk end while a scan is still out, so it is no
-  equivalent. Until a test kills it again, the `kd_journal` rows are left out
-  of `MUTANT_UNITS`, so CI does not run them.
+- CI takes about 152 CPU minutes with every mutant row, just above the 150
+  aimed at. The mutant step is more than half of it.
+
+- Two fixed-seed random tests fail on a tree that combines the `kd_l1d`
+  register files of this release with a revision of `kd_axi` and `kd_evict`
+  that is not part of it. `formal_allops_tramontane` and
+  `formal_allops_sirocco` stop on `LoadSeesStore_A` of the slice order
+  checker, and `reduced_allops_khamsin` finds a device atomic's old value
+  outside the legal set. Each change alone passes all three, and a revision
+  of the slice pipeline's timing, also not part of this release, fails two
+  other seeds in the same two ways. The cause has not been found. It may be
+  a fault that only some schedules reach, in the design or in the checker
+  and the reference model, so these tests passing on this release does not
+  show that it is absent.
 - The read error of a slice may reach `ERR_STATUS` more than the 8 cycles
-  after its failing R beat that the Interface Specification allows
-  (`formal_allops_levanter`). Whether the bound runs from the beat or the
-  burst is not settled, and `error_log_latency` allows 4 cycles of slack.
+  after its failing R beat that the Interface Specification allows, because
+  it is logged with the fill at the last beat. `formal_allops_levanter`
+  caught it before the `kd_l1d` change and now passes with its new schedule.
+- A fill in `kd_l1d` takes two cycles (a read of its set, then the write of
+  the row), so a fill with one target holds the head of the response buffer
+  for 3 cycles instead of 2 and holds the core off in its read cycle. No
+  measured figure exercises L1 fills at full rate.
+- `kd_l1d.sv` has about 780 lines of logic, above the 600 lines at which a
+  module is split. The response buffer is the natural part to split out,
+  but the fill proof names it inside `kd_l1d`.
+- `kd_evict` gained about 1,800 flops (a third write-queue place and a second
+  allocation stage) in its timing changes. Its area has not been measured
+  since.
 - Until an atomic is answered, the reference model accepts for each of its
   bytes the operation applied to each legal old value, and any value past a
   chain of 4 unanswered atomics or 64 computations. Memory checks skip bytes
@@ -341,12 +406,8 @@ Weaknesses found and not yet covered:
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
   specification does not bound.
-- Every mutant runs against a formal-build test. The rows of m026, m027,
-  m034 and m036 were moved to their new lines after the last full mutant run
-  and have not been run on them. Their kills are from the same tests on the
-  same text before the lines moved.
-- `top_uc2_aligned` passes with little margin (90.3 % against 90 %). What
-  still holds the ingress head in that test has not been analysed.
+- `top_uc2_aligned` passes with little margin (90.3 % against 90 %).
+  What still holds the ingress head in that test has not been analysed.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
   three cycles per slice. No measured target depends on it.
 - Some top-level tests hold a line's read or write response by raising the
@@ -356,3 +417,5 @@ Weaknesses found and not yet covered:
   commands, threshold changes and injected errors.
 - Coverage is merged per module across builds, so a line hit only in the
   formal build counts for the full one too.
+- The error-log tests allow 4 cycles of register polling within the 8-cycle
+  bound of the error log.
