@@ -143,8 +143,8 @@ layout run held most of the memory, and killed its test when it was run
 again alone. m002 erred because its miter did not yet read the new
 register-file wrapper of `kd_l1d`, and was proved equivalent once it did.
 The four `kd_journal` rows ran on their own and gave 3 killed and 1
-equivalent. The eight rows of `kd_axi` and `kd_evict` keep their kills from
-an earlier run on the same text of those units.
+equivalent. The eight rows of `kd_axi` and `kd_evict`, run on this release
+afterwards, gave 8 killed.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in
 `formal/README.md`. The following table gives what each of the four required
