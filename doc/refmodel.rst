@@ -242,6 +242,18 @@ After a flush-all, the same holds for every line. Tests that run random
 traffic check that no byte was written more often than it was stored and
 that each stored byte was written at least once after the final flush.
 
+The AXI memory checks the order of the reads and writes of one line on its
+port. A write counts as waiting from its AW handshake to its B handshake. An
+AR of a line with a waiting write is an error unless the read passed its
+write-back check in the slice no later than the cycle in which the write's
+entry was placed, and the read's merge mask covers every strobe of that entry.
+Such a read was issued before the write-back, and its fill keeps the dirty
+bytes, so the two may reach the port in either order (Kaduna-L2
+Specification, section 5.5, and Kaduna-L2 Interface Specification, section
+11). A read that is still held on its channel when a release drains its line
+is the usual case. The memory takes the check, with the merge mask, and the
+entry placement from the slice.
+
 7 Host Writes and System Acquires
 =================================
 

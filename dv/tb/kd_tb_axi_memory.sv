@@ -28,7 +28,14 @@ module kd_tb_axi_memory
   input  kd_axi_ar_t ar_i,
   output logic       r_valid_o,
   input  logic       r_ready_i,
-  output kd_axi_r_t  r_o
+  output kd_axi_r_t  r_o,
+  input  logic       read_check_i,
+  input  mshr_id_t   read_check_id_i,
+  input  byte_mask_t read_check_mask_i,
+  input  logic       wb_alloc_i,
+  input  logic       wb_alloc_new_i,
+  input  wb_id_t     wb_alloc_id_i,
+  input  byte_mask_t wb_alloc_mask_i
 );
 
   localparam int unsigned BEAT_BYTES = AXI_STRB_W;
@@ -72,6 +79,12 @@ module kd_tb_axi_memory
   kd_tb_read   read_sent;
   kd_tb_write  write_sent;
 
+  // Slice events that decide the order of a read and a write of one line
+  int          read_checked [L2_MSHRS];
+  byte_mask_t  read_merge   [L2_MSHRS];
+  int          entry_placed [WB_ENTRIES];
+  byte_mask_t  entry_strb   [WB_ENTRIES];
+
   function automatic string where();
     return $sformatf("port %0d", PORT);
   endfunction
@@ -89,6 +102,36 @@ module kd_tb_axi_memory
     beats.delete();
     read_sent  = null;
     write_sent = null;
+    foreach (read_checked[id]) begin
+      read_checked[id] = NEVER;
+      read_merge[id]   = '0;
+    end
+    foreach (entry_placed[id]) begin
+      entry_placed[id] = 0;
+      entry_strb[id]   = '0;
+    end
+  endfunction
+
+  function automatic void take_slice_events();
+    if (read_check_i) begin
+      read_checked[read_check_id_i] = env.cycle;
+      read_merge[read_check_id_i]   = read_check_mask_i;
+    end
+    if (wb_alloc_i && wb_alloc_new_i) begin
+      entry_placed[wb_alloc_id_i] = env.cycle;
+      entry_strb[wb_alloc_id_i]   = wb_alloc_mask_i;
+    end else if (wb_alloc_i) begin
+      entry_strb[wb_alloc_id_i] |= wb_alloc_mask_i;
+    end
+  endfunction
+
+  // A read that passed its write-back check no later than the cycle the
+  // write's entry was placed may meet the write on AXI in either order, as
+  // long as its merge mask covers every byte of the entry. Otherwise the
+  // read must come after the B response, since its data is taken at the AR.
+  function automatic bit read_before_write(mshr_id_t read, wb_id_t entry);
+    return read_checked[read] <= entry_placed[entry]
+        && (entry_strb[entry] & ~read_merge[read]) == '0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -128,7 +171,8 @@ module kd_tb_axi_memory
                "%s AR addr 0x%010h belongs to slice %0d", where(), ar_i.addr, slice_of_line(line)));
     end
     foreach (writes[position]) begin
-      if (writes[position].line == line) begin
+      if (writes[position].line == line
+          && !read_before_write(mshr_id_t'(ar_i.id), wb_id_t'(writes[position].aw.id))) begin
         env.fail($sformatf(
                  "%s AR of line 0x%09h while its write id %0d has no B response",
                  where(),
@@ -208,6 +252,18 @@ module kd_tb_axi_memory
       if (writes[position].line == line) begin
         env.fail($sformatf(
                  "%s AW line 0x%09h written while an earlier write is outstanding", where(), line));
+      end
+    end
+    foreach (reads[position]) begin
+      if (reads[position].line == line
+          && !read_before_write(mshr_id_t'(reads[position].id), wb_id_t'(aw_i.id))) begin
+        env.fail($sformatf(
+                 "%s AW id %0d of line 0x%09h while read id %0d misses some of its bytes",
+                 where(),
+                 aw_i.id,
+                 line,
+                 reads[position].id
+                 ));
       end
     end
     write       = new();
@@ -401,6 +457,7 @@ module kd_tb_axi_memory
       aw_ready_o <= 1'b0;
       w_ready_o  <= 1'b0;
     end else begin
+      take_slice_events();
       if (r_valid_o && r_ready_i) begin
         finish_r();
       end
@@ -428,7 +485,7 @@ module kd_tb_axi_memory
         offer_b();
       end
 
-      ar_ready_o <= random.chance(env.ready_percent);
+      ar_ready_o <= random.chance(env.ready_percent) && !env.hold_ar[PORT];
       aw_ready_o <= random.chance(env.ready_percent);
       w_ready_o  <= random.chance(env.ready_percent) && beats.size() < BeatBuffer - 1;
     end

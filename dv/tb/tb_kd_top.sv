@@ -123,23 +123,30 @@ module tb_kd_top
     kd_tb_axi_memory #(
       .PORT(slice)
     ) u_memory (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .aw_valid_i(aw_valid[slice]),
-      .aw_ready_o(aw_ready[slice]),
-      .aw_i      (aw[slice]),
-      .w_valid_i (w_valid[slice]),
-      .w_ready_o (w_ready[slice]),
-      .w_i       (w[slice]),
-      .b_valid_o (b_valid[slice]),
-      .b_ready_i (b_ready[slice]),
-      .b_o       (b[slice]),
-      .ar_valid_i(ar_valid[slice]),
-      .ar_ready_o(ar_ready[slice]),
-      .ar_i      (ar[slice]),
-      .r_valid_o (r_valid[slice]),
-      .r_ready_i (r_ready[slice]),
-      .r_o       (r[slice])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .aw_valid_i       (aw_valid[slice]),
+      .aw_ready_o       (aw_ready[slice]),
+      .aw_i             (aw[slice]),
+      .w_valid_i        (w_valid[slice]),
+      .w_ready_o        (w_ready[slice]),
+      .w_i              (w[slice]),
+      .b_valid_o        (b_valid[slice]),
+      .b_ready_i        (b_ready[slice]),
+      .b_o              (b[slice]),
+      .ar_valid_i       (ar_valid[slice]),
+      .ar_ready_o       (ar_ready[slice]),
+      .ar_i             (ar[slice]),
+      .r_valid_o        (r_valid[slice]),
+      .r_ready_i        (r_ready[slice]),
+      .r_o              (r[slice]),
+      .read_check_i     (u_dut.g_slice[slice].u_slice.u_mshr.check_read),
+      .read_check_id_i  (u_dut.g_slice[slice].u_slice.u_mshr.pick_id_q),
+      .read_check_mask_i(u_dut.g_slice[slice].u_slice.u_mshr.entry_q[u_dut.g_slice[slice].u_slice.u_mshr.pick_id_q].merge_mask),
+      .wb_alloc_i       (u_dut.g_slice[slice].u_slice.u_evict.alloc_valid_i),
+      .wb_alloc_new_i   (u_dut.g_slice[slice].u_slice.u_evict.place),
+      .wb_alloc_id_i    (u_dut.g_slice[slice].u_slice.u_evict.target_idx),
+      .wb_alloc_mask_i  (u_dut.g_slice[slice].u_slice.u_evict.alloc_i.mask)
     );
 
     kd_tb_far_atomic #(

@@ -890,6 +890,69 @@ task automatic test_release_evict_race(int unsigned span);
   end
 endtask
 
+// A system load of a dirty partial line passes its write-back check, and its
+// AR is held while a release writes the line back. The AR then goes out while
+// the write has no B response, which is allowed because the fill merges the
+// dirty bytes over the memory data.
+task automatic test_read_behind_drain(int unsigned rounds);
+  kd_tb_random        random;
+  kd_tb_record_stream loader;
+  kd_tb_record_stream releaser;
+  line_addr_t         line;
+  byte_mask_t         mask;
+  line_data_t         data;
+  line_data_t         seen;
+  int unsigned        slice;
+  int                 timeout;
+
+  random = random_for(45);
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line  = fresh_line(900 + round);
+    slice = slice_of_line(line);
+    mask  = sparse_mask(random);
+    data  = random.line_data();
+    store_line(0, line, SCOPE_SYS, mask, data);
+
+    // Load with the read address channel of its slice closed
+    env.hold_ar[slice]    = 1'b1;
+    env.hold_writes[line] = 1'b1;
+    loader                = new();
+    loader.queue          = '{load_op(line, SCOPE_SYS)};
+    env.streams[CORES-1]  = loader;
+    timeout               = env.cycle + 2000;
+    do begin
+      @(negedge clk_i);
+    end while (!(ar_valid[slice] && line_addr_t'(ar[slice].addr >> OFFSET_W) == line)
+               && env.cycle < timeout);
+    expect_count("AR of the load waiting", ar_valid[slice], 1);
+
+    // Release, and let the AR go once the write-back is on AXI
+    releaser       = new();
+    releaser.queue = '{fence_op(FENCE_REL, SCOPE_SYS)};
+    env.streams[0] = releaser;
+    do begin
+      @(negedge clk_i);
+    end while (!env.byte_log.exists(line) && env.cycle < timeout);
+    expect_count("write-back of the line before the AR", env.byte_log.exists(line), 1);
+    expect_count("reads of the line before the AR", directed_reads.exists(line), 0);
+    env.hold_ar[slice] = 1'b0;
+    do begin
+      @(negedge clk_i);
+    end while (!directed_reads.exists(line) && env.cycle < timeout);
+    expect_count("AR of the line with the write unanswered", directed_reads.exists(line), 1);
+    env.hold_writes.delete(line);
+    settle();
+
+    check_writes($sformatf("release behind a held read, round %0d", round));
+    expect_count("answers of the held load", loader.answers.size(), 1);
+    expect_line("system load behind the release", line, loader.answers[0], merged(
+                kd_ref_memory::pattern(line), mask, data));
+    load_line(CORES - 1, line, SCOPE_SYS, seen);
+    expect_line("system load after the release", line, seen, merged(
+                kd_ref_memory::pattern(line), mask, data));
+  end
+endtask
+
 // Drains started by the watermark, with no release and no eviction, then
 // releases and a flush-all
 task automatic test_watermark_drain(int unsigned requests);
@@ -1300,6 +1363,7 @@ task automatic run_release_test(string name, output bit found);
     "sys_load_journal_release": test_sys_load_journal_release();
     "release_fill_store":       test_release_fill_store(plusarg_or("span", 12));
     "release_evict_race":       test_release_evict_race(plusarg_or("span", 8));
+    "read_behind_drain":        test_read_behind_drain(plusarg_or("rounds", 4));
     "watermark_drain":          test_watermark_drain(requests);
     "flush_traffic":            test_command_traffic(requests, 1'b0);
     "inval_traffic":            test_command_traffic(requests, 1'b1);
