@@ -97,6 +97,13 @@ It contains the following stores:
 Observations of workgroup-scope loads enter no floor, because a workgroup-scope
 load may be served from a copy read at any instant of its window.
 
+A store of the load's own core enters the floor only while it is not answered
+with ``err``. A store that waits for a fill of its line fails with that read
+and has no effect (Kaduna-L2 Interface Specification, section 10), so a later
+load of its core may return the older bytes. The model therefore keeps each
+store's own entry apart until the store's response, even when other loads are
+checked in the meantime, and removes it at an ``err`` response.
+
 4.3 Legal Values
 ----------------
 

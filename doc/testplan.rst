@@ -294,6 +294,8 @@ Request with scope 3, fence with kind 0, malformed atomic  ``l1d_directed``,    
 Read error on each beat with each code                     ``axi_errors``, ``l2s_rresp_errors``,      ``kd_axi_cover.read_beat0_*``,
                                                            ``top_read_errors``                        ``kd_axi_cover.read_beat1_*``,
                                                                                                       ``kd_mshr_cover.fill_error``
+Store failed by a read error, then a load of its core      ``formal_failed_store_floor``,             Checked by the reference model
+                                                           ``ref_model_atomics``
 Write error with each code                                 ``axi_errors``, ``l2s_bresp_errors``,      ``kd_axi_cover.write_*``,
                                                            ``top_release_bresp``                      ``kd_evict_cover.write_error``
 A release completing with ``err`` after a write error      ``top_release_bresp``,                     ``kd_journal_cover.release_error``

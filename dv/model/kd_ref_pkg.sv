@@ -192,6 +192,7 @@ package kd_ref_pkg;
     byte_mask_t dirty;
     bit         lost_copy;
     bit         awaiting;
+    bit         answered;
     bit         atomic;
     bit         known;
     kd_amo_e    amo;
@@ -210,6 +211,7 @@ package kd_ref_pkg;
       this.dirty      = writes_back ? mask : '0;
       this.lost_copy  = 1'b0;
       this.awaiting   = 1'b0;
+      this.answered   = 1'b0;
       this.atomic     = 1'b0;
       this.known      = 1'b1;
       this.span_cycle = NEVER;
@@ -317,15 +319,17 @@ package kd_ref_pkg;
   // system-scope load observed binds only later loads of those scopes.
   class kd_ref_update;
 
-    int         key;
-    bit         observed;
-    byte_mask_t mask;
-    int         time_floor[LINE_BYTES];
-    int         source    [LINE_BYTES];
+    int          key;
+    bit          observed;
+    kd_ref_store store;
+    byte_mask_t  mask;
+    int          time_floor[LINE_BYTES];
+    int          source    [LINE_BYTES];
 
-    function new(int key, bit observed);
+    function new(int key, bit observed, kd_ref_store store = null);
       this.key      = key;
       this.observed = observed;
+      this.store    = store;
       this.mask     = '0;
     endfunction
 
@@ -356,11 +360,14 @@ package kd_ref_pkg;
       observed = new();
     endfunction
 
-    // Fold in the updates that every pending and future load follows
+    // Fold in the updates that every pending and future load follows. The
+    // update of a store stays apart until the store is answered, because an
+    // err answer must still be able to take it back.
     function void settle(int oldest_pending);
       kd_ref_update kept[$];
       foreach (updates[position]) begin
-        if (updates[position].key < oldest_pending) begin
+        if (updates[position].key < oldest_pending
+            && (updates[position].store == null || updates[position].store.answered)) begin
           updates[position].apply_to(updates[position].observed ? observed : own);
         end else begin
           kept.push_back(updates[position]);
@@ -502,7 +509,7 @@ package kd_ref_pkg;
         awaiting.push_back(store);
         awaiting_line.push_back(addr);
       end
-      update = new(cycle, 1'b0);
+      update = new(cycle, 1'b0, store);
       for (int unsigned index = 0; index < LINE_BYTES; index++) begin
         if (be[index]) begin
           update.set(index, cycle, core);
@@ -517,6 +524,14 @@ package kd_ref_pkg;
       if (store != null && cycle < store.performed) begin
         store.performed = cycle;
       end
+    endfunction
+
+    // At its own response without err
+    function void store_answer(kd_ref_store store, int cycle);
+      if (store != null) begin
+        store.answered = 1'b1;
+      end
+      store_performed(store, cycle);
     endfunction
 
     function void load_accept(int core, int cycle);
@@ -757,7 +772,7 @@ package kd_ref_pkg;
       store.data  = result;
       store.known = 1'b1;
       store.span  = null;
-      store_performed(store, answered);
+      store_answer(store, answered);
       return verdict;
     endfunction
 
@@ -773,6 +788,7 @@ package kd_ref_pkg;
       store.dirty    = '0;
       store.known    = 1'b1;
       store.awaiting = 1'b0;
+      store.answered = 1'b1;
       store.span     = null;
       if (!lines.exists(addr)) begin
         return;

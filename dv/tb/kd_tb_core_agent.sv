@@ -130,7 +130,7 @@ module kd_tb_core_agent
           env.model.store_drop(CORE, entry.store, entry.op.addr, entry.accepted);
           env.store_errors++;
         end else begin
-          env.model.store_performed(entry.store, env.cycle);
+          env.model.store_answer(entry.store, env.cycle);
           env.stores_answered++;
         end
       end

@@ -1136,6 +1136,98 @@ task automatic test_error_log_latency();
 endtask
 
 // --------------------------------------------------------------------------
+// Failed store behind a system atomic
+// --------------------------------------------------------------------------
+
+// Core 1 writes a line, then core 0 sends a system atomic and a store to it.
+// The store waits for the far response and for a new read, which fails, so
+// it is answered with err and leaves the line as it was. The atomic's answer
+// is the check at which the model prunes the line's history, while the
+// store is still open. A device load of core 0 must then see the line
+// without its store.
+task automatic test_failed_store_floor(int unsigned rounds);
+  kd_tb_random        random;
+  kd_tb_record_stream record;
+  kd_tb_trace_stream  trace;
+  kd_tb_op_t          ops          [$];
+  kd_tb_op_t          atomic;
+  line_addr_t         line;
+  line_data_t         current;
+  line_data_t         seen;
+  byte_mask_t         mask;
+  line_data_t         data;
+  int unsigned        slice;
+  int unsigned        loads;
+  longint             far_before;
+  longint             errors_before;
+
+  if (CORES < 2) begin
+    env.fail("failed_store_floor needs two cores");
+  end
+  random = random_for(63);
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line    = fresh_line(3100 + round);
+    slice   = slice_of_line(line);
+    current = kd_ref_memory::pattern(line);
+
+    // History of core 1, one check short of a prune
+    ops.delete();
+    for (int unsigned count = 0; count <= PRUNE_LENGTH; count++) begin
+      mask = random.store_mask() | byte_mask_t'(1);
+      data = random.line_data();
+      ops.push_back(store_op(line, SCOPE_DEV, mask, data));
+      current = merged(current, mask, data);
+    end
+    run_record(1, ops, record);
+    loads = 0;
+    while (env.model.line_state(line).checks != PRUNE_LENGTH - 1 && loads < 2 * PRUNE_LENGTH) begin
+      load_line(1, line, SCOPE_DEV, seen);
+      loads++;
+    end
+    expect_count($sformatf("checks of line 0x%09h before the atomic", line),
+                 int'(env.model.line_state(line).checks), int'(PRUNE_LENGTH - 1));
+
+    // Atomic held at the far end while the store reaches the slice
+    atomic = atomic_op(line, SCOPE_SYS, kd_amo_e'(random.below(10)),
+                       kd_amo_size_e'(random.below(2)), random.below(8), random.next64(),
+                       random.next64());
+    mask   = random.store_mask() | byte_mask_t'(1);
+    data   = random.line_data();
+    trace  = new();
+    trace.add(atomic);
+    trace.add(store_op(line, SCOPE_DEV, mask, data));
+    far_before          = env.far_requests;
+    errors_before       = env.store_errors;
+    env.far_hold[slice] = 1'b1;
+    env.streams[0]      = trace;
+    do begin
+      @(negedge clk_i);
+    end while (env.far_requests == far_before);
+    repeat (200) @(negedge clk_i);
+
+    // Only the store's read is left, so every beat of it fails
+    env.errors_expected    = 1'b1;
+    env.read_error_percent = 100;
+    env.far_hold[slice]    = 1'b0;
+    settle();
+    env.read_error_percent = 0;
+    env.errors_expected    = 1'b0;
+    expect_count($sformatf("error answers to the store to 0x%09h", line),
+                 int'(env.store_errors - errors_before), 1);
+    expect_count($sformatf("checks of line 0x%09h since the prune at the atomic", line),
+                 int'(env.model.line_state(line).checks), 0);
+    expect_word({op_name(atomic), ", old value"}, trace.old_of(0),
+                amo_extract(current, atomic.be, atomic.size));
+    current = with_word(current, atomic, result_for(atomic, trace.old_of(0)));
+
+    load_line(0, line, SCOPE_DEV, seen);
+    expect_line("device load of core 0 after its store failed", line, seen, current);
+    read_back(1, line, current, $sformatf("failed store round %0d", round));
+  end
+  require("directed checks", longint'(directed_checks), longint'(8 * rounds));
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 
@@ -1145,6 +1237,7 @@ task automatic run_allops_test(string name, int unsigned requests, output bit fo
     "allops":             test_allops(requests);
     "release_error_rule": test_release_error_rule();
     "error_log_latency":  test_error_log_latency();
+    "failed_store_floor": test_failed_store_floor(4);
     default:              found = 1'b0;
   endcase
 endtask
