@@ -1227,6 +1227,11 @@ Far-atomic error             Far end, ``kd_mshr``    The atomic is answered with
                                                      ``ERR_FAR``
 ===========================  ======================  ====================================================
 
+A store answered with ``err`` is never performed. This holds for a store that
+joined the target list of an entry whose read fails, even though the store
+itself needs no read, so a later load of the same core returns the bytes that
+the line held before the store.
+
 Malformed requests never reach a slice from the L1, so they are answered in
 the core group and are not logged. A malformed atomic that reaches a slice all
 the same is logged as ``ERR_REQUEST`` when it passes P3 at the ingress head

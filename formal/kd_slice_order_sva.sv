@@ -51,6 +51,7 @@ module kd_slice_order_sva
   logic             first_in_q;
   logic             second_in_q;
   logic             first_done_q;
+  logic             first_err_q;
   logic             second_done_q;
   logic             between_q;
   logic             lost_q;
@@ -92,6 +93,7 @@ module kd_slice_order_sva
       first_in_q    <= 1'b0;
       second_in_q   <= 1'b0;
       first_done_q  <= 1'b0;
+      first_err_q   <= 1'b0;
       second_done_q <= 1'b0;
       between_q     <= 1'b0;
       lost_q        <= 1'b0;
@@ -102,6 +104,7 @@ module kd_slice_order_sva
     end else begin
       if (first_rsp) begin
         first_done_q <= 1'b1;
+        first_err_q  <= rsp_i.err;
       end
       if (second_rsp) begin
         second_done_q <= 1'b1;
@@ -120,6 +123,7 @@ module kd_slice_order_sva
       if (first_pick_i) begin
         first_in_q    <= 1'b1;
         first_done_q  <= 1'b0;
+        first_err_q   <= 1'b0;
         second_in_q   <= 1'b0;
         second_done_q <= 1'b0;
         between_q     <= 1'b0;
@@ -138,11 +142,13 @@ module kd_slice_order_sva
   // The second is answered after the first, a load after a store of the pair
   // returns the stored byte, and a load before a store never sees it. A
   // malformed atomic is answered with err at once and changes nothing, so an
-  // answer with err may come early.
+  // answer with err may come early. A store answered with err has no effect,
+  // for example one that waited on a failed read, so the load after it may
+  // return the older byte.
   `KD_PROVE(SecondAfterFirst_A, !second_rsp || first_done_q || rsp_i.err)
   `KD_PROVE(
       LoadSeesStore_A,
-      !(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte && !between_q && !lost_q && !rsp_i.err) || (rsp_byte == first_q.value))
+      !(second_rsp && (second_q.op == XOP_READ) && first_q.has_byte && !first_err_q && !between_q && !lost_q && !rsp_i.err) || (rsp_byte == first_q.value))
   `KD_PROVE(
       LoadMissesLater_A,
       !(first_rsp && (first_q.op == XOP_READ) && second_in_q && second_q.has_byte && unique_i && !rsp_i.err) || (rsp_byte != second_q.value))

@@ -890,6 +890,7 @@ module tb_kd_top
       "apb":                 test_apb();
       "stale_copy":          test_stale_copy(8);
       "error_reload":        test_error_reload(6);
+      "store_read_error":    test_store_read_error(4);
       "fill_store_sweep":    test_fill_store_sweep(12);
       "load_store_adjacent": test_load_store_adjacent(18);
       default: begin

@@ -399,6 +399,68 @@ task automatic test_error_reload(int unsigned rounds);
   require("load errors", env.load_errors, longint'(rounds));
 endtask
 
+// A store that joins a load's miss shares its failed read, so it is answered
+// with err and has no effect. A later load of the store's core reads memory
+// again and returns the bytes from before the store. Two stores of core 1
+// to another line of the slice come first, so that the order checker of the
+// slice takes the failed store, and not the load ahead of it, as the first of
+// its pair.
+task automatic test_store_read_error(int unsigned rounds);
+  kd_tb_random       random;
+  kd_tb_timed_stream holder;
+  kd_tb_timed_stream storer;
+  line_addr_t        line;
+  line_addr_t        other;
+  line_data_t        seen;
+  line_data_t        old;
+  byte_mask_t        mask;
+  line_data_t        data;
+  longint            load_errors;
+  longint            store_errors;
+  int                start;
+
+  random = random_for(23);
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line                   = fresh_line(600 + round * 2 * SLICES);
+    other                  = fresh_line(600 + round * 2 * SLICES + SLICES);
+    old                    = kd_ref_memory::pattern(line);
+    mask                   = random.store_mask() | byte_mask_t'(1);
+    data                   = random.line_data();
+    data[7:0]              = ~old[7:0];
+
+    // Every read fails until the load's read is on the port
+    env.errors_expected    = 1'b1;
+    env.read_error_percent = 100;
+    load_errors            = env.load_errors;
+    store_errors           = env.store_errors;
+    start                  = env.cycle + 2;
+    holder                 = new();
+    holder.add(store_op(other, SCOPE_DEV, random.store_mask(), random.line_data()), start);
+    holder.add(store_op(other, SCOPE_DEV, random.store_mask(), random.line_data()), start);
+    holder.add(load_op(line, SCOPE_DEV), start);
+    storer = new();
+    storer.add(store_op(line, SCOPE_DEV, mask, data), start + 30);
+    env.streams[CORES-1] = holder;
+    env.streams[0]       = storer;
+    do begin
+      @(negedge clk_i);
+    end while (!directed_reads.exists(
+        line
+    ));
+    env.read_error_percent = 0;
+    settle();
+    env.errors_expected = 1'b0;
+    expect_count($sformatf("error answers to the load of 0x%09h", line),
+                 int'(env.load_errors - load_errors), 1);
+    expect_count("error answers to the joined store", int'(env.store_errors - store_errors), 1);
+
+    load_line(0, line, SCOPE_DEV, seen);
+    expect_line("load after the failed store", line, seen, old);
+  end
+
+  require("directed checks", longint'(directed_checks), longint'(3 * rounds));
+endtask
+
 // A store whose acceptance is swept through the cycles around its line's
 // fill, each followed by a release that must complete and a read-back
 task automatic test_fill_store_sweep(int unsigned span);

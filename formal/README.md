@@ -98,11 +98,12 @@ The properties are stated as follows.
    and second at the ingress. The second is answered only after the first
    (`SecondAfterFirst_A`), each is answered once, a load after a store of the
    pair returns the stored byte unless another store of the byte or a refused
-   write came between (`LoadSeesStore_A`), and a load before a store never
-   returns the store's value (`LoadMissesLater_A`). The order through
-   `kd_xbar` is proved by `kd_xbar_order`, and because the crossbar keeps
-   per-source order to each slice, the two proofs together cover the path
-   from the core port to the slice.
+   write came between or the store was answered with err (`LoadSeesStore_A`),
+   and a load before a store never returns the store's value
+   (`LoadMissesLater_A`). The order through `kd_xbar` is proved by
+   `kd_xbar_order`, and because the crossbar keeps per-source order to each
+   slice, the two proofs together cover the path from the core port to the
+   slice.
 3. `kd_release_bound`: a system release is answered with `XRSP_FENCE` no later
    than 16 cycles after it enters the slice (`ReleaseBound_A`), and every
    such answer closes an open release or acquire (`AnswerOpen_A`). A bound of
