@@ -669,9 +669,12 @@ combined into an existing entry, and ``WB_ENTRIES`` times after reset.
 index as ARID. Beats of different ids may interleave, so the first beat of
 each read is kept in a 64 x 256-bit 1R1W RAM indexed by id until the second
 arrives. The fill carries ``err`` if either beat had a response other than
-``OKAY``. Fills leave through a three-entry FIFO, and ``RREADY`` is lowered
-only when that FIFO is full, counting the line being joined. The third entry
-lets two lines complete in consecutive cycles without a gap in ``RREADY``.
+``OKAY``. The first failing beat of a read is also reported with its id in
+the next cycle, and ``kd_mshr`` names the line of that entry for the error
+log, so the log does not wait for a second beat that memory may hold back.
+Fills leave through a three-entry FIFO, and ``RREADY`` is lowered only when
+that FIFO is full, counting the line being joined. The third entry lets two
+lines complete in consecutive cycles without a gap in ``RREADY``.
 
 A write sends AW and the W beats as independent handshakes. A line with strobes
 in both halves is a two-beat burst at the line address. A line with strobes in
@@ -1231,7 +1234,9 @@ Malformed requests never reach a slice from the L1, so they are answered in
 the core group and are not logged. A malformed atomic that reaches a slice all
 the same is logged as ``ERR_REQUEST`` when it passes P3 at the ingress head
 (section 5.10). ``kd_mshr`` logs ``ERR_FAR`` with the line address when it
-takes a far response with ``err`` from the channel.
+takes a far response with ``err`` from the channel. ``ERR_RRESP`` is logged
+one cycle after the first failing R beat of a read, with the line that
+``kd_mshr`` holds for its id (section 5.6), and does not wait for the fill.
 
 A slice cannot tell which core's bytes a failed write carried, so
 ``kd_journal`` marks every core when an entry of ``kd_evict`` retires with
@@ -1481,8 +1486,6 @@ Port                    Dir  Type               Description
                                                 present with the bytes it needs
 ``stat_miss_o``         out  logic              A core load, store or atomic allocated or
                                                 joined an MSHR, or found its line absent
-``fill_err_valid_o``    out  logic              A fill with a read error has passed P4
-``fill_err_addr_o``     out  ``line_addr_t``    Line of that fill
 ``scan_valid_o``        out  logic              A scan op has passed P4
 ``scan_set_o``          out  ``l2_set_t``       Set of that scan
 ``scan_ways_o``         out  ``way_vec_t``      Ways of the set that need a way op
@@ -1559,6 +1562,8 @@ Port                                                       Dir   Description
 =========================================================  ====  ========================================================
 ``rd_req_valid_i``, ``rd_req_ready_o``, ``rd_req_i``       in    Read a line (``kd_rd_req_t``), id = MSHR index = ARID
 ``fill_valid_o``, ``fill_ready_i``, ``fill_o``             out   Whole line with both beats collected (``kd_fill_t``)
+``rd_err_valid_o``, ``rd_err_id_o``                        out   A read had its first failing beat in the last cycle,
+                                                                 and its MSHR index
 ``wr_req_valid_i``, ``wr_req_ready_o``, ``wr_req_i``       in    Write a line with strobes (``kd_wr_req_t``)
 ``wr_rsp_valid_o``, ``wr_rsp_o``                           out   One pulse per B response (``kd_wr_rsp_t``)
 ``m_axi_*``                                                both  AXI4 master channels
@@ -1671,8 +1676,8 @@ Port             Dir  Type               Description
 
 The far-atomic channel of the slice is driven by ``kd_far``, which
 ``kd_mshr`` instances and whose channel ports it passes through. The
-following table lists the ports of ``kd_mshr`` for the channel, and
-``kd_l2slice`` holds ``far_rsp_ready_o`` low in reset.
+following table lists the ports of ``kd_mshr`` for the channel and for the
+read error log, and ``kd_l2slice`` holds ``far_rsp_ready_o`` low in reset.
 
 =====================  ===  =================  =====================================================
 Port                   Dir  Type               Description
@@ -1689,4 +1694,7 @@ Port                   Dir  Type               Description
 ``far_op_o``           out  ``kd_l2_op_t``     Far op
 ``far_err_valid_o``    out  logic              A far response with ``err`` was taken
 ``far_err_addr_o``     out  ``line_addr_t``    Line of that response
+``rd_err_valid_i``     in   logic              A read error from ``kd_axi``
+``rd_err_id_i``        in   ``mshr_id_t``      MSHR index of that read
+``rd_err_addr_o``      out  ``line_addr_t``    Line of that entry
 =====================  ===  =================  =====================================================

@@ -86,8 +86,6 @@ module kd_epoch_fv
   l2_way_t      journal_way;
   logic         stat_hit;
   logic         stat_miss;
-  logic         fill_err_valid;
-  line_addr_t   fill_err_addr;
 
   // Four tags per set reach every way conflict of a two-way set, and the
   // payload fields that no tag or epoch decision reads are tied off. Each
@@ -173,9 +171,7 @@ module kd_epoch_fv
     .journal_set_o     (journal_set),
     .journal_way_o     (journal_way),
     .stat_hit_o        (stat_hit),
-    .stat_miss_o       (stat_miss),
-    .fill_err_valid_o  (fill_err_valid),
-    .fill_err_addr_o   (fill_err_addr)
+    .stat_miss_o       (stat_miss)
   );
 
   kd_epoch u_epoch (

@@ -75,6 +75,8 @@ module kd_evict_fv
   logic         rd_req_ready;
   logic         fill_valid;
   kd_fill_t     fill;
+  logic         rd_err_valid;
+  mshr_id_t     rd_err_id;
   logic         aw_valid;
   kd_axi_aw_t   aw;
   logic         w_valid;
@@ -123,6 +125,8 @@ module kd_evict_fv
     .fill_valid_o    (fill_valid),
     .fill_ready_i    (1'b1),
     .fill_o          (fill),
+    .rd_err_valid_o  (rd_err_valid),
+    .rd_err_id_o     (rd_err_id),
     .wr_req_valid_i  (wr_req_valid),
     .wr_req_ready_o  (wr_req_ready),
     .wr_req_i        (wr_req),

@@ -312,7 +312,9 @@ module kd_tb_axi_memory
     foreach (reads[position]) begin
       if (reads[position].due <= env.cycle + 1 && !env.hold_reads.exists(
               reads[position].line
-          )) begin
+          ) && !(reads[position].beat != 0 && env.hold_second_beats.exists(
+              reads[position].line
+          ))) begin
         ready_reads.push_back(reads[position]);
       end
     end

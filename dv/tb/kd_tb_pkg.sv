@@ -681,6 +681,7 @@ package kd_tb_pkg;
     bit                 write_error_lines       [line_addr_t];
     bit                 hold_writes             [line_addr_t];
     bit                 hold_reads              [line_addr_t];
+    bit                 hold_second_beats       [line_addr_t];
     bit                 release_errors_expected;
 
     // Atomics and the far end

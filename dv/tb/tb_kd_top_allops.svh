@@ -1135,6 +1135,82 @@ task automatic test_error_log_latency();
   end
 endtask
 
+// A load whose read fails on the first beat while the second beat is held
+// back for HeldBeatCycles. The RRESP bit and the address must be logged
+// within 8 cycles of the first beat, long before the fill.
+localparam int unsigned HeldBeatCycles = 100;
+
+task automatic test_error_log_held_beat();
+  line_addr_t                  line;
+  logic       [APB_DATA_W-1:0] status;
+  logic       [APB_DATA_W-1:0] low;
+  logic       [APB_DATA_W-1:0] high;
+  int                          first_event;
+  int                          reported;
+  int                          seen;
+  int                          released;
+
+  line = fresh_line(3100);
+  csr_write(CSR_ERR_STATUS, ErrAllBits);
+  allops_clear_cycle          = env.cycle;
+  first_event                 = allops_errors.size();
+  env.errors_expected         = 1'b1;
+  env.read_error_percent      = 100;
+  env.hold_second_beats[line] = 1'b1;
+  set_queue(0, '{load_op(line, SCOPE_DEV)});
+
+  // Wait for the first beat
+  reported = NEVER;
+  for (int unsigned cycle = 0; cycle < 2000 && reported == NEVER; cycle++) begin
+    @(negedge clk_i);
+    for (int position = first_event; position < allops_errors.size(); position++) begin
+      if (allops_errors[position].kind == ERR_RRESP && allops_errors[position].line == line) begin
+        reported = allops_errors[position].cycle;
+      end
+    end
+  end
+  expect_count("failing first beats", reported != NEVER, 1);
+
+  // Poll while the second beat is held
+  seen = NEVER;
+  while (env.cycle < reported + int'(HeldBeatCycles) && seen == NEVER) begin
+    csr_read(CSR_ERR_STATUS, status);
+    if (status[ERR_RRESP]) begin
+      seen = env.cycle - 1;
+    end
+  end
+  csr_read(CSR_ERR_ADDR_LO, low);
+  csr_read(CSR_ERR_ADDR_HI, high);
+  released = env.cycle;
+  env.hold_second_beats.delete();
+  settle();
+  env.errors_expected    = 1'b0;
+  env.read_error_percent = 0;
+
+  $display("[%0d] line 0x%09h first beat failed at %0d, ERR_STATUS bit seen at %0d, held to %0d",
+           env.cycle, line, reported, seen, released);
+  if (seen == NEVER || seen > reported + int'(ErrorLatency) + 4) begin
+    env.fail($sformatf(
+             "RRESP error at %0d, ERR_STATUS bit %0d not set by %0d",
+             reported,
+             ERR_RRESP,
+             reported + int'(ErrorLatency) + 4
+             ));
+  end else if ({high[7:0], low} != paddr_t'({line, OFFSET_W'(0)}) || high[10:8] != 3'(ERR_RRESP))
+  begin
+    env.fail($sformatf(
+             "ERR_ADDR 0x%010h kind %0d, expected line 0x%09h kind %0d",
+             {
+               high[7:0], low
+             },
+             high[10:8],
+             line,
+             ERR_RRESP
+             ));
+  end
+  check_error_log("after the held beat", 1'b1);
+endtask
+
 // --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
@@ -1142,9 +1218,10 @@ endtask
 task automatic run_allops_test(string name, int unsigned requests, output bit found);
   found = 1'b1;
   case (name)
-    "allops":             test_allops(requests);
-    "release_error_rule": test_release_error_rule();
-    "error_log_latency":  test_error_log_latency();
-    default:              found = 1'b0;
+    "allops":              test_allops(requests);
+    "release_error_rule":  test_release_error_rule();
+    "error_log_latency":   test_error_log_latency();
+    "error_log_held_beat": test_error_log_held_beat();
+    default:               found = 1'b0;
   endcase
 endtask

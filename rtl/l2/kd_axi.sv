@@ -16,6 +16,8 @@ module kd_axi
   output logic       fill_valid_o,
   input  logic       fill_ready_i,
   output kd_fill_t   fill_o,
+  output logic       rd_err_valid_o,
+  output mshr_id_t   rd_err_id_o,
   input  logic       wr_req_valid_i,
   output logic       wr_req_ready_o,
   input  kd_wr_req_t wr_req_i,
@@ -186,6 +188,26 @@ module kd_axi
     .waddr_i(r_id),
     .wdata_i(m_axi_r_i.data)
   );
+
+  // A read error is reported at its first failing beat. Waiting for the
+  // fill would let a held-back second beat delay the log without bound.
+  logic     rd_err_valid_q;
+  mshr_id_t rd_err_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_err_valid_q <= 1'b0;
+      rd_err_id_q    <= '0;
+    end else begin
+      rd_err_valid_q <= r_beat && r_bad && !(r_second && first_err_q[r_id]);
+      if (r_beat) begin
+        rd_err_id_q <= r_id;
+      end
+    end
+  end
+
+  assign rd_err_valid_o = rd_err_valid_q;
+  assign rd_err_id_o    = rd_err_id_q;
 
   assign fill_push.id   = join_id_q;
   assign fill_push.data = {join_beat_q, first_beat};

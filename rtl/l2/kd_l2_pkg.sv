@@ -238,7 +238,6 @@ package kd_l2_pkg;
     kd_l2_tag_entry_t entry;
     logic             fill;
     logic             fill_full;
-    logic             fill_err;
     logic             journal;
     logic             plru_touch;
     logic             cmd_valid;

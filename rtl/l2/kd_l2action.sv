@@ -588,7 +588,6 @@ module kd_l2action
   assign action_o.entry      = write_entry;
   assign action_o.fill       = (op.source == SOURCE_FILL);
   assign action_o.fill_full  = fill_full;
-  assign action_o.fill_err   = (op.source == SOURCE_FILL) && op.err;
   assign action_o.journal    = journal_append;
   assign action_o.plru_touch = plru_touch_en;
   assign action_o.cmd_valid  = cmd_valid;

@@ -193,8 +193,6 @@ module kd_l2slice
   logic          journal_valid;
   l2_set_t       journal_set;
   l2_way_t       journal_way;
-  logic          fill_err_valid;
-  line_addr_t    fill_err_addr;
   logic          far_valid;
   logic          far_ready;
   logic          maint_valid;
@@ -290,8 +288,6 @@ module kd_l2slice
     .journal_way_o     (journal_way),
     .stat_hit_o        (stat_hit_o),
     .stat_miss_o       (stat_miss_o),
-    .fill_err_valid_o  (fill_err_valid),
-    .fill_err_addr_o   (fill_err_addr),
     .scan_valid_o      (scan_valid),
     .scan_ways_o       (scan_ways),
     .scan_set_o        (scan_set),
@@ -423,6 +419,9 @@ module kd_l2slice
   logic        far_rsp_ready;
   logic        far_err_valid;
   line_addr_t  far_err_addr;
+  logic        rd_err_valid;
+  mshr_id_t    rd_err_id;
+  line_addr_t  rd_err_addr;
   logic        running_q;
 
   kd_mshr u_mshr (
@@ -453,6 +452,9 @@ module kd_l2slice
     .mem_fill_valid_i(mem_fill_valid),
     .mem_fill_ready_o(mem_fill_ready),
     .mem_fill_i      (mem_fill),
+    .rd_err_valid_i  (rd_err_valid),
+    .rd_err_id_i     (rd_err_id),
+    .rd_err_addr_o   (rd_err_addr),
     .check_addr_o    (check_addr),
     .check_hit_i     (check_hit),
     .fwd_req_valid_o (fwd_req_valid),
@@ -550,6 +552,8 @@ module kd_l2slice
     .fill_valid_o    (mem_fill_valid),
     .fill_ready_i    (mem_fill_ready),
     .fill_o          (mem_fill),
+    .rd_err_valid_o  (rd_err_valid),
+    .rd_err_id_o     (rd_err_id),
     .wr_req_valid_i  (wr_req_valid),
     .wr_req_ready_o  (wr_req_ready),
     .wr_req_i        (wr_req),
@@ -646,8 +650,8 @@ module kd_l2slice
   assign pass_amo_ok   = amo_op_ok(pass_amo) && amo_be_ok(pass_be, pass_size);
   assign pass_amo_bad  = (pass_op == XOP_ATOMIC) && !pass_amo_ok;
 
-  assign event_new[0]  = fill_err_valid;
-  assign event_addr[0] = fill_err_addr;
+  assign event_new[0]  = rd_err_valid;
+  assign event_addr[0] = rd_err_addr;
   assign event_kind[0] = ERR_RRESP;
   assign event_new[1]  = done_valid && done.err;
   assign event_addr[1] = done_addr;

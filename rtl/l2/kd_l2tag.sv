@@ -75,13 +75,11 @@ module kd_l2tag
   output logic       dop_valid_o,
   output kd_l2_dop_t dop_o,
 
-  output logic       journal_valid_o,
-  output l2_set_t    journal_set_o,
-  output l2_way_t    journal_way_o,
-  output logic       stat_hit_o,
-  output logic       stat_miss_o,
-  output logic       fill_err_valid_o,
-  output line_addr_t fill_err_addr_o,
+  output logic    journal_valid_o,
+  output l2_set_t journal_set_o,
+  output l2_way_t journal_way_o,
+  output logic    stat_hit_o,
+  output logic    stat_miss_o,
 
   output logic       scan_valid_o,
   output way_vec_t   scan_ways_o,
@@ -138,7 +136,6 @@ module kd_l2tag
   logic          p4_valid_q;
   logic          p4_setless_q;
   l2_set_t       p4_set_q;
-  line_addr_t    p4_addr_q;
   tag_row_t      p4_row_q;
   plru_t         p4_plru_q;
   // The replay, credit and tag entry fields are spent by P4
@@ -517,7 +514,6 @@ module kd_l2tag
       p4_valid_q   <= 1'b0;
       p4_setless_q <= 1'b0;
       p4_set_q     <= '0;
-      p4_addr_q    <= '0;
       p4_row_q     <= '0;
       p4_plru_q    <= '0;
       p4_action_q  <= '0;
@@ -525,7 +521,6 @@ module kd_l2tag
       p4_valid_q   <= p3_valid_q && !action.replay;
       p4_setless_q <= setless(p3_op_q.source, p3_op_q.op);
       p4_set_q     <= p3_set;
-      p4_addr_q    <= p3_op_q.addr;
       p4_row_q     <= next_row;
       p4_plru_q    <= action.plru_touch ? plru_touch(p3_plru_q, action.way) : p3_plru_q;
       p4_action_q  <= action;
@@ -571,8 +566,6 @@ module kd_l2tag
   assign journal_way_o    = p4_action_q.way;
   assign stat_hit_o       = p4_valid_q && p4_action_q.count_hit && advance;
   assign stat_miss_o      = p4_valid_q && p4_action_q.count_miss && advance;
-  assign fill_err_valid_o = p4_valid_q && p4_action_q.fill_err && advance;
-  assign fill_err_addr_o  = p4_addr_q;
   assign scrub_done_o     = p4_valid_q && p4_action_q.scrub && advance;
   assign scrub_done_set_o = p4_set_q;
 

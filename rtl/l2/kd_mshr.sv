@@ -42,6 +42,9 @@ module kd_mshr
   input  logic       mem_fill_valid_i,
   output logic       mem_fill_ready_o,
   input  kd_fill_t   mem_fill_i,
+  input  logic       rd_err_valid_i,
+  input  mshr_id_t   rd_err_id_i,
+  output line_addr_t rd_err_addr_o,
 
   output line_addr_t  check_addr_o,
   input  logic        check_hit_i,
@@ -499,6 +502,7 @@ module kd_mshr
   // takes it, so that the log is not held behind fills
   assign far_err_valid_o = far_rsp_valid_i && far_rsp_ready_o && far_rsp_i.err;
   assign far_err_addr_o  = entry_q[far_rsp_i.id].addr;
+  assign rd_err_addr_o   = entry_q[rd_err_id_i].addr;
 
   // --------------------------------------------------------------------------
   // Entry update
@@ -726,6 +730,7 @@ module kd_mshr
              mask_valid_i |-> entry_q[mask_id_i].state inside {ENTRY_MASK, ENTRY_FAR_EVICT})
   `KD_ASSERT(MaskNotWithCommand_A, mask_valid_i && cmd_valid_i |-> mask_id_i != cmd_i.id)
   `KD_ASSERT(FillFromReader_A, mem_fill_valid_i |-> entry_q[mem_fill_i.id].state == ENTRY_READ)
+  `KD_ASSERT(ReadErrorAwaited_A, rd_err_valid_i |-> entry_q[rd_err_id_i].state == ENTRY_READ)
   `KD_ASSERT(ForwardAnswered_A, fwd_rsp_valid_i |-> forward_busy_q && !forward_valid_q)
   `KD_ASSERT(PickIssuable_A,
              pick_valid_q |-> entry_q[pick_id_q].state inside {ENTRY_ISSUE, ENTRY_FAR_CHECK})

@@ -24,6 +24,8 @@ module tb_kd_axi;
   logic       fill_valid;
   logic       fill_ready;
   kd_fill_t   fill;
+  logic       rd_err_valid;
+  mshr_id_t   rd_err_id;
   logic       wr_req_valid;
   logic       wr_req_ready;
   kd_wr_req_t wr_req;
@@ -54,6 +56,8 @@ module tb_kd_axi;
     .fill_valid_o    (fill_valid),
     .fill_ready_i    (fill_ready),
     .fill_o          (fill),
+    .rd_err_valid_o  (rd_err_valid),
+    .rd_err_id_o     (rd_err_id),
     .wr_req_valid_i  (wr_req_valid),
     .wr_req_ready_o  (wr_req_ready),
     .wr_req_i        (wr_req),
@@ -241,6 +245,42 @@ module tb_kd_axi;
   end
 
   // ----------------------------------------------------------------------------
+  // Read error reports
+  // ----------------------------------------------------------------------------
+
+  // One report per failing read, in the cycle after its first failing beat
+  logic        bad_beat_seen[L2_MSHRS];
+  logic        err_due;
+  mshr_id_t    err_due_id;
+  int unsigned err_reports;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_due    <= 1'b0;
+      err_due_id <= '0;
+      err_reports = 0;
+      foreach (bad_beat_seen[i]) bad_beat_seen[i] = 1'b0;
+    end else begin
+      if (rd_err_valid != err_due || (err_due && rd_err_id != err_due_id)) begin
+        fail($sformatf(
+             "read error report %0b id %0d, expected %0b id %0d",
+             rd_err_valid,
+             rd_err_id,
+             err_due,
+             err_due_id
+             ));
+      end
+      err_reports += 32'(rd_err_valid);
+      err_due    <= 1'b0;
+      err_due_id <= mshr_id_t'(r.id);
+      if (r_valid && r_ready) begin
+        err_due <= (r.resp != AXI_RESP_OKAY) && !bad_beat_seen[mshr_id_t'(r.id)];
+        bad_beat_seen[r.id] = !r.last && (bad_beat_seen[r.id] || r.resp != AXI_RESP_OKAY);
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Writes
   // ----------------------------------------------------------------------------
 
@@ -384,6 +424,8 @@ module tb_kd_axi;
     if (u_mem.interleaved_beats == 0) fail("no interleaved read data");
     if (r_ready_low == 0) fail("RREADY never lowered");
     if (fills_err == 0 || fills_err == fills_seen) fail("fill errors not mixed");
+    if (err_reports != fills_err)
+      fail($sformatf("%0d read error reports for %0d fills with err", err_reports, fills_err));
     if (u_mem.one_beat_lower == 0 || u_mem.one_beat_upper == 0 || u_mem.two_beat_writes == 0)
       fail("write burst shapes not all seen");
     errors += u_mem.errors;

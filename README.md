@@ -382,10 +382,6 @@ Weaknesses found and not yet covered:
   a fault that only some schedules reach, in the design or in the checker
   and the reference model, so these tests passing on this release does not
   show that it is absent.
-- The read error of a slice may reach `ERR_STATUS` more than the 8 cycles
-  after its failing R beat that the Interface Specification allows, because
-  it is logged with the fill at the last beat. `formal_allops_levanter`
-  caught it before the `kd_l1d` change and now passes with its new schedule.
 - A fill in `kd_l1d` takes two cycles (a read of its set, then the write of
   the row), so a fill with one target holds the head of the response buffer
   for 3 cycles instead of 2 and holds the core off in its read cycle. No
