@@ -1238,6 +1238,9 @@ takes a far response with ``err`` from the channel. ``ERR_RRESP`` is logged
 one cycle after the first failing R beat of a read, with the line that
 ``kd_mshr`` holds for its id (section 5.6), and does not wait for the fill.
 
+A load, store or atomic answered with ``err`` has no effect, so no release
+or walk owes memory any byte of it.
+
 A slice cannot tell which core's bytes a failed write carried, so
 ``kd_journal`` marks every core when an entry of ``kd_evict`` retires with
 ``err``. The next ``XRSP_FENCE`` that it sends to a marked core carries

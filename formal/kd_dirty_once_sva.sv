@@ -191,12 +191,14 @@ module kd_dirty_once_sva
   src_tag_t       tag_q;
   logic     [7:0] marker_q;
   logic           acked_q;
+  logic           refused_q;
   logic           written_q;
   logic           tracking;
   logic           ack_fire;
   logic           marker_write;
 
-  assign tracking = picked_q && !superseded_i;
+  // A store answered with err has no effect, so nothing is owed for it
+  assign tracking = picked_q && !superseded_i && !refused_q;
   assign ack_fire = rsp_valid_i && rsp_ready_i && (rsp_i.kind == XRSP_ACK) && picked_q
       && (rsp_i.dst == src_q) && (rsp_i.tag == tag_q);
   assign marker_write = byte_write_o && (byte_data_o == marker_q);
@@ -211,6 +213,7 @@ module kd_dirty_once_sva
       tag_q     <= '0;
       marker_q  <= '0;
       acked_q   <= 1'b0;
+      refused_q <= 1'b0;
       written_q <= 1'b0;
     end else begin
       if (pick_i && !picked_q) begin
@@ -220,8 +223,11 @@ module kd_dirty_once_sva
         tag_q    <= req_i.tag;
         marker_q <= req_i.data[8*track_lane_i+:8];
       end
-      if (ack_fire) begin
+      if (ack_fire && !rsp_i.err) begin
         acked_q <= 1'b1;
+      end
+      if (ack_fire && rsp_i.err) begin
+        refused_q <= 1'b1;
       end
       if (picked_q && marker_write) begin
         written_q <= 1'b1;

@@ -1287,6 +1287,46 @@ task automatic test_release_counters(int unsigned requests);
 endtask
 
 // --------------------------------------------------------------------------
+// Store refused after a failed read
+// --------------------------------------------------------------------------
+
+// The first store that a slice takes joins a load whose read is held and
+// then fails, so the store is answered with err and has no effect. A system
+// release of the storing core owes memory nothing for it.
+localparam int unsigned RefusedHoldCycles = 60;
+
+task automatic test_release_refused_store();
+  kd_tb_random random;
+  line_addr_t  line;
+  line_data_t  original;
+  longint      bursts;
+  longint      refused;
+
+  random                 = random_for(64);
+  line                   = fresh_line(3300);
+  original               = env.memory.read(line);
+  bursts                 = env.read_bursts;
+  refused                = env.store_errors;
+  env.errors_expected    = 1'b1;
+  env.read_error_percent = 100;
+  env.hold_reads[line]   = 1'b1;
+  set_queue(0, '{load_op(line, SCOPE_DEV)});
+  while (env.read_bursts == bursts) begin
+    @(negedge clk_i);
+  end
+  set_queue(CORES - 1, '{store_op(line, SCOPE_SYS, '1, random.line_data())});
+  repeat (RefusedHoldCycles) @(negedge clk_i);
+  env.hold_reads.delete(line);
+  settle();
+  env.errors_expected    = 1'b0;
+  env.read_error_percent = 0;
+  expect_count("stores answered with err", int'(env.store_errors - refused), 1);
+
+  release_from(CORES - 1);
+  expect_line("memory after the release", line, env.memory.read(line), original);
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 
@@ -1309,6 +1349,7 @@ task automatic run_release_test(string name, output bit found);
     "release_bresp_mix":        test_release_bresp_mix(requests);
     "release_counters":         test_release_counters(requests);
     "walk_drain_traffic":       test_walk_drain_traffic(plusarg_or("cycles", 800));
+    "release_refused_store":    test_release_refused_store();
     default:                    found = 1'b0;
   endcase
 endtask

@@ -93,7 +93,8 @@ The properties are stated as follows.
    arrives after the marked system-scope store was acknowledged is not
    answered before the marker was written (`ReleaseWrites_A`), and a flush or
    invalidate walk commanded after the acknowledgement does not end before it
-   either (`WalkWrites_A`).
+   either (`WalkWrites_A`). A store acknowledged with `err` has no effect, so
+   it ends the tracking of its byte.
 2. `kd_slice_order`: two requests of one source to one line are marked first
    and second at the ingress. The second is answered only after the first
    (`SecondAfterFirst_A`), each is answered once, a load after a store of the
