@@ -176,6 +176,13 @@ A store that a later one has overwritten may still leave the block in a
 write-back buffered before the overwrite. Such a byte stays dirty until 20,000
 cycles after the later store is known to be performed.
 
+A system atomic answered without ``err`` makes every store that precedes it
+clean for the bytes of its word. The slice writes the line back before it
+sends the far request, and the far write then replaces the word in memory.
+The atomic's own record is never dirty, so pruning may delete it, and an older
+store whose write-back matched a second store of the same value would
+otherwise stay dirty with no record left to explain the value in memory.
+
 6 Releases and Failed Writes
 ============================
 

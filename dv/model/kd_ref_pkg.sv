@@ -193,6 +193,7 @@ package kd_ref_pkg;
     bit         lost_copy;
     bit         awaiting;
     bit         atomic;
+    bit         at_memory;
     bit         known;
     kd_amo_e    amo;
     amo_data_t  operand;
@@ -211,6 +212,7 @@ package kd_ref_pkg;
       this.lost_copy  = 1'b0;
       this.awaiting   = 1'b0;
       this.atomic     = 1'b0;
+      this.at_memory  = 1'b0;
       this.known      = 1'b1;
       this.span_cycle = NEVER;
     endfunction
@@ -742,14 +744,17 @@ package kd_ref_pkg;
       store.amo     = amo;
       store.operand = operand;
       if (at_memory) begin
-        store.dirty = '0;
+        store.dirty     = '0;
+        store.at_memory = 1'b1;
       end
       load_accept(core, cycle);
       return store;
     endfunction
 
     // The old value must be legal for a device-scope load of the word, and
-    // the record then takes the result
+    // the record then takes the result. The slice writes back the line before
+    // a system atomic goes to the far end, so the far write replaces in memory
+    // every value of the word that precedes the atomic.
     function string atomic_answer(int core, kd_ref_store store, line_addr_t addr, int accepted,
                                   int answered, line_data_t old, line_data_t result);
       string verdict;
@@ -758,7 +763,23 @@ package kd_ref_pkg;
       store.known = 1'b1;
       store.span  = null;
       store_performed(store, answered);
+      if (store.at_memory) begin
+        clean_before(line_state(addr), store);
+      end
       return verdict;
+    endfunction
+
+    function void clean_before(kd_ref_line state, kd_ref_store later);
+      foreach (state.stores[position]) begin
+        if (state.stores[position].precedes(later)) begin
+          state.stores[position].dirty &= ~later.mask;
+        end
+      end
+      foreach (state.retired[position]) begin
+        if (state.retired[position].precedes(later)) begin
+          state.retired[position].dirty &= ~later.mask;
+        end
+      end
     endfunction
 
     // A store answered with an error has no effect

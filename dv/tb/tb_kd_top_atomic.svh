@@ -957,6 +957,52 @@ task automatic test_sys_atomic_then_load(int unsigned rounds);
 endtask
 
 // --------------------------------------------------------------------------
+// System atomic over two equal stores
+// --------------------------------------------------------------------------
+
+// Two system stores give the word one value, so the write-back before the
+// far request matches both of them. The far atomic then replaces the word in
+// memory, and device stores and loads of the line follow until the model
+// prunes the atomic's record. The system release that ends each round must
+// accept the atomic's result in memory for the two stores.
+task automatic test_far_atomic_twin_stores(int unsigned rounds);
+  kd_tb_random       random;
+  kd_tb_trace_stream trace;
+  kd_tb_op_t         atomic;
+  line_addr_t        line;
+  line_data_t        twin;
+  amo_data_t         stored;
+  amo_data_t         later;
+
+  random = random_for(63);
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line   = fresh_line(1100 + round);
+    atomic = atomic_op(line, SCOPE_SYS, AMO_ADD, AMO_SIZE_64, round % 8, random.next64() | 1);
+    twin   = random.line_data();
+    stored = amo_extract(twin, atomic.be, atomic.size);
+
+    trace  = new();
+    trace.add(store_op(line, SCOPE_SYS, atomic.be, twin));
+    trace.add(store_op(line, SCOPE_SYS, atomic.be, twin));
+    trace.add(atomic);
+    run_trace(0, trace);
+    expect_word({op_name(atomic), ", old value"}, trace.old_of(0), stored);
+    expect_word("memory word after the far atomic", amo_extract(
+                env.memory.read(line), atomic.be, atomic.size), result_for(atomic, stored));
+
+    // No later store may carry the result, or it would explain memory
+    trace = new();
+    for (int unsigned step = 0; step < 2 * kd_ref_pkg::PRUNE_LENGTH; step++) begin
+      later = ~result_for(atomic, stored) ^ {8{8'(step)}};
+      trace.add(store_op(line, SCOPE_DEV, atomic.be, amo_place(later, atomic.be, atomic.size)));
+      trace.add(load_op(line, SCOPE_DEV));
+    end
+    trace.add(fence_op(FENCE_REL, SCOPE_SYS));
+    run_trace(0, trace);
+  end
+endtask
+
+// --------------------------------------------------------------------------
 // Errors
 // --------------------------------------------------------------------------
 
@@ -1507,6 +1553,7 @@ task automatic run_atomic_test(string name, output bit found);
     "atomic_target_chain":         test_atomic_target_chain(rounds);
     "acquire_during_fill_targets": test_acquire_during_fill_targets(rounds);
     "sys_atomic_then_load":        test_sys_atomic_then_load(rounds);
+    "far_atomic_twin_stores":      test_far_atomic_twin_stores(rounds);
     "refetch_after_join":          test_refetch_after_join(rounds);
     "l1_sys_load_non_s":           test_l1_sys_load_non_s(rounds);
     "far_errors":                  test_far_errors(requests);
