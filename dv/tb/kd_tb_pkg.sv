@@ -682,6 +682,7 @@ package kd_tb_pkg;
     bit                 hold_writes             [line_addr_t];
     bit                 hold_reads              [line_addr_t];
     bit                 hold_ar                 [     SLICES];
+    bit                 hold_second_beats       [line_addr_t];
     bit                 release_errors_expected;
 
     // Atomics and the far end
