@@ -1233,7 +1233,8 @@ Far-atomic error             Far end, ``kd_mshr``    The atomic is answered with
 A store answered with ``err`` is never performed. This holds for a store that
 joined the target list of an entry whose read fails, even though the store
 itself needs no read, so a later load of the same core returns the bytes that
-the line held before the store.
+the line held before the store, and no release or walk owes memory any byte
+of it.
 
 Malformed requests never reach a slice from the L1, so they are answered in
 the core group and are not logged. A malformed atomic that reaches a slice all
@@ -1242,9 +1243,6 @@ the same is logged as ``ERR_REQUEST`` when it passes P3 at the ingress head
 takes a far response with ``err`` from the channel. ``ERR_RRESP`` is logged
 one cycle after the first failing R beat of a read, with the line that
 ``kd_mshr`` holds for its id (section 5.6), and does not wait for the fill.
-
-A load, store or atomic answered with ``err`` has no effect, so no release
-or walk owes memory any byte of it.
 
 A slice cannot tell which core's bytes a failed write carried, so
 ``kd_journal`` marks every core when an entry of ``kd_evict`` retires with
