@@ -27,6 +27,7 @@ const
   FIX_FILL_SAMPLES_P4      : true;
   FIX_STAMP_AT_P3          : true;
   FIX_CLEAR_AT_P4          : true;
+  FIX_CLEAR_SHADOW         : true;
   FIX_ANSWER_AFTER_ADVANCE : true;
 
   P0 : 0;
@@ -119,6 +120,10 @@ var
   stamp        : boolean;
   parked       : boolean;
   parked_floor : Data;
+  -- the current clear leaves kd_epoch from a flop one cycle after the
+  -- acquire or delayed advance passes P3, and so does a parked answer
+  clear_q      : boolean;
+  answer_q     : boolean;
   adv_busy     : boolean;
   guard_closed : boolean;
   closes_left  : 0..GUARD_CLOSES;
@@ -301,6 +306,8 @@ begin
   stamp        := false;
   parked       := false;
   undefine parked_floor;
+  clear_q      := false;
+  answer_q     := false;
   adv_busy     := false;
   guard_closed := false;
   closes_left  := GUARD_CLOSES;
@@ -482,15 +489,21 @@ end;
 rule "clock"
   exists st: StageId do pipe[st].valid endexists |
   ingress_n > head_sent | (m_busy & m_ready & !m_served) |
-  (parked & !guard_closed & !adv_busy)
+  (parked & !guard_closed & !adv_busy) | clear_q | answer_q
 ==>
 var o: Op; held: boolean; replay: boolean; clear_now: boolean; advance_now: boolean;
-    answer_now: boolean; answer_floor: Data; cur: boolean;
+    answer_now: boolean; answer_floor: Data; cur: boolean; pulse: boolean;
+    shadow: boolean;
 begin
   clear_now   := false;
   advance_now := false;
   answer_now  := false;
   undefine answer_floor;
+
+  -- The registered clear of the acquire that passed P3 one cycle ago, and
+  -- the reader's own view of an acquire or delayed advance in P3 now
+  pulse  := clear_q;
+  shadow := pipe[P3].valid & (pipe[P3].op.kind = ACQ | pipe[P3].op.kind = ADV);
 
   -- P1: tag, MSHR and write-back buffer read at the start of the cycle
   if pipe[P1].valid then
@@ -532,11 +545,11 @@ begin
       if !guard_closed then
         advance_now := true;
         if FIX_ANSWER_AFTER_ADVANCE then
-          answer_now   := true;
-          answer_floor := parked_floor;
+          answer_q := true;
+        else
+          undefine parked_floor;
         endif;
         parked := false;
-        undefine parked_floor;
       endif;
       adv_busy := false;
     elsif o.kind = FILL then
@@ -598,16 +611,18 @@ begin
       m_tgt[0].refetch := false;
       m_count   := 1;
     elsif o.action = A_JOIN then
-      -- A read issued before a clear, one in this cycle included, cannot
-      -- serve the new target, which then waits for a read of its own
+      -- A read issued before the clear pulse, one in its cycle included,
+      -- cannot serve the new target, which then waits for a read of its own.
+      -- kd_mshr sees only the pulse.
       assert m_busy & !m_served "join to a closed target list";
       m_tgt[m_count] := o;
-      m_tgt[m_count].refetch := m_issued & !(m_current & !clear_now & !advance_now);
+      m_tgt[m_count].refetch := m_issued & !(m_current & !pulse);
       m_count := m_count + 1;
     elsif o.action = A_FILL then
       -- The list closes here, in the stage that decides joins, unless a
       -- refetch-marked target keeps the entry. E and the current bit are
-      -- read here, and a clear in this cycle counts as earlier than the bit.
+      -- read here. The acquire's P3 cycle and the pulse cycle both count as
+      -- earlier than the bit.
       m_served := true;
       for i: TargetId do
         if i < m_count & m_tgt[i].refetch then
@@ -615,7 +630,8 @@ begin
         endif;
       endfor;
       if FIX_FILL_SAMPLES_P4 then
-        cur := m_busy & m_issued & m_current & !(FIX_CLEAR_AT_P4 & (clear_now | advance_now));
+        cur := m_busy & m_issued & m_current &
+               !(FIX_CLEAR_AT_P4 & (pulse | (FIX_CLEAR_SHADOW & shadow)));
       else
         cur := o.current;
       endif;
@@ -639,12 +655,20 @@ begin
     endif;
   endif;
 
-  -- Clear and advance at the end of the cycle of the acquire in P3
-  if clear_now | advance_now then
+  -- The epoch and the stamp flag change at the end of the acquire's P3
+  -- cycle, and the current bits at the end of the next one, with the answer
+  -- of a parked acquire
+  if pulse then
     if m_busy & m_issued then
       m_current := false;
     endif;
+    if answer_q then
+      Answer(parked_floor);
+      undefine parked_floor;
+      answer_q := false;
+    endif;
   endif;
+  clear_q := clear_now | advance_now;
   if advance_now then
     epoch := (epoch + 1) % EPOCHS;
     stamp := false;

@@ -123,6 +123,9 @@ check pipe_stamp_at_p4   "${pipe}" 0  "fresh system line newer than last acquire
   "$(fault FIX_STAMP_AT_P3)" "$(fault FIX_CLEAR_AT_P4)"
 check pipe_answer_early  "${pipe}" 0  "fresh system line newer than last acquire" \
   "$(fault FIX_ANSWER_AFTER_ADVANCE)"
+# The registered clear alone, without the reader's view of the acquire in P3
+check pipe_clear_late    "${pipe}" 0  "fresh system line newer than last acquire" \
+  "$(fault FIX_STAMP_AT_P3)" "$(fault FIX_CLEAR_SHADOW)"
 check msg_l1_hit_scoped  "${msg}"  0  "load returned a value older than allowed" \
   "$(fault FIX_L1_SCOPED_LOADS)" "${one_core}"
 check msg_journal_dirty  "${msg}"  0  "journaled or walked" \
