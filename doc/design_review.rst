@@ -248,3 +248,64 @@ their targets.
      - Fits one stage
      - ``make synth SYN_DESIGN=kd_l2slice``: worst slice path +495 ps
        before placement
+
+3 Registered Epoch Clear
+========================
+
+The layout of ``kd_epoch`` missed setup from ``acquire_valid_i`` to
+``clear_current_o`` and ``advance_o``, which fan out to every MSHR and
+write-back entry. Both now leave ``kd_epoch`` from flops, so the current bits
+clear one cycle later, at the end of the cycle after the acquire passes P3.
+The epoch register and the stamp flag keep their timing. Rows 13 to 21 were
+worked through again with the later clear. The sampling rule that came out of
+it is given in the Kaduna-L2 Specification, section 5.9.2: the acquire's P3
+cycle and the pulse cycle both count as clearing for the current bit that a
+fill reads at P4, and ``kd_mshr`` and ``kd_evict`` see only the pulse.
+
+The following table gives the effect on each row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 54 40
+
+   * - Row
+     - Effect of the later clear
+     - Covered by
+   * - 13 to 15, 17
+     - None. The L1 scope rules, the journal append and the far-atomic wait
+       read no current bit, and a store reads the epoch register, whose
+       timing is unchanged.
+     - The tests of each row, unchanged
+   * - 16
+     - A target that joins at P4 in the acquire's P3 cycle is the op ahead of
+       the acquire and may join plainly, as before. One that joins in the
+       pulse cycle gets a refetch mark. The fill still installs not full
+       once the bit is cleared, and the re-issued targets still treat the
+       line as full and fresh.
+     - ``l2slice_clear_window_sweep_formal``, ``top_acquire_fill_targets``
+   * - 18
+     - A forward chosen in the acquire's P3 cycle from a current S entry
+       hands the MSHR data from before the acquire, but the pulse clears the
+       MSHR's bit before its fill reaches P4, and a system request that joins
+       from the pulse on gets a refetch mark. A forward checked in the pulse
+       cycle is refused for an S entry.
+     - ``l2slice_clear_window_sweep_formal``, ``top_sys_join_forward``
+   * - 19
+     - None. The delayed advance still waits for no victim in flight at P3,
+       the victims after it are judged against the new epoch, and an entry
+       allocated in the acquire's P3 cycle loses its current bit to the
+       pulse.
+     - ``l2slice_delayed_advance_victim``
+   * - 20
+     - The hold is unchanged. The answer of a parked acquire is offered one
+       cycle later, after the pulse, so the longest wait grows by one cycle.
+     - ``l2slice_parked_acquire_stream``, ``top_acq_parked_stream``
+   * - 21
+     - The pulse of a no-advance acquire comes when the acquire is in P4, one
+       cycle after the fill ahead of it has read its bit. ``kd_l2tag`` reads
+       that bit as clear from its own view of the acquire in P3, and the
+       stamp flag set at P3 makes that acquire advance in any case. The
+       protocol models show that the pulse alone, with the flag set at P4,
+       would install the fill full and fresh.
+     - ``l2slice_noadvance_fill_sweep``, ``l2slice_clear_window_sweep_formal``,
+       ``make model`` (``pipe_clear_late``)

@@ -305,7 +305,7 @@ acquire has passed the last stage of its lookup pipeline at which requests are
 replayed, plus one cycle for each fill, re-issued target, far-atomic result and
 maintenance operation taken in that time and each cycle in which its data stage
 stalls (Kaduna-L2 Specification, section 5.9.3). The answer follows within
-``CORES`` cycles unless the slice's response queue is held.
+``CORES`` + 1 cycles unless the slice's response queue is held.
 
 6 Memory Model
 ==============

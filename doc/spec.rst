@@ -630,8 +630,8 @@ All writes to memory pass through ``kd_evict``: evictions, release drains,
 flush and invalidate walks, and the write-back before a system atomic. It has
 ``WB_ENTRIES`` (32) entries. An entry holds the line address, 64 bytes of data,
 the strobes (the dirty mask) and the flags full, sys and current. The current
-bit is set at allocation, unless a current clear (section 5.9.6) happens in
-the same cycle, and is cleared by every current clear. The entry index is the AXI write id,
+bit is set at allocation, unless the pulse of a current clear (section 5.9.6)
+is in the same cycle, and is cleared by every pulse. The entry index is the AXI write id,
 and the entry is freed by its write response. The data (32 x 512 bits) sits in
 a RAM wrapper. The following rules keep memory order, since AXI orders nothing
 between different ids.
@@ -649,7 +649,7 @@ between different ids.
    the entry can forward. A forward needs the entry to hold the line with all
    64 bytes valid, and either a non-S entry and a request below system scope,
    or an S entry with its current bit set. ``kd_evict`` checks this again when
-   the forward happens and refuses it otherwise, and a current clear in the
+   the forward happens and refuses it otherwise, and a clear pulse in the
    same cycle counts as earlier. A refused MSHR waits for the write response
    and reads memory. A victim reaches ``kd_evict`` only from D2, so a miss
    whose line is still being evicted in D0 to D2 is never forwarded and
@@ -833,11 +833,15 @@ Otherwise                                       The acquire is parked and answer
 
 A current clear (``clear_current_o``) clears the current bits of every MSHR
 and every write-back entry. An advance increments the epoch, clears the stamp
-flag and gives a current clear. All three take effect at the end of the cycle
-in which the acquire is in P3. An acquire answered at once goes on through P4
-and D0 to D2 as an op without a data access and is answered there with
-``XRSP_FENCE`` through the response queue, so its response always follows its
-advance or clear. A parked acquire leaves the pipeline without a data op. An
+flag and gives a current clear. The epoch and the stamp flag change at the
+end of the cycle in which the acquire is in P3. The clear leaves ``kd_epoch``
+from a flop, because it fans out to every entry of ``kd_mshr`` and
+``kd_evict``, so it pulses in the next cycle, while the acquire is in P4, and
+the current bits are clear from the cycle after that. Section 5.9.2 gives how
+each reader treats the two cycles. An acquire answered at once goes on
+through P4 and D0 to D2 as an op without a data access and is answered there
+with ``XRSP_FENCE`` through the response queue, so its response always
+follows its advance or clear. A parked acquire leaves the pipeline without a data op. An
 acquire is never counted as a hit or a miss and logs no error. No request of
 the acquiring core is in the pipeline, because ``kd_scope`` sends the message
 only after the core's reads have completed and accepts nothing more until
@@ -902,12 +906,42 @@ E of a fill, read with the MSHR current bit that decides   P4
 F
 =========================================================  =====
 
-A current clear counts as earlier than every current bit sampled in the same
-cycle. ``kd_l2tag`` therefore reads every MSHR current bit as clear at P4 in
-the cycle of a clear pulse, whether it comes from an advance, a no-advance
-acquire or an invalidate walk, and ``kd_evict`` and ``kd_mshr`` already treat
-a forward check, a join and a read issue in the cycle of a clear as before
-it. A fill in P4 in the cycle of a clear therefore installs not full.
+Call T the cycle in which an acquire or the delayed advance passes P3. The
+epoch is new from T + 1, the clear pulse (``clear_current_o``) is high in
+T + 1, and every current bit is clear at the start of T + 2. A current bit
+that is read in T or T + 1 may therefore still be set by a read issued before
+the acquire. The following table gives how each reader of a current bit
+treats these cycles.
+
+=======================================  =====================  ====================  ================
+Reader of a current bit                  Cycle T                Cycle T + 1 (pulse)   From T + 2
+=======================================  =====================  ====================  ================
+Fill at P4 (``kd_l2tag``), F of the      Reads clear            Reads clear           Reads the bit
+tag write
+Join at P4, refetch mark (``kd_mshr``)   Reads the bit          Reads clear           Reads the bit
+Read issue or forward choice             Sets the bit, which    Bit ends clear        Sets the bit
+(``kd_mshr``)                            the pulse clears
+Forward check of an S entry              Reads the bit          Refused               Reads the bit
+(``kd_evict``)
+Allocation of an entry (``kd_evict``)    Sets the bit, which    Not current           Sets the bit
+                                         the pulse clears
+=======================================  =====================  ====================  ================
+
+``kd_l2tag`` reads the fill's bit as clear in T from its own acquire or
+delayed advance in P3, parked or not, and in T + 1 from ``clear_current_i``.
+``kd_mshr`` and ``kd_evict`` see only the pulse. They need no view of T,
+because no op that reads a current bit there can make stale data fresh. A
+join at P4 in T is the op one stage ahead of the acquire and is older than
+it. A read issued or a forward chosen in T, and an entry allocated in T, lose
+the bit at the end of T + 1. A forward in T of a current S entry hands data
+from before the acquire to an MSHR whose bit the pulse clears, and its fill
+reaches P4 in T + 2 at the earliest, so it installs not full. P4 holds the
+acquire or the delayed advance in T + 1, so no fill reaches P4 there. The
+acquiring core has no request in the slice, and its answer leaves D2 in T + 3
+or, when parked, is offered from T + 2 (section 5.9.3), so its next request
+finds every bit clear. The fill in P4 in T is also covered by the stamp flag
+alone (section 5.9.1). The Kaduna-L2 Protocol Models check each of the two
+rules alone, and show that the pulse without either of them is not enough.
 
 An op that is older than the acquire (in P4 when it passes P3) sees the old
 epoch in every stage, and an op in P1 or P0 sees the new one. An op in P2
@@ -956,8 +990,10 @@ P3.
 The answers leave ``kd_epoch`` one per cycle, lowest core first, as
 ``XRSP_FENCE`` responses with the parked tag (``ack_valid_o``). They enter the
 response queue behind release acknowledgements of ``kd_journal`` and ahead of
-the data stage. Each answer is queued only after the advance that serves it,
-in the way ``kd_journal`` answers releases after their pass.
+the data stage. The acquires served by an advance join the answers in the
+cycle of its clear pulse and are offered from the cycle after, when every
+current bit is clear, in the way ``kd_journal`` answers releases after their
+pass.
 
 The following table gives the longest wait of an acquire, from the cycle in
 which it passes P3 to the advance that serves it. The figures hold for a
@@ -965,7 +1001,7 @@ pipeline with no data-stage stall, and each stall cycle adds one. A parked
 acquire with the guard closed also waits one cycle for each op of a source
 above the scrubber (fills, targets, far results, maintenance ops) that is
 taken during the pass. Its answer then enters the response queue at most
-``CORES`` cycles after the advance, plus one cycle for each release
+``CORES`` + 1 cycles after the advance, plus one cycle for each release
 acknowledgement sent first and each cycle in which the queue is full.
 
 =======================================================  =======================  =============
@@ -1034,13 +1070,17 @@ source and no stall comes between its ops.
 ~~~~~~~~~~~~~~~~~~
 
 ``clear_current_o`` drives the ``epoch_adv_i`` inputs of ``kd_mshr`` and
-``kd_evict`` and masks the current bits that ``kd_l2tag`` reads at P4. It
-pulses for every advance, for every no-advance acquire and for every
-``clear_current_i`` pulse, which ``mshr_clear_o`` of ``kd_journal`` gives for
-the invalidate walk of section 5.8. Only an advance changes the epoch or the
-stamp flag, and none of them changes the floor. ``advance_o`` pulses once for
-every advance and drives the ``ADVANCES`` counter of the slice (Kaduna-L2
-Interface Specification, section 9.6).
+``kd_evict`` and masks the current bits that ``kd_l2tag`` reads at P4. It is
+registered and pulses in the cycle after every advance, every no-advance
+acquire and every ``clear_current_i`` pulse, which ``mshr_clear_o`` of
+``kd_journal`` gives for the invalidate walk of section 5.8 in the cycle of
+``inval_req_i``. The walk's clear therefore comes one cycle after the
+command, as if the command had come one cycle later, because no walk op can
+reach P4 before the pulse. Only an advance changes the epoch or the stamp
+flag, and none of them changes the floor. ``advance_o`` is registered as well
+and pulses once, in the cycle after every advance. It drives the
+``ADVANCES`` counter of the slice (Kaduna-L2 Interface Specification, section
+9.6).
 
 5.9.7 Epoch Width
 ~~~~~~~~~~~~~~~~~
@@ -1542,7 +1582,7 @@ Port                                                       Dir   Description
                                                                  for a system-scope requester)
 ``fwd_rsp_valid_o``, ``fwd_rsp_o``, ``fwd_rsp_ok_o``       out   The line as a fill (``kd_fill_t``), or a refusal when
                                                                  ``ok`` is low
-``epoch_adv_i``                                            in    Pulse, clear every current bit
+``epoch_adv_i``                                            in    Registered clear pulse, clear every current bit
 ``wr_req_valid_o``, ``wr_req_ready_i``, ``wr_req_o``       out   Write to ``kd_axi`` (``kd_wr_req_t``)
 ``wr_rsp_valid_i``, ``wr_rsp_i``                           in    Write response from ``kd_axi`` (``kd_wr_rsp_t``)
 ``busy_o`` [WB_ENTRIES]                                    out   Occupied entries, for the drain snapshot
@@ -1620,9 +1660,12 @@ Port                   Dir  Type             Description
 ``writeback_alloc_i``  in   logic            ``kd_evict`` allocated a write-back
 ``clear_current_i``    in   logic            Pulse from ``kd_journal``, clear every current bit
                                              without an advance
-``epoch_o``            out  ``epoch_t``      Slice epoch, registered
-``clear_current_o``    out  logic            Pulse, clear every MSHR and write-back current bit
-``advance_o``          out  logic            Pulse, the epoch advances at the end of this cycle
+``epoch_o``            out  ``epoch_t``      Slice epoch, registered, new from the cycle after
+                                             the acquire's P3 cycle
+``clear_current_o``    out  logic            Registered pulse in the cycle after a clear or
+                                             advance, clear every MSHR and write-back current
+                                             bit at the end of this cycle
+``advance_o``          out  logic            Registered pulse in the cycle after an advance
 ``ack_valid_o``        out  logic            An answer to a parked acquire is offered
 ``ack_ready_i``        in   logic            The response queue takes it
 ``ack_o``              out  ``kd_xrsp_t``    ``XRSP_FENCE`` to the parked core with its tag
@@ -1641,8 +1684,11 @@ The matching ports of ``kd_l2tag`` are ``acquire_valid_o``,
 ``delayed_pass_o``, ``wb_hold_i``, ``clear_current_i``, ``scrub_valid_i``,
 ``scrub_urgent_i``, ``scrub_ready_o``, ``scrub_op_i``, ``scrub_done_o`` and
 ``scrub_done_set_o``. Its ``epoch_i`` takes ``epoch_o``, and its
-``clear_current_i`` takes ``clear_current_o``, which reads every MSHR current
-bit as clear at P4 in that cycle (section 5.9.2). ``kd_l2action`` takes
+``clear_current_i`` takes ``clear_current_o``. ``kd_l2tag`` reads every MSHR
+current bit as clear at P4 in the cycle of that pulse and in every cycle of
+its own ``acquire_valid_o`` or ``delayed_pass_o`` (section 5.9.2). The epoch,
+the clear and the advance each reach their first flop in the reading unit
+through at most a compare or a small mux. ``kd_l2action`` takes
 ``acquire_park_i`` and ``wb_hold_i`` from ``kd_l2tag``. ``advance_o`` is the
 slice's ``stat_advance_o``.
 
