@@ -238,9 +238,11 @@ module kd_epoch_fv
   // --------------------------------------------------------------------------
 
   // A way is new when a fill installed it from a read whose current bit was
-  // still set at the tag write, and no acquire has cleared the current bits
-  // since, with or without an advance. A way written with another tag or left
-  // invalid is not new.
+  // still set at the tag write, and no acquire has passed P3 since, with or
+  // without an advance. A way written with another tag or left invalid is not
+  // new. kd_mshr clears its bits only at the end of the clear pulse, one
+  // cycle after the acquire, so a bit read in the pulse cycle does not make
+  // a way new.
   logic     [L2_WAYS-1:0] new_q         [L2_SETS];
   tag_row_t               shadow_q      [L2_SETS];
   logic                   acquire_clear;
@@ -248,10 +250,10 @@ module kd_epoch_fv
   l2_way_t                fill_way;
   logic                   fill_new;
 
-  assign acquire_clear = clear_current;
+  assign acquire_clear = u_epoch.advance || u_epoch.acquire_clear;
   assign fill_write    = u_tag.tag_we && u_tag.p4_valid_q && u_tag.p4_action_q.fill;
   assign fill_way      = u_tag.p4_action_q.way;
-  assign fill_new      = mshr_current_i[u_tag.p4_action_q.cmd.id];
+  assign fill_new      = mshr_current_i[u_tag.p4_action_q.cmd.id] && !clear_current;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -236,8 +236,10 @@ bind kd_l2slice kd_l2slice_sva u_proof_sva (
 
 /* verilator lint_on UNUSEDSIGNAL */
 
-// The ghost is cleared by acquires only. An invalidate command clears the
-// current bits too, but leaves the epoch, and its walk removes the lines.
+// The ghost is cleared by acquires only, in the cycle they pass P3. An
+// invalidate command clears the current bits too, but leaves the epoch, and
+// its walk removes the lines. A current bit read in the cycle of the clear
+// pulse may still be older than the acquire before it, so it is not new.
 bind kd_l2slice kd_epoch_fresh_sva u_epoch_fresh_sva (
   .clk_i          (clk_i),
   .rst_ni         (rst_ni),
@@ -246,7 +248,7 @@ bind kd_l2slice kd_epoch_fresh_sva u_epoch_fresh_sva (
   .tag_wdata_i    (u_tag.tag_wdata),
   .fill_write_i   (u_tag.tag_we && u_tag.p4_valid_q && u_tag.p4_action_q.fill),
   .fill_way_i     (u_tag.p4_action_q.way),
-  .fill_new_i     (mshr_current[u_tag.p4_action_q.cmd.id]),
+  .fill_new_i     (mshr_current[u_tag.p4_action_q.cmd.id] && !clear_current),
   .clear_current_i(u_epoch.advance || u_epoch.acquire_clear),
   .epoch_i        (epoch)
 );

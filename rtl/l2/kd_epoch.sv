@@ -108,14 +108,31 @@ module kd_epoch
     end
   end
 
+  // The clear and the advance leave from flops, one cycle after the acquire
+  // or delayed advance passes P3, because they fan out to every MSHR and
+  // write-back entry. kd_l2tag covers the cycle in between itself.
+  logic clear_q;
+  logic advance_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q   <= 1'b0;
+      advance_q <= 1'b0;
+    end else begin
+      clear_q   <= advance || acquire_clear || clear_current_i;
+      advance_q <= advance;
+    end
+  end
+
   assign epoch_o         = epoch_q;
-  assign clear_current_o = advance || acquire_clear || clear_current_i;
-  assign advance_o       = advance;
+  assign clear_current_o = clear_q;
+  assign advance_o       = advance_q;
 
   // --------------------------------------------------------------------------
   // Parked acquires and the delayed advance
   // --------------------------------------------------------------------------
 
+  core_vec_t served_q;
   core_vec_t answer_q;
   src_tag_t  tag_q          [CORES];
   logic      delayed_busy_q;
@@ -162,19 +179,22 @@ module kd_epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q       <= '0;
+      served_q       <= '0;
       answer_q       <= '0;
       delayed_busy_q <= 1'b0;
       for (int unsigned core = 0; core < CORES; core++) begin
         tag_q[core] <= '0;
       end
     end else begin
+      // Served acquires are answered from the cycle after the clear pulse
       if (delayed_advance) begin
         parked_q <= '0;
-        answer_q <= (answer_q & ~ack_clear) | parked_q;
+        served_q <= parked_q;
       end else begin
         parked_q <= parked_q | park_set;
-        answer_q <= answer_q & ~ack_clear;
+        served_q <= '0;
       end
+      answer_q <= (answer_q & ~ack_clear) | served_q;
       if (acquire_valid_i && acquire_park_o) begin
         tag_q[acquire_src_i] <= acquire_tag_i;
       end
@@ -254,8 +274,11 @@ module kd_epoch
   `KD_ASSERT(OneInP3_A, !(acquire_valid_i && delayed_pass_i) && !(stamp_i && advance))
   `KD_ASSERT(ParkedHasStamp_A, parked_any |-> stamp_q)
   `KD_ASSERT(DelayedWhileParked_A, delayed_pass_i |-> parked_any && delayed_busy_q)
-  `KD_ASSERT(OneAcquirePerCore_A,
-             acquire_valid_i |-> !parked_q[acquire_src_i] && !answer_q[acquire_src_i])
+  `KD_ASSERT(
+      OneAcquirePerCore_A,
+      acquire_valid_i |-> !parked_q[acquire_src_i] && !served_q[acquire_src_i] && !answer_q[acquire_src_i])
+  `KD_ASSERT(AdvanceClears_A, advance_o |-> clear_current_o)
+  `KD_ASSERT(ServedAtPulse_A, served_q != '0 |-> advance_o && clear_current_o)
   `KD_ASSERT(PassAheadOfFloor_A, pass_active_q |-> pass_start_q != floor_q)
   `KD_ASSERT(DoneInPass_A, scrub_done_i |-> pass_active_q)
   `KD_ASSERT(IssuedInPass_A, pass_issued_q |-> pass_active_q)

@@ -438,6 +438,7 @@ module kd_l2tag
   logic          alloc_found;
   tag_row_t      next_row;
   logic          p3_core;
+  logic          clear_shadow;
   logic          fill_current;
 
   // The entry taken at P4 this cycle is not free for P3
@@ -496,12 +497,17 @@ module kd_l2tag
   assign core_pass_slot_o = p3_op_q.slot;
   assign wb_credit_take_o = p3_valid_q && !action.replay && action.take_wb && advance;
 
-  // An acquire is served or parked here, and the epoch or the current bits
-  // change at the end of this cycle
+  // An acquire is served or parked here. The epoch changes at the end of
+  // this cycle and the current bits at the end of the next one.
   assign acquire_valid_o = p3_core && (p3_op_q.op == XOP_SYS_ACQ);
   assign acquire_src_o = p3_op_q.src;
   assign acquire_tag_o = p3_op_q.tag;
   assign delayed_pass_o = p3_valid_q && (p3_op_q.source == SOURCE_EPOCH) && advance;
+
+  // Every acquire and delayed advance in P3 counts as a clear for the fill
+  // in P4, parked or not, because the registered clear reaches kd_mshr only
+  // in the next cycle
+  assign clear_shadow = acquire_valid_o || delayed_pass_o;
 
   // A fill that may install an S line with F set stamps at P3, one stage
   // ahead of its tag write, so that an acquire right behind it already sees
@@ -539,9 +545,9 @@ module kd_l2tag
 
   // A fill takes E and the current bit that decides F in the same cycle. An
   // epoch read any later than the bit could install data read before an
-  // acquire as full and fresh under the new epoch. A current clear in this
-  // cycle counts as earlier than the bit.
-  assign fill_current = mshr_current_i[p4_action_q.cmd.id] && !clear_current_i;
+  // acquire as full and fresh under the new epoch. The acquire's P3 cycle
+  // and the clear pulse after it both count as earlier than the bit.
+  assign fill_current = mshr_current_i[p4_action_q.cmd.id] && !clear_current_i && !clear_shadow;
 
   always_comb begin
     tag_wdata = p4_row_q;
@@ -635,6 +641,10 @@ module kd_l2tag
       p3_maint && action.tag_write && !action.entry.valid |-> !p3_lookup_q.locked[action.way])
   `KD_ASSERT(MaintNoAppend_A, p3_maint |-> !action.journal)
   `KD_ASSERT(AcquireNoReplay_A, acquire_valid_o |-> !action.replay)
+  `KD_ASSERT(AcquireHoldsP4_A, clear_shadow |=> p4_valid_q && p4_setless_q)
+  `KD_ASSERT(
+      NoFullBesideClear_A,
+      tag_we && p4_valid_q && p4_action_q.fill && (clear_shadow || clear_current_i) |-> !tag_wdata[p4_action_q.way].full)
   `KD_ASSERT(
       HoldTakesNoCredit_A,
       wb_hold_i && p3_valid_q && p3_op_q.source inside {SOURCE_CORE, SOURCE_TARGET} |-> !action.take_wb)

@@ -114,8 +114,10 @@ The properties are stated as follows.
    from a stale fill (`HitNotStale_A`). The remaining assertions are the
    invariants that make the induction close.
 5. `kd_epoch_fresh`: a ghost bit per way is set when a fill installs the way
-   while the MSHR current bit it reads at P4 is set, and every acquire clears
-   all of them. A valid, full S way whose E equals the slice epoch must have
+   while the MSHR current bit it reads at P4 is set, and every acquire or
+   delayed advance clears all of them in the cycle it passes P3. The MSHR
+   clears its bits only at the end of the registered clear pulse in the next
+   cycle, so a bit read in the pulse cycle does not set the ghost bit. A valid, full S way whose E equals the slice epoch must have
    its bit set (`FreshIsNew_A`). The tag array is followed through its write
    port. The MSHR view and the write-back state are free inputs. The proof is
    a 2-induction, made inductive by the invariants of section 2.1.
@@ -391,7 +393,7 @@ table lists how the bind module makes the choices that the proofs leave free.
 | `kd_dirty_once_sva`    | The first store a slice takes picks its line and lowest enabled lane, and is the marked store. A later store or atomic to that byte ends the check, because older values may still be owed to memory |
 | `kd_slice_order_sva`   | Pairs are taken one at a time: any load, store or atomic starts a pair once the last one is settled, and the next request of its source to its line is the second. A write refused by memory (BRESP not OKAY) turns off the load-after-store check of the pair |
 | `kd_release_bound_sva` | The bound is 4,000 cycles, because testbench memory answers in up to hundreds of cycles. Acquires, which are also answered with `XRSP_FENCE`, are counted apart |
-| `kd_epoch_fresh_sva`   | The property of `kd_epoch_fresh` on the whole tag array, with the real MSHR current bit of each fill in place of the free one of the proof |
+| `kd_epoch_fresh_sva`   | The property of `kd_epoch_fresh` on the whole tag array, with the real MSHR current bit of each fill, masked in the cycle of the clear pulse, in place of the free one of the proof |
 
 The files are listed in `dv/tb/tb.f`, `dv/unit/l2slice_tb/l2slice_tb.f` and
 `dv/unit/l2slice/tb_l2slice_bringup.f`.
