@@ -406,6 +406,7 @@ module kd_epoch_fv
   `KD_PROVE(SetsApart_A, u_tag.sets_apart)
   `KD_PROVE(SetlessNoWrite_A, !(u_tag.p4_valid_q && u_tag.p4_setless_q) || !p4_pending)
   `KD_PROVE(P4Busy_A, !p4_pending || p4_busy)
+  `KD_PROVE(PulseBehindClear_A, !clear_current || (u_tag.p4_valid_q && u_tag.p4_setless_q))
   `KD_PROVE(ScrubBusy_A,
             !(scrub_p1 && !p1_busy) && !(scrub_p2 && !p2_busy) && !(scrub_p3 && !p3_busy))
   `KD_PROVE(

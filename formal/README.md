@@ -155,6 +155,7 @@ step once it holds at the two steps before.
 | `PendingFromShadow_A`    | A full S way of the row waiting in P4, other than a fill's way, is the same line with the same E in the array |
 | `PendingScrubbed_A`      | A full S way of a scrubbed row waiting in P4 has E in the window of the pass               |
 | `FillStamped_A`          | A fill in P4 that may install a full S line has raised the stamp flag                      |
+| `PulseBehindClear_A`     | In the cycle of the clear pulse, P4 holds the acquire or delayed advance that caused it, so no fill is written there |
 | `PassInWindow_A`         | The pass start lies in the window from the floor to the epoch and differs from the floor   |
 | `IdleNoScrub_A`, `ScrubCount_A`, `IssuedWrapped_A`, `ScrubOrder1_A` to `ScrubOrder4_A` | Scrub ops issued in a pass are done or in P1 to P4, in set order |
 | `InitEmpty_A`, `InitZero_A`, `RamShadow_A` | No op is in flight during tag initialization, and the tag array equals the followed copy once a set is initialized |
