@@ -120,9 +120,15 @@ A system acquire is a core op. It enters the ingress once the core's loads
 are performed, the core sends nothing until it is answered, and at P3 it
 clears the current bits (stamp flag clear), advances the epoch (flag set,
 guard open) or is parked. A parked acquire is answered by a delayed advance op,
-which has the first priority and passes the set-conflict check. The stamp flag
-is set by a fill at P3, the fill reads E and its current bit at P4, and a
-clear or advance in the same cycle counts as earlier than that bit. The wrap
+which has the first priority and passes the set-conflict check. The epoch and
+the stamp flag change at the end of the cycle in which the acquire or the
+delayed advance is in P3. The current clear reaches the MSHR as a registered
+pulse in the next cycle, as in the RTL, and the MSHR current bit is cleared at
+the end of that cycle, when the acquires served by a delayed advance are also
+answered. The stamp flag is set by a fill at P3, and the fill reads E and its
+current bit at P4. It reads the bit as clear in a cycle in which an acquire or
+a delayed advance is in P3 and in the cycle of the pulse. A join at P4 sees
+only the pulse, as ``kd_mshr`` does. The wrap
 guard closes at most once at a free moment and opens when a free scrub-pass
 event fires, which covers every timing of the scrubber. A second core sends
 one system load, which keeps a fill in flight while the first core acquires,
@@ -210,104 +216,112 @@ failing run may report a different trace of the same fault.
    * - kd_pipe
      - all rules
      - 0
-     - 9,688,427
-     - 186
+     - 8,694,515
+     - 259
      - every property held
    * - pipe_stamp_p4_only
      - rule 13 off
      - 0
-     - 9,546,214
-     - 185
+     - 8,554,188
+     - 235
      - every property held
    * - pipe_no_p4_clear
      - rule 14 off
      - 0
-     - 9,610,878
-     - 219
+     - 8,602,595
+     - 285
      - every property held
    * - kd_msg_one_core
      - one core
      - 17
-     - 8,205,469
-     - 139
+     - 7,971,278
+     - 158
      - every property held
    * - kd_msg_two_core
      - two cores
      - 9
-     - 10,382,768
-     - 152
+     - 11,143,879
+     - 249
      - every property held
    * - kd_msg_directed
      - two cores, roles
      - 18
-     - 2,945,400
-     - 43
+     - 2,891,886
+     - 69
      - every property held
    * - pipe_load_no_hold
      - rule 10 off
      - 0
-     - 23,479
-     - 1
+     - 11,153
+     - 0
      - same-address order per source fails
    * - pipe_fill_epoch_p4
      - rule 9 off
      - 0
-     - 216,848
-     - 2
+     - 47,613
+     - 1
      - fresh system line newer than last acquire fails
    * - pipe_stamp_at_p4
      - rules 13 and 14 off
      - 0
-     - 322,899
-     - 1
+     - 451,524
+     - 4
      - fresh system line newer than last acquire fails
    * - pipe_answer_early
      - rule 15 off
      - 0
-     - 211,524
-     - 1
+     - 401,821
+     - 6
+     - fresh system line newer than last acquire fails
+   * - pipe_clear_late
+     - rules 13 and 16 off
+     - 0
+     - 46,647
+     - 0
      - fresh system line newer than last acquire fails
    * - msg_l1_hit_scoped
      - rule 1 off, one core
      - 0
-     - 3,473,135
-     - 38
+     - 3,951,141
+     - 63
      - load returned a value older than allowed
    * - msg_journal_dirty
      - rule 2 off
      - 0
-     - 1,815
-     - 0
+     - 13,429
+     - 1
      - every S and dirty line is journaled fails
    * - msg_far_overtakes
      - rule 3 off, one core
      - 0
-     - 22,108
+     - 2,972
      - 0
      - atomic returned a value older than allowed
    * - msg_target_rejoin
      - rule 4 off, roles
      - 0
-     - 108,914
-     - 1
+     - 19,956
+     - 0
      - same-address order per source fails
    * - msg_store_keeps_f
      - rule 5 off, one core
      - 0
-     - 831,718
-     - 8
+     - 899,954
+     - 14
      - fresh system line newer than last acquire fails
    * - msg_forward_join
      - rule 6 off, roles
      - 0
-     - 2,642,185
-     - 36
+     - 3,532,874
+     - 82
      - fresh system line newer than last acquire fails
 
-
-The full pipeline runs take from 185 to 250 seconds with other jobs on the
-machine, close to the five-minute limit of ``model/run.sh``. The message model
-runs were not cut down further for this change.
+These results are of the pipeline model with the registered clear of
+section 3. The full pipeline runs took from 235 to 285 seconds with a load of
+about 15 on the eight cores, close to the five-minute limit of
+``model/run.sh``, so none of them was cut down. A run that reaches the limit
+is reported as failing. The message model holds no pipeline timing and was
+run unchanged.
 
 The liveness properties of the message model have not been checked, because
 their check did not complete within the limit on any configuration that
@@ -353,10 +367,16 @@ in every passing run of section 5.
 13. An acquire advances the epoch only when a fill has passed P3 since the
     last advance. Otherwise it clears the current bits and nothing else. The
     stamp flag is set at P3, one stage ahead of the fill's tag write.
-14. A current clear, with or without an advance, counts as earlier than
-    every current bit sampled in its cycle, the fill's at P4 included. Rules
-    13 and 14 each close the case of section 7.9 alone, and both are kept.
-15. A parked acquire is answered only after the advance that serves it.
+14. A current clear, with or without an advance, counts as earlier than the
+    current bit that a fill reads at P4, both in the cycle in which the
+    acquire or delayed advance is in P3 and in the cycle of the registered
+    clear pulse after it. Rules 13 and 14 each close the case of section 7.9
+    alone, and both are kept.
+15. A parked acquire is answered only after the advance that serves it, from
+    the cycle of its clear pulse on.
+16. With the clear registered, the reader of the fill's current bit must see
+    the acquire in P3 itself (the first half of rule 14). The pulse alone
+    leaves the case of section 7.11 open whenever rule 13 is off.
 
 The L1 epoch compare cannot fail through fences alone, because an acquire
 waits for every earlier read before it clears the L1. It is kept for
@@ -496,6 +516,18 @@ first core acquires. The acquire is parked and answered at once, and the
 fresh line from before the host write still holds the epoch until the
 delayed advance. Fix: rule 15.
 
+7.11 Fill Beside an Acquire Before the Registered Clear
+-------------------------------------------------------
+
+With the stamp flag set at P4 and the fill's current bit read as clear only
+in the cycle of the registered pulse (pipe_clear_late), a second core's
+system load reads memory, the host writes the line and the first core
+acquires right behind the fill. The acquire is in P3 while the fill is in P4,
+and the flag is still clear, so the acquire clears without an advance. Its
+pulse comes one cycle later, when the fill has already read its bit as set,
+and the fill installs data from before the acquire full and fresh under the
+unchanged epoch. Fix: rule 16, or rule 13 alone.
+
 8 Tests From Counterexamples
 ============================
 
@@ -540,3 +572,6 @@ model's legal-value check enabled.
    * - 7.10
      - A fill stamps the slice, then 15 advances close the guard. The host writes A, which is full and fresh in the slice, and core 1 makes a system acquire, which is parked. Core 1 then loads A at system scope.
      - The acquire is answered only after the scrub pass and the delayed advance, and the load returns the host's value. At slice level: ``l2slice_acquire_park``.
+   * - 7.11
+     - At slice level, on the formal build: a system line is evicted dirty into a write-back entry whose write response is slow, a second line waits on a held read, and the host rewrites the clean bytes of both and of an absent third line. The read is released, and system loads of the evicted and the absent line are sent, at distances from an acquire swept from -12 to 12 cycles, with and without the stamp flag set.
+     - Fills are written at P4 one cycle before and in the acquire's P3 cycle, and forwards and MSHR reads happen in each cycle from one before to two after it. No fill in the P3 or pulse cycle installs full, no S entry is forwarded from the pulse on, every current bit is clear two cycles after P3, and every system load after the answer returns the host's bytes: ``l2slice_clear_window_sweep_formal``.
