@@ -223,6 +223,8 @@ A scrub op on a locked way                       ``l2slice_scrub``,             
 A scrub op held by a busy set                    ``l2slice_scrub``                          ``kd_l2tag_cover.scrub_held_by_set``
 A fill returning after an acquire at the slice   ``top_fill_after_acquire``,                ``kd_mshr_cover.fill_after_acquire``,
                                                  ``l2slice_acquire_fill_sweep``             ``kd_mshr_cover.acquire_beside_fill``
+A fill, a forward and an MSHR read from one     ``l2slice_clear_window_sweep_formal``      Counted by distance in the test, which
+cycle before to two cycles after a clear at P3                                              fails on any distance not reached
 Reset in a scrub pass or with acquires parked    ``top_reset_mid_scrub``,                   ``kd_epoch_cover.reset_in_scrub``,
                                                  ``top_reset_mid_acquire``                  ``kd_epoch_cover.reset_with_parked``
 ===============================================  =========================================  ==========================================

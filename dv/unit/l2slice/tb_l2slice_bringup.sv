@@ -911,6 +911,73 @@ module tb_l2slice_bringup;
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Clear window monitor
+  // --------------------------------------------------------------------------
+
+  // Fills written at P4, forward decisions of kd_evict and MSHR reads are
+  // counted by their distance from the last acquire or delayed advance that
+  // cleared at P3 (-1 to 2), apart for advances and plain clears. The
+  // registered clear pulse comes at 1.
+  localparam int unsigned WindowFill = 0;
+  localparam int unsigned WindowForward = 1;
+  localparam int unsigned WindowRead = 2;
+
+  int unsigned       window_seen   [2][3][4];
+  int unsigned       since_clear;
+  logic              clear_advance;
+  logic        [2:0] window_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_clear   <= 100;
+      clear_advance <= 1'b0;
+      window_prev   <= '0;
+    end else begin
+      logic        [2:0] window_now;
+      int unsigned       distance;
+      window_now[WindowFill]    = dut.u_tag.tag_we && dut.u_tag.p4_valid_q
+          && dut.u_tag.p4_action_q.fill;
+      window_now[WindowForward] = dut.u_evict.fwd_go;
+      window_now[WindowRead] = dut.u_mshr.read_go;
+      distance = since_clear + 1;
+      if (dut.u_epoch.advance || dut.u_epoch.acquire_clear) begin
+        for (int unsigned kind = 0; kind < 3; kind++) begin
+          if (window_prev[kind]) window_seen[dut.u_epoch.advance][kind][0]++;
+          if (window_now[kind]) window_seen[dut.u_epoch.advance][kind][1]++;
+        end
+        distance = 0;
+      end else if (distance <= 2) begin
+        for (int unsigned kind = 0; kind < 3; kind++) begin
+          if (window_now[kind]) window_seen[clear_advance][kind][distance+1]++;
+        end
+      end
+
+      // A fill beside the acquire or in the pulse cycle installs not full
+      if (window_now[WindowFill] && distance <= 1
+          && dut.u_tag.tag_wdata[dut.u_tag.p4_action_q.way].full) begin
+        fail($sformatf("fill installed full %0d cycles after a current clear", distance));
+      end
+      // From the pulse on, a system entry is no longer forwarded
+      if (window_now[WindowForward] && (distance == 1 || distance == 2)
+          && dut.u_evict.sys_q[dut.u_evict.fwd_req_i.id] && dut.u_evict.fwd_fresh) begin
+        fail($sformatf("system entry forwarded %0d cycles after a current clear", distance));
+      end
+      // Every read and forward issued up to the pulse has lost its current bit
+      if (distance == 2 && (dut.mshr_current != '0 || dut.u_evict.current_q != '0)) begin
+        fail("current bit still set after the clear pulse");
+      end
+
+      if (dut.u_epoch.advance || dut.u_epoch.acquire_clear) begin
+        since_clear   <= 0;
+        clear_advance <= dut.u_epoch.advance;
+      end else if (since_clear < 100) begin
+        since_clear <= since_clear + 1;
+      end
+      window_prev <= window_now;
+    end
+  end
+
   // No S line is full with a stale E once a pass that started at the current
   // epoch has completed. Read straight from the behavioral tag RAM.
   function automatic kd_l2_pkg::tag_row_t tag_row(int unsigned set);
@@ -1789,6 +1856,112 @@ module tb_l2slice_bringup;
     end
   endtask
 
+  // A fill, a forward and an MSHR read meet every cycle around a clear. A
+  // system line is evicted dirty into a write-back entry with a slow write
+  // response, and a second line waits on a held read. The host rewrites the
+  // clean bytes of both and of a third, absent line. The held read is
+  // released, and system loads of the evicted and the absent line are sent,
+  // at a swept distance from an acquire. Every system load after the answer
+  // must see the host's bytes. Odd rounds start with the stamp flag clear, so
+  // the acquire may clear without an advance.
+  task automatic test_clear_window_sweep();
+    int unsigned index;
+    index = 0;
+    for (int offset = sweep_first; offset <= sweep_last; offset++) begin
+      for (int unsigned repeat_count = 0; repeat_count < op_count; repeat_count++) begin
+        line_addr_t  evicted;
+        line_addr_t  filled;
+        line_addr_t  absent;
+        byte_mask_t  stored;
+        int unsigned answered;
+        int unsigned other;
+        logic        plain;
+        plain   = (repeat_count % 2 == 1);
+        evicted = line_in_set(index % L2_SETS, 3000 + 16 * index);
+        filled  = line_in_set((index + 1) % L2_SETS, 3001 + 16 * index);
+        absent  = line_in_set((index + 2) % L2_SETS, 3002 + 16 * index);
+        stored  = byte_mask_t'(64'hff) << (8 * $urandom_range(7));
+        index++;
+
+        // Evicted line, written back full and S
+        if (!plain) begin
+          load(evicted, SCOPE_SYS);
+          wait_idle();
+          store(evicted, stored, SCOPE_SYS);
+          wait_idle();
+          other = 0;
+          while (find_way(
+              evicted
+          ) >= 0 && other < 4 * L2_WAYS) begin
+            load(line_in_set(32'(set_of(evicted)), 3003 + 16 * index + other), SCOPE_DEV);
+            wait_idle();
+            other++;
+          end
+          if (find_way(evicted) >= 0) fail("line not evicted");
+          host_write(evicted, ~stored, random_line());
+        end else begin
+          acquire();
+          wait_responses();
+        end
+
+        // Held read, absent line
+        answered  = acquires_done;
+        read_hold = 1'b1;
+        load(filled, SCOPE_SYS);
+        while (reads.size() == 0) @(posedge clk);
+        host_write(filled, '1, random_line(), 1'b1);
+        host_write(absent, '1, random_line());
+
+        // A plain round holds the read until the answer when the acquire
+        // comes last, so that no fill stamps ahead of it
+        if (offset < 0) begin
+          acquire();
+          repeat (-offset) @(posedge clk);
+        end
+        if (!plain || offset < 0) read_hold = 1'b0;
+        if (!plain) load(evicted, SCOPE_SYS);
+        load(absent, SCOPE_SYS);
+        if (offset >= 0) begin
+          repeat (offset) @(posedge clk);
+          acquire();
+        end
+        while (acquires_done == answered) @(posedge clk);
+        read_hold = 1'b0;
+
+        if (!plain) load(evicted, SCOPE_SYS);
+        load(filled, SCOPE_SYS);
+        load(absent, SCOPE_SYS);
+        wait_idle();
+      end
+    end
+    for (int unsigned advance = 0; advance < 2; advance++) begin
+      $display("%s: fills %0d %0d %0d %0d, forwards %0d %0d %0d %0d, reads %0d %0d %0d %0d",
+               advance ? "cycles -1 to 2 from an advance" : "cycles -1 to 2 from a plain clear",
+               window_seen[advance][WindowFill][0], window_seen[advance][WindowFill][1],
+               window_seen[advance][WindowFill][2], window_seen[advance][WindowFill][3],
+               window_seen[advance][WindowForward][0], window_seen[advance][WindowForward][1],
+               window_seen[advance][WindowForward][2], window_seen[advance][WindowForward][3],
+               window_seen[advance][WindowRead][0], window_seen[advance][WindowRead][1],
+               window_seen[advance][WindowRead][2], window_seen[advance][WindowRead][3]);
+    end
+    // P4 holds the acquire in the pulse cycle, so no fill is written there.
+    // A full S fill one cycle ahead of a clear has stamped, so only an
+    // advance meets fills at -1 and 0 here.
+    if (window_seen[1][WindowFill][0] == 0 || window_seen[1][WindowFill][1] == 0
+        || window_seen[1][WindowFill][3] == 0 || window_seen[0][WindowFill][3] == 0) begin
+      fail("fill not seen at each reachable cycle around a clear");
+    end
+    if (window_seen[0][WindowFill][2] != 0 || window_seen[1][WindowFill][2] != 0) begin
+      fail("fill written at P4 in the cycle of the clear pulse");
+    end
+    for (int unsigned distance = 0; distance < 4; distance++) begin
+      if (window_seen[1][WindowForward][distance] == 0 || window_seen[1][WindowRead][distance] == 0
+          || window_seen[0][WindowRead][distance] == 0) begin
+        fail($sformatf("forward or read not seen %0d cycles from a clear", int'(distance) - 1));
+      end
+    end
+  endtask
+
   // Partial system stores to lines spread over the sets, a few device stores
   // beside them, then a release. Two rounds, so the second drain meets lines
   // that the first one cleaned.
@@ -1992,6 +2165,7 @@ module tb_l2slice_bringup;
     watch_mshr       = '0;
     fill_stage_seen  = '{default: 0};
     clear_stage_seen = '{default: 0};
+    window_seen      = '{default: '{default: '{default: 0}}};
     advances         = 0;
     advance_pulses   = 0;
     acquire_advances = 0;
@@ -2045,6 +2219,7 @@ module tb_l2slice_bringup;
       "delayed_advance_victim": test_delayed_advance_victim();
       "parked_acquire_stream":  test_parked_acquire_stream();
       "noadvance_fill_sweep":   test_noadvance_fill_sweep();
+      "clear_window_sweep":     test_clear_window_sweep();
       "release_drain":          test_release_drain();
       "release_overflow":       test_release_overflow();
       "release_watermark":      test_release_watermark();
