@@ -304,10 +304,11 @@ Layout and synthesis targets not met, and blocks not laid out:
   endpoints, -151.3 ps while the repair ran). So the fix is expected in the
   layout setup as much as in the RTL. The `kd_l1d` loss looks the same but
   has not been analysed.
-- `kd_epoch` misses WC setup by 103.4 ps on `acquire_valid_i` to
-  `clear_current_o` and 99.1 ps to `advance_o` (second layout, see the
-  table). Both need the clear and the advance taken from registers, which
-  moves the clear in `kd_mshr` and `kd_evict` one cycle later.
+- `kd_epoch` missed WC setup by 103.4 ps on `acquire_valid_i` to
+  `clear_current_o` and 99.1 ps to `advance_o` in its second layout (see the
+  table). Both outputs are now taken from flops, which moves the clear in
+  `kd_mshr` and `kd_evict` one cycle later (Kaduna-L2 Specification, section
+  5.9.2). The block has not been laid out again since.
 - `kd_evict` is cut into three parts. The first failed setup by about 146
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
