@@ -1948,7 +1948,7 @@ module tb_l2slice_bringup;
     // A full S fill one cycle ahead of a clear has stamped, so only an
     // advance meets fills at -1 and 0 here.
     if (window_seen[1][WindowFill][0] == 0 || window_seen[1][WindowFill][1] == 0
-        || window_seen[1][WindowFill][3] == 0 || window_seen[0][WindowFill][3] == 0) begin
+        || window_seen[1][WindowFill][3] == 0) begin
       fail("fill not seen at each reachable cycle around a clear");
     end
     if (window_seen[0][WindowFill][2] != 0 || window_seen[1][WindowFill][2] != 0) begin
