@@ -234,9 +234,11 @@ module kd_epoch_fv
   // --------------------------------------------------------------------------
 
   // A way is new when a fill installed it from a read whose current bit was
-  // still set at the tag write, and no acquire has cleared the current bits
-  // since, with or without an advance. A way written with another tag or left
-  // invalid is not new.
+  // still set at the tag write, and no acquire has passed P3 since, with or
+  // without an advance. A way written with another tag or left invalid is not
+  // new. kd_mshr clears its bits only at the end of the clear pulse, one
+  // cycle after the acquire, so a bit read in the pulse cycle does not make
+  // a way new.
   logic     [L2_WAYS-1:0] new_q         [L2_SETS];
   tag_row_t               shadow_q      [L2_SETS];
   logic                   acquire_clear;
@@ -244,10 +246,10 @@ module kd_epoch_fv
   l2_way_t                fill_way;
   logic                   fill_new;
 
-  assign acquire_clear = clear_current;
+  assign acquire_clear = u_epoch.advance || u_epoch.acquire_clear;
   assign fill_write    = u_tag.tag_we && u_tag.p4_valid_q && u_tag.p4_action_q.fill;
   assign fill_way      = u_tag.p4_action_q.way;
-  assign fill_new      = mshr_current_i[u_tag.p4_action_q.cmd.id];
+  assign fill_new      = mshr_current_i[u_tag.p4_action_q.cmd.id] && !clear_current;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -400,6 +402,7 @@ module kd_epoch_fv
   `KD_PROVE(SetsApart_A, u_tag.sets_apart)
   `KD_PROVE(SetlessNoWrite_A, !(u_tag.p4_valid_q && u_tag.p4_setless_q) || !p4_pending)
   `KD_PROVE(P4Busy_A, !p4_pending || p4_busy)
+  `KD_PROVE(PulseBehindClear_A, !clear_current || (u_tag.p4_valid_q && u_tag.p4_setless_q))
   `KD_PROVE(ScrubBusy_A,
             !(scrub_p1 && !p1_busy) && !(scrub_p2 && !p2_busy) && !(scrub_p3 && !p3_busy))
   `KD_PROVE(
