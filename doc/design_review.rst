@@ -8,7 +8,8 @@ Kaduna-L2 Design Review
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the timing and throughput budgets. A second pass
-later checked the scope, journal, epoch and atomic rules. Every fault that
+later checked the scope, journal, epoch and atomic rules, and a third
+checked the change to a pipeline that never stalls. Every fault that
 could be shown with a failing case was fixed in the Kaduna-L2 Specification.
 
 The following table lists the faults, the fix and the test or run that covers
@@ -220,6 +221,43 @@ each.
        current bit in P4 as the RTL does.
      - ``l2slice_noadvance_fill_sweep``, ``top_acq_noadvance_sweep``,
        ``make model``
+   * - 22
+     - A load of a line is held by the set-conflict check and joins the
+       line's list in P4 as its eighth leading load after the fill's offer
+       register was loaded with seven. The fill answers eight loads in D2
+       against seven credits, and the response queue takes more writes than
+       it has credits.
+     - Hang or data corruption
+     - The fill carries its count k and answers exactly k loads. A load that
+       joins later is served behind the fill as a re-issued target.
+     - ``top_flow_late_join`` (formal build)
+   * - 23
+     - A partial store hits bank 0, and two cycles later a load hit of
+       another set in bank 0 reads in D0 in the cycle the store writes in
+       D2. Only read-modify-writes were held, and the pipeline can no longer
+       stall.
+     - Data corruption
+     - P0 holds an op that may use a bank in D0 for a cycle while the op in
+       P2 may write that bank in D2. Ops that write without reading write in
+       D0.
+     - ``l2slice_bank_write_sweep``
+   * - 24
+     - A stream of hits writes the response queue in every cycle, so a
+       release or acquire answer that waits for a free queue write never
+       leaves, and the release of use case 3 misses its bound.
+     - Hang
+     - The answers of ``kd_journal`` and ``kd_epoch`` merge at the slice
+       output register, taking turns with the queue.
+     - ``top_flow_answer_slot``
+   * - 25
+     - Under random response backpressure the free credit count moves
+       between 0 and 1, and a fill that needs eight credits never gets them
+       while other cores stream hits, so the cores in its list never finish
+       a fence. Several takers deciding from one count can also overdraw it.
+     - Hang
+     - Credits are taken at P0 only, and an op waiting for several reserves
+       them against lower sources.
+     - ``top_flow_fill_reserve``
 
 2 Budgets Checked
 =================

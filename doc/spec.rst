@@ -478,8 +478,16 @@ D0-D2    Data and mask bank access, merge, atomic ALU, data write, response
 The compare and victim choice after a register-file read, and the action that
 depends on the victim, do not fit one cycle together (about 2.1 ns), so they
 sit in P2 and P3. The tag array is a 1R1W register file, so a tag write in P4
-never blocks a read in P1. A stall from the data stage holds P0 to P4 and D0
-together.
+never blocks a read in P1.
+
+The pipeline never stalls. An op that leaves P0 moves one stage per cycle to
+the end of D2, and a replay cancels ops but never holds them. P0 therefore
+issues an op only when what the op needs downstream is already reserved, and
+it decides from registers only: the offered ops, the stage registers and the
+credit counters. Every op that another unit offers to P0 leaves that unit from
+a register, with its set index already formed (``set`` in ``kd_l2_op_t``). A
+source uses its ready only to move its own state, and never passes it on to a
+third unit in the same cycle.
 
 The set-conflict check holds an op in P0 while an older op that may write the
 same set is in P1 to P4. A load counts as such a writer until P4 has decided
@@ -493,15 +501,85 @@ writers.
 
 The victim is the first invalid way, or else the tree-PLRU choice among the
 unlocked ways. A way is locked while an MSHR holds it or a write-back read of
-it is pending, and a locked way is never chosen. The data and mask arrays are
-single-port without a write mask, so they are split into four banks by the low
-set bits. A partial store, or a fill with a nonzero merge mask, is a
-read-modify-write of two bank cycles. A bank conflict stalls the data stage.
+it is pending, and a locked way is never chosen.
+
+The data and mask arrays are single-port without a write mask, so they are
+split into four banks by the low set bits. An op that writes a bank without
+reading it (a full-line store hit, a store that allocates over a clean or
+invalid victim, a fill with an empty merge mask) writes in D0. An op that
+reads the bank before it writes it, a read-modify-write, reads in D0 and
+writes in D2. Because the pipeline does not stall, the op in D0 and the op
+issued two cycles earlier, then in D2, would meet in one bank. P0 therefore
+holds, for one cycle, an op that may use a bank in D0 while the op in P2 may
+write the same bank in D2. The following ops count as such writers at P0:
+
+- a core store with a nonzero byte enable (a partial store, or a full-line
+  store that may evict a dirty victim),
+- a core atomic below system scope,
+- a re-issued store or atomic,
+- a fill with a nonzero merge mask.
+
+A load is never a writer, so the all-load stream of use case 1 is never held.
+Ops of the same set are at least five cycles apart (set-conflict check), so
+the early write of a write-only op never passes an older access to its row.
 
 The slice holds a ``kd_credit`` counter for the write-back buffer and takes one
 credit at P3 for any op that may allocate a write-back. A core request that
 finds no credit is replayed. Under the write-back hold of section 5.9.3 a core
-request or re-issued target finds no credit even when one is left.
+request or re-issued target finds no credit even when one is left. A drain or
+walk way op is never replayed, so P0 issues it only while the write-back
+credits held exceed the ops in P1 to P3, and after each maintenance op P0
+gives a waiting core request the next turn.
+
+5.2.1 Response Credits
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every response of the data stage is written into the response queue (section
+5.3) without a ready, so room for it is reserved at P0. ``kd_l2tag`` holds a
+counter of response credits, which starts at the queue depth. An op takes at
+P0 one credit for every response that it may produce in D2, as the following
+table lists, and P0 issues it only when that many credits are left. Credits
+are taken nowhere else.
+
+=============================================  ======================================
+Op                                             Credits taken at P0
+=============================================  ======================================
+Core request, of any kind                      1
+Fill                                           k, its leading loads (section 5.2.2)
+Re-issued target                               1
+Far result                                     1
+Drain, walk and scan op                        0
+Scrub op, delayed advance                      0
+=============================================  ======================================
+
+An op returns at P4 every credit that it took and will not use. That is all
+of them for an op that leaves P4 without a data op (a miss, a parked acquire)
+and its credits less its responses otherwise (a system release, a victim read,
+a refetch). A core op cancelled by a replay returns its credit in the cycle of
+the replay. A credit also returns when a response leaves the queue side for
+the slice output register. The counter is never negative and never exceeds
+the free places of the queue.
+
+An op that needs more credits than are left reserves them. While it waits, P0
+issues no op of a lower source that takes a credit, so a fill with a long
+target list is never starved by a stream of single-credit hits, and only one
+place decides from the count. Ops that take no credit may still pass it.
+
+5.2.2 Fills in D2
+~~~~~~~~~~~~~~~~~
+
+A fill carries the number k of leading loads that it answers (``credits`` in
+``kd_l2_op_t``). ``kd_mshr`` counts k when it loads the fill into its offer
+register, and the fill answers exactly those k loads, whatever joins the list
+later. A load that joins after the count, behind the k, is served after the
+fill as a re-issued target, so the credits taken at P0 and the responses in
+D2 always agree.
+
+A fill answers its loads one per cycle, so it holds D2 for k cycles. In the k
+minus 1 cycles after a fill, P0 issues no op that may use the data stage, an
+acquire answered at once included. Only scrub ops and the delayed advance pass
+P0 in those cycles. A read-modify-write fill writes its bank in its first D2
+cycle.
 
 5.3 Ingress and Replay
 ----------------------
@@ -519,8 +597,21 @@ then frees it and returns its credit. The credit loop (grant, payload, output
 register, ingress write, P0 to P3, credit return) is about 10 cycles, and the
 L2-resident stream needs 0.9 requests per cycle per slice, hence 16 entries.
 
-Responses leave through a response queue toward the crossbar. A full queue
-stalls the pipeline. A hit can be answered before an older miss, and a system
+Responses leave through the response queue and the slice output register,
+which drives ``rsp_valid_o`` and ``rsp_o``. The queue holds 16 responses. The
+credit loop (P0 to D2, then the credit return) is 8 cycles, so 8 credits keep
+one response per cycle, and 16 also cover a fill with the largest target list
+(``L2_TARGETS``) beside a stream of hits. A response from D2 goes straight to
+the output register when the queue is empty and the register is free or being
+emptied, and otherwise waits in the queue.
+
+The answers of ``kd_journal`` (release acknowledgements) and ``kd_epoch``
+(answers to parked acquires) take no credit. They merge at the output
+register, taking turns with the queue side, so an answer waits behind at most
+one response however long a stream of hits is. The journal's answer goes
+before the epoch's.
+
+A hit can be answered before an older miss, and a system
 atomic, which is performed when the far end accepts it, is answered only after
 its far response. Responses therefore follow neither the acceptance order nor
 the perform order (Kaduna-L2 Interface Specification, section 13).
@@ -555,8 +646,8 @@ Command            Effect
 ``MSHR_ALLOC``     The entry takes the line, its way and its first target
 ``MSHR_JOIN``      The target is appended to the list, with a refetch mark when the
                    rules below require one
-``MSHR_FILL``      The leading loads are removed from the list, and the entry is
-                   freed if the list is then empty
+``MSHR_FILL``      The k leading loads counted at the offer are removed from the
+                   list, and the entry is freed if the list is then empty
 ``MSHR_POP``       The head target is removed, and the entry is freed if the list is
                    then empty
 ``MSHR_REFETCH``   The head target loses its refetch mark, and the entry reads the
@@ -595,7 +686,8 @@ forwarded from a non-S entry is installed not full when the line has become S
 refetch-marked target once the targets ahead of it are served.
 
 The fill op merges memory data under the merge mask (a plain write when the
-mask is empty) and answers the leading loads from the merged line. It installs
+mask is empty) and answers its k leading loads from the merged line (section
+5.2.2). It installs
 F only if the entry's current bit is still set when the fill is installed. The
 slice epoch that the fill installs as E must be sampled no later than the
 current bit that decides F. If the epoch were sampled later, an advance
@@ -761,18 +853,20 @@ the ops between P0 and D2. When the last op of a pass has left D2, every
 write-back of the pass and of every older op is in ``kd_evict``. The pass then
 takes a snapshot of the occupied entries (``busy_o``) and is complete when all
 of them have retired (``done_valid_o``). The releases that the pass serves are
-then acknowledged with ``XRSP_FENCE``, one per cycle. The acknowledgements
-enter the response queue ahead of the data stage, which stalls for the cycle.
+then acknowledged with ``XRSP_FENCE``, one per cycle at most. The
+acknowledgements take turns with the response queue at the slice output
+register (section 5.3).
 
 A maintenance op has priority 4 (section 5.2) and passes the set-conflict
 check like any op. It is not taken while the write-back hold of a parked
 acquire is on (section 5.9.3), which delays a pass by at most the 11 cycles
-of that hold for each delayed advance. It is never replayed, so a way op is offered only when the
-write-back credit count is larger than the number of ops in P1 to P3
-(``ops_ahead_o``), each of which may take one credit before it. Scan ops need
-no credit. In the cycle after ``kd_l2tag`` takes a maintenance op,
-``kd_journal`` offers nothing if a core request waits at the ingress, so core
-requests keep at least every other pipeline slot during a pass.
+of that hold for each delayed advance. It is never replayed, so P0 takes a
+way op only when the write-back credit count is larger than the number of ops
+in P1 to P3, each of which may take one credit before it. Scan ops need no
+credit. In the cycle after P0 takes a maintenance op, it takes no other one if
+a core request waits at the ingress, so core requests keep at least every
+other pipeline slot during a pass. ``kd_journal`` offers each op from a
+register and counts it as in flight from the cycle it is loaded.
 
 The budget for 64 lines per slice is about 10 cycles to reach the slices, one
 pipeline op and one or two W beats per line, 32 write ids at 80 cycles of
@@ -954,19 +1048,19 @@ taken at P3 in the same cycle, because the delayed advance is the only op in
 P3.
 
 The answers leave ``kd_epoch`` one per cycle, lowest core first, as
-``XRSP_FENCE`` responses with the parked tag (``ack_valid_o``). They enter the
-response queue behind release acknowledgements of ``kd_journal`` and ahead of
-the data stage. Each answer is queued only after the advance that serves it,
+``XRSP_FENCE`` responses with the parked tag (``ack_valid_o``). They take
+turns with the response queue at the slice output register, behind release
+acknowledgements of ``kd_journal`` (section 5.3). Each answer is queued only after the advance that serves it,
 in the way ``kd_journal`` answers releases after their pass.
 
 The following table gives the longest wait of an acquire, from the cycle in
-which it passes P3 to the advance that serves it. The figures hold for a
-pipeline with no data-stage stall, and each stall cycle adds one. A parked
+which it passes P3 to the advance that serves it. A parked
 acquire with the guard closed also waits one cycle for each op of a source
 above the scrubber (fills, targets, far results, maintenance ops) that is
-taken during the pass. Its answer then enters the response queue at most
-``CORES`` cycles after the advance, plus one cycle for each release
-acknowledgement sent first and each cycle in which the queue is full.
+taken during the pass. Its answer then reaches the output register at most
+2 x ``CORES`` cycles after the advance, plus two cycles for each release
+acknowledgement sent first and each cycle in which the output register is
+held by the crossbar.
 
 =======================================================  =======================  =============
 Acquire at P3 to the advance that serves it              Cycles                   Full build
@@ -1028,7 +1122,7 @@ After reset the epoch and the floor are both 0, so 2\ :sup:`EPOCH_W` - 1
 advances (15 in the full build, 3 in the formal build) can be made back to
 back before the first pass ends. A pass takes ``L2_SETS`` + 5 cycles (517 in
 the full build) from its beginning to the floor update when no op of a higher
-source and no stall comes between its ops.
+source comes between its ops and no fill holds P0.
 
 5.9.6 Shared Clear
 ~~~~~~~~~~~~~~~~~~
@@ -1163,8 +1257,8 @@ unchanged (``MSHR_RETRY``) and is re-issued later.
 --------------
 
 The following table gives the slice latencies that a testbench can check. A
-count assumes no stall, no set conflict and ready asserted on every AXI
-channel. The initial credits are counted in rising edges from the first edge
+count assumes no op held at P0 and ready asserted on every AXI channel and
+on the response port. The initial credits are counted in rising edges from the first edge
 that samples ``rst_ni`` high, and in the full build the last of them is seen
 at edge 529.
 
@@ -1366,7 +1460,8 @@ Port                                                      Dir      Description
 ``req_valid_i``, ``req_i``                                in       Request from the crossbar (``kd_xreq_t``)
 ``req_credit_o``                                          out      Pulse per freed ingress entry, 16 after
                                                                    initialization
-``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``               out/in   Response to the crossbar (``kd_xrsp_t``)
+``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``               out/in   Response to the crossbar (``kd_xrsp_t``),
+                                                                   from the output register
 ``m_axi_*``                                               both     AXI4 master, the five channels with the
                                                                    package structs
 ``far_req_valid_o``, ``far_req_ready_i``, ``far_req_o``   out/in   Far-atomic request (``kd_far_req_t``)
@@ -1384,7 +1479,11 @@ Port                                                      Dir      Description
 -------------------------
 
 ``kd_l2tag`` takes one op per cycle into P1 from the sources of section 5.2 in
-their priority order. An op is taken in the cycle its ready is asserted. The
+their priority order. An op is taken in the cycle its ready is asserted. Every
+offered op (``kd_l2_op_t``) comes from a register of its source and carries the
+fields that P0 decides on, formed before that register: ``set``, the set index
+of its line, ``credits``, the response credits that it takes (section 5.2.1),
+and ``bank_write``, set when it may write its bank in D2 (section 5.2). The
 following table lists the op source ports.
 
 ==================  ===  ================  ==============================================
@@ -1393,7 +1492,7 @@ Port                Dir  Type              Description
 ``epoch_i``         in   ``epoch_t``       Slice epoch
 ``fill_valid_i``    in   logic             A fill is offered by ``kd_mshr``
 ``fill_ready_o``    out  logic             Fill taken into P1
-``fill_op_i``       in   ``kd_l2_op_t``    Fill data, error and MSHR index
+``fill_op_i``       in   ``kd_l2_op_t``    Fill data, error, MSHR index and k
 ``target_valid_i``  in   logic             A re-issued target is offered by ``kd_mshr``
 ``target_ready_o``  out  logic             Target taken into P1
 ``target_op_i``     in   ``kd_l2_op_t``    Target fields, payload and MSHR index
@@ -1470,7 +1569,10 @@ is not counted
 ======================  ===  =================  ==============================================
 Port                    Dir  Type               Description
 ======================  ===  =================  ==============================================
-``stall_i``             in   logic              The data stage holds P0 to P4
+``rsp_credit_i``        in   logic              A response left the queue side for the
+                                                output register, one credit returns
+``rsp_credits_o``       out  ``rsp_count_t``    Response credits held, registered
+``wb_credit_count_i``   in   ``wb_count_t``     Write-back credits held, for way ops at P0
 ``dop_valid_o``         out  logic              P4 holds a data op
 ``dop_o``               out  ``kd_l2_dop_t``    Data op
 ``journal_valid_o``     out  logic              An op left a line S and dirty with J clear,
@@ -1486,17 +1588,18 @@ Port                    Dir  Type               Description
 ``scan_valid_o``        out  logic              A scan op has passed P4
 ``scan_set_o``          out  ``l2_set_t``       Set of that scan
 ``scan_ways_o``         out  ``way_vec_t``      Ways of the set that need a way op
-``ops_ahead_o``         out  ``ops_ahead_t``    Ops in P1 to P3
 ======================  ===  =================  ==============================================
 
 9.5 Slice Data Stage
 --------------------
 
-A data op leaves P4 and enters D0 when ``stall_o`` is low. A fill answers its
-leading loads from D2, one per cycle, and holds the pipeline until the last
-one is queued. An atomic data op carries its code, size and compare value,
-and ``kd_l2data`` holds the ``kd_atomic`` instance. The following table lists
-the ports of ``kd_l2data``.
+A data op leaves P4 and enters D0 in the next cycle, and nothing in
+``kd_l2data`` holds it. A fill answers its k leading loads from D2, one per
+cycle, while D1 is empty behind it (section 5.2.2). A response is written into
+the response queue without a ready, because its credit was taken at P0. An
+atomic data op carries its code, size and compare value, and ``kd_l2data``
+holds the ``kd_atomic`` instance. The following table lists the ports of
+``kd_l2data``.
 
 ==================  ===  ==================  ==============================================
 Port                Dir  Type                Description
@@ -1504,11 +1607,9 @@ Port                Dir  Type                Description
 ``slice_id_i``      in   ``slice_id_t``      Constant per instance
 ``dop_valid_i``     in   logic               P4 holds a data op
 ``dop_i``           in   ``kd_l2_dop_t``     Bank, row, merge mode, data and responses
-``stall_o``         out  logic               P0 to P4 and D0 hold this cycle
 ``probe_addr_i``    in   ``line_addr_t``     Line of the op in P1
 ``probe_hit_o``     out  logic               An eviction of that line is in D0 to D2
 ``rsp_valid_o``     out  logic               Response to the response queue
-``rsp_ready_i``     in   logic               The response queue has room
 ``rsp_o``           out  ``kd_xrsp_t``       Response
 ``wb_valid_o``      out  logic               Write-back of a dirty victim to ``kd_evict``
 ``wb_o``            out  ``kd_wb_alloc_t``   Victim line, data and dirty mask
@@ -1582,15 +1683,12 @@ Port                                                     Dir   Description
 ``append_valid_i``, ``append_set_i``, ``append_way_i``   in    Journal append from P4 (``journal_valid_o``)
 ``release_valid_i``, ``release_src_i``,                  in    System release from D2 (``rel_valid_o``)
 ``release_tag_i``
-``maint_valid_o``, ``maint_ready_i``, ``maint_op_o``     out   Maintenance op to ``kd_l2tag``
-``core_waiting_i``                                       in    The ingress holds an unissued request
-``ops_ahead_i``                                          in    Ops in P1 to P3
-``wb_credits_i``                                         in    Write-back credits held
+``maint_valid_o``, ``maint_ready_i``, ``maint_op_o``     out   Maintenance op to ``kd_l2tag``, registered
 ``scan_valid_i``, ``scan_set_i``, ``scan_ways_i``        in    Scan result from P4
 ``maint_done_i``                                         in    A maintenance op has left D2
 ``wb_busy_i`` [WB_ENTRIES]                               in    Occupied ``kd_evict`` entries
 ``wb_done_valid_i``, ``wb_done_i``                       in    Entry retired, with ``err``
-``ack_valid_o``, ``ack_ready_i``, ``ack_o``              out   ``XRSP_FENCE`` to the response queue
+``ack_valid_o``, ``ack_ready_i``, ``ack_o``              out   ``XRSP_FENCE`` to the slice output register
 =======================================================  ====  ======================================================
 
 9.9 Slice Epoch
@@ -1603,17 +1701,16 @@ Port                   Dir  Type             Description
 =====================  ===  ===============  ====================================================
 ``slice_id_i``         in   ``slice_id_t``   Constant per instance, for op addresses and
                                              answers
-``acquire_valid_i``    in   logic            A system acquire is in P3 and the pipeline moves
+``acquire_valid_i``    in   logic            A system acquire is in P3
 ``acquire_src_i``      in   ``core_id_t``    Core of that acquire
 ``acquire_tag_i``      in   ``src_tag_t``    Source tag of that acquire
 ``acquire_park_o``     out  logic            Combinational, the acquire is parked and gets no
                                              data op
-``stamp_i``            in   logic            A fill op is in P3 and the pipeline moves
+``stamp_i``            in   logic            A fill op that may install S and F is in P3
 ``delayed_valid_o``    out  logic            The delayed advance is offered
 ``delayed_ready_i``    in   logic            Delayed advance taken into P1
 ``delayed_op_o``       out  ``kd_l2_op_t``   Delayed advance op
-``delayed_pass_i``     in   logic            The delayed advance is in P3 and the pipeline
-                                             moves
+``delayed_pass_i``     in   logic            The delayed advance is in P3
 ``wb_hold_o``          out  logic            An acquire is parked and the guard is open, so
                                              no new op may take a write-back credit
 ``writeback_take_i``   in   logic            A write-back credit was taken at P3
@@ -1624,7 +1721,7 @@ Port                   Dir  Type             Description
 ``clear_current_o``    out  logic            Pulse, clear every MSHR and write-back current bit
 ``advance_o``          out  logic            Pulse, the epoch advances at the end of this cycle
 ``ack_valid_o``        out  logic            An answer to a parked acquire is offered
-``ack_ready_i``        in   logic            The response queue takes it
+``ack_ready_i``        in   logic            The slice output register takes it
 ``ack_o``              out  ``kd_xrsp_t``    ``XRSP_FENCE`` to the parked core with its tag
 ``scrub_valid_o``      out  logic            A scrub op is offered
 ``scrub_urgent_o``     out  logic            An acquire is parked on the closed guard, or a
@@ -1684,9 +1781,9 @@ Port                   Dir  Type               Description
 ``far_rsp_ready_o``    out  logic              The two-entry response queue of ``kd_far`` has
                                                room
 ``far_rsp_i``          in   ``kd_far_rsp_t``   Far response
-``far_valid_o``        out  logic              Far op offered to ``kd_l2tag``
+``far_valid_o``        out  logic              Far op offered to ``kd_l2tag``, registered
 ``far_ready_i``        in   logic              Far op taken into P1
-``far_op_o``           out  ``kd_l2_op_t``     Far op
+``far_op_o``           out  ``kd_l2_op_t``     Far op, registered
 ``far_err_valid_o``    out  logic              A far response with ``err`` was taken
 ``far_err_addr_o``     out  ``line_addr_t``    Line of that response
 =====================  ===  =================  =====================================================
