@@ -30,7 +30,7 @@ module kd_epoch_fv
   input logic          wb_pending_i,
   input logic          wb_credit_avail_i,
   input logic          wb_alloc_i,
-  input logic          stall_i
+  input logic          rsp_credit_i
 );
 
   localparam slice_id_t SliceId = '0;
@@ -86,8 +86,6 @@ module kd_epoch_fv
   l2_way_t      journal_way;
   logic         stat_hit;
   logic         stat_miss;
-  logic         fill_err_valid;
-  line_addr_t   fill_err_addr;
 
   // Four tags per set reach every way conflict of a two-way set, and the
   // payload fields that no tag or epoch decision reads are tied off. Each
@@ -98,6 +96,11 @@ module kd_epoch_fv
     narrowed.source = source;
     narrowed.addr =
         line_of(SliceId, set_of(op.addr), l2_tag_t'(op.addr[L2_SET_W+TagBits:L2_SET_W+1]));
+    narrowed.set = set_of(narrowed.addr);
+    narrowed.bank_write = 1'b1;
+    if (source != SOURCE_FILL) begin
+      narrowed.credits = target_count_t'(1);
+    end
     narrowed.data = '0;
     narrowed.compare = '0;
     narrowed.tag = '0;
@@ -166,16 +169,15 @@ module kd_epoch_fv
     .wb_pending_i      (wb_pending_i),
     .wb_credit_avail_i (wb_credit_avail_i),
     .wb_credit_take_o  (wb_credit_take),
-    .stall_i           (stall_i),
+    .rsp_credit_i      (rsp_credit_i),
+    .rsp_credits_o     (),
     .dop_valid_o       (dop_valid),
     .dop_o             (dop),
     .journal_valid_o   (journal_valid),
     .journal_set_o     (journal_set),
     .journal_way_o     (journal_way),
     .stat_hit_o        (stat_hit),
-    .stat_miss_o       (stat_miss),
-    .fill_err_valid_o  (fill_err_valid),
-    .fill_err_addr_o   (fill_err_addr)
+    .stat_miss_o       (stat_miss)
   );
 
   kd_epoch u_epoch (

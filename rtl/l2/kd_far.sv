@@ -36,6 +36,7 @@ module kd_far
   input  kd_far_rsp_t far_rsp_i,
 
   output mshr_id_t        rsp_id_o,
+  input  l2_set_t         rsp_set_i,
   input  line_addr_t      rsp_line_i,
   input  amo_lane_t       rsp_lane_i,
   // verilator lint_off UNUSEDSIGNAL
@@ -119,9 +120,18 @@ module kd_far
   // --------------------------------------------------------------------------
 
   // A response enters the pipeline as a far op with the atomic's own fields
-  // and the old value copied to every lane of its size
+  // and the old value copied to every lane of its size. The op is formed at
+  // the queue head and offered from a register, which is loaded only when
+  // empty, so the ready of kd_l2tag moves nothing but that register.
   kd_far_rsp_t rsp_head;
+  logic        rsp_valid;
+  logic        rsp_take;
   amo_data_t   old_word;
+  kd_l2_op_t   far_op_d;
+  logic        far_valid_q;
+  kd_l2_op_t   far_op_q;
+
+  assign rsp_take = rsp_valid && !far_valid_q;
 
   kd_fifo #(
     .T    (kd_far_rsp_t),
@@ -132,8 +142,8 @@ module kd_far
     .in_valid_i (far_rsp_valid_i),
     .in_ready_o (far_rsp_ready_o),
     .in_data_i  (far_rsp_i),
-    .out_valid_o(far_valid_o),
-    .out_ready_i(far_ready_i),
+    .out_valid_o(rsp_valid),
+    .out_ready_i(rsp_take),
     .out_data_o (rsp_head),
     // verilator lint_off PINCONNECTEMPTY
     .count_o    ()
@@ -144,20 +154,37 @@ module kd_far
   assign old_word = (rsp_head_i.size == AMO_SIZE_64) ? rsp_head.data : {32'h0, rsp_head.data[31:0]};
 
   always_comb begin
-    far_op_o        = '0;
-    far_op_o.source = SOURCE_FAR;
-    far_op_o.op     = XOP_ATOMIC;
-    far_op_o.scope  = rsp_head_i.scope;
-    far_op_o.amo    = rsp_head_i.amo;
-    far_op_o.size   = rsp_head_i.size;
-    far_op_o.src    = rsp_head_i.src;
-    far_op_o.tag    = rsp_head_i.tag;
-    far_op_o.addr   = rsp_line_i;
-    far_op_o.be     = amo_be_of(rsp_lane_i, rsp_head_i.size);
-    far_op_o.data   = amo_spread(old_word, rsp_head_i.size);
-    far_op_o.mshr   = rsp_head.id;
-    far_op_o.err    = rsp_head.err;
+    far_op_d         = '0;
+    far_op_d.source  = SOURCE_FAR;
+    far_op_d.set     = rsp_set_i;
+    far_op_d.credits = target_count_t'(1);
+    far_op_d.op      = XOP_ATOMIC;
+    far_op_d.scope   = rsp_head_i.scope;
+    far_op_d.amo     = rsp_head_i.amo;
+    far_op_d.size    = rsp_head_i.size;
+    far_op_d.src     = rsp_head_i.src;
+    far_op_d.tag     = rsp_head_i.tag;
+    far_op_d.addr    = rsp_line_i;
+    far_op_d.be      = amo_be_of(rsp_lane_i, rsp_head_i.size);
+    far_op_d.data    = amo_spread(old_word, rsp_head_i.size);
+    far_op_d.mshr    = rsp_head.id;
+    far_op_d.err     = rsp_head.err;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      far_valid_q <= 1'b0;
+      far_op_q    <= '0;
+    end else if (rsp_take) begin
+      far_valid_q <= 1'b1;
+      far_op_q    <= far_op_d;
+    end else if (far_ready_i) begin
+      far_valid_q <= 1'b0;
+    end
+  end
+
+  assign far_valid_o = far_valid_q;
+  assign far_op_o    = far_op_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -169,5 +196,7 @@ module kd_far
   `KD_ASSERT(SystemAtomicHead_A,
              state_q != FAR_IDLE |-> head_i.op == XOP_ATOMIC && head_i.scope == SCOPE_SYS)
   `KD_ASSERT(WellFormed_A, lane_valid_o |-> amo_be_ok(payload_i.be, head_i.size))
+  `KD_ASSERT(FarOpHeld_A, far_valid_o && !far_ready_i |=> far_valid_o && $stable(far_op_o))
+  `KD_ASSERT(TakenWhenOffered_A, far_ready_i |-> far_valid_o)
 
 endmodule

@@ -85,6 +85,7 @@ module kd_journal
     op        = '0;
     op.source = SOURCE_MAINT;
     op.maint  = kind;
+    op.set    = set;
     op.way    = way;
     op.addr   = line_of(slice_id_i, set, '0);
     return op;
@@ -340,37 +341,66 @@ module kd_journal
   // Op offer
   // --------------------------------------------------------------------------
 
-  // A write-back op is offered only when every op ahead of it may take a
-  // credit and one is still left, because maintenance ops are never
+  // Ops are formed into a two-entry queue and offered from it, so the ready
+  // of kd_l2tag only pops that queue. Way ops go in ahead of scans. A
+  // write-back op at the head is offered only when every op ahead of it may
+  // take a credit and one is still left, because maintenance ops are never
   // replayed. After each maintenance op a waiting core request gets a turn.
   logic      way_offer;
+  logic      use_way;
+  logic      push;
+  logic      push_ready;
+  kd_l2_op_t push_op;
+  logic      head_valid;
+  kd_l2_op_t head_op;
+  logic      head_writes;
   logic      credit_ok;
   logic      yield;
-  logic      use_way;
   logic      accept;
   logic      maint_last_q;
   inflight_t inflight_q;
 
-  assign way_offer     = walk_q ? result_valid : offer_valid;
-  assign credit_ok     = (32'(wb_credits_i) > 32'(ops_ahead_i));
-  assign yield         = maint_last_q && core_waiting_i;
-  assign use_way       = way_offer && credit_ok;
-
-  assign maint_valid_o = !yield && (use_way || scan_offer);
-  assign accept        = maint_valid_o && maint_ready_i;
+  assign way_offer = walk_q ? result_valid : offer_valid;
+  assign use_way   = way_offer;
+  assign push      = push_ready && (use_way || scan_offer);
 
   always_comb begin
     if (use_way && walk_q) begin
-      maint_op_o = make_op(result_head.set, head_way, mode_q);
+      push_op = make_op(result_head.set, head_way, mode_q);
     end else if (use_way) begin
-      maint_op_o = make_op(offer_entry.set, offer_entry.way, MAINT_DRAIN);
+      push_op = make_op(offer_entry.set, offer_entry.way, MAINT_DRAIN);
     end else begin
-      maint_op_o = make_op(l2_set_t'(scan_next_q), '0, scan_kind(mode_q));
+      push_op = make_op(l2_set_t'(scan_next_q), '0, scan_kind(mode_q));
     end
   end
 
-  assign offer_pop  = accept && use_way && !walk_q;
-  assign result_pop = accept && use_way && walk_q && head_last;
+  kd_fifo #(
+    .T    (kd_l2_op_t),
+    .DEPTH(2)
+  ) u_ops (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (push),
+    .in_ready_o (push_ready),
+    .in_data_i  (push_op),
+    .out_valid_o(head_valid),
+    .out_ready_i(accept),
+    .out_data_o (head_op),
+    // verilator lint_off PINCONNECTEMPTY
+    .count_o    ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign head_writes   = (head_op.maint inside {MAINT_DRAIN, MAINT_FLUSH, MAINT_INVAL});
+  assign credit_ok     = (32'(wb_credits_i) > 32'(ops_ahead_i));
+  assign yield         = maint_last_q && core_waiting_i;
+
+  assign maint_valid_o = head_valid && !yield && (credit_ok || !head_writes);
+  assign maint_op_o    = head_op;
+  assign accept        = maint_valid_o && maint_ready_i;
+
+  assign offer_pop     = push && use_way && !walk_q;
+  assign result_pop    = push && use_way && walk_q && head_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,16 +411,16 @@ module kd_journal
       inflight_q   <= '0;
     end else begin
       maint_last_q <= accept;
-      inflight_q   <= inflight_q + inflight_t'(accept) - inflight_t'(maint_done_i);
-      scans_out_q  <= scans_out_q + ResultCountW'(accept && !use_way) - ResultCountW'(scan_valid_i);
+      inflight_q   <= inflight_q + inflight_t'(push) - inflight_t'(maint_done_i);
+      scans_out_q  <= scans_out_q + ResultCountW'(push && !use_way) - ResultCountW'(scan_valid_i);
       if (start_walk) begin
         scan_next_q <= '0;
-      end else if (accept && !use_way) begin
+      end else if (push && !use_way) begin
         scan_next_q <= scan_next_q + 1'b1;
       end
       if (result_pop) begin
         taken_q <= '0;
-      end else if (accept && use_way && walk_q) begin
+      end else if (push && use_way && walk_q) begin
         taken_q <= taken_q | (way_vec_t'(1) << head_way);
       end
     end

@@ -25,6 +25,8 @@ package kd_l2_pkg;
   localparam int unsigned COUNT_W        = TARGET_W + 1;
   localparam int unsigned PAYLOAD_ROWS   = L2_MSHRS * L2_TARGETS;
   localparam int unsigned PAYLOAD_ADDR_W = $clog2(PAYLOAD_ROWS);
+  localparam int unsigned RSP_DEPTH      = 16;
+  localparam int unsigned RSP_COUNT_W    = $clog2(RSP_DEPTH + 1);
   // verilog_format: on
 
   typedef logic [BANK_W-1:0] bank_t;
@@ -36,6 +38,7 @@ package kd_l2_pkg;
   typedef logic [COUNT_W-1:0] target_count_t;
   typedef logic [L2_MSHRS-1:0] mshr_vec_t;
   typedef logic [1:0] ops_ahead_t;
+  typedef logic [RSP_COUNT_W-1:0] rsp_count_t;
 
   typedef kd_l2_tag_entry_t [L2_WAYS-1:0] tag_row_t;
 
@@ -71,9 +74,14 @@ package kd_l2_pkg;
 
   // Fill ops carry the MSHR index and memory data. Re-issued targets carry the
   // MSHR index and their own request fields. Maintenance and scrub ops carry
-  // the set in addr (tag bits zero) and, where they name one, the way.
+  // the set in addr (tag bits zero) and, where they name one, the way. The
+  // source forms set, credits and bank_write before its offer register, so
+  // that P0 decides from flops. A fill's credits are its leading loads.
   typedef struct packed {
     kd_l2_source_e source;
+    l2_set_t       set;
+    target_count_t credits;
+    logic          bank_write;
     kd_l2_maint_e  maint;
     l2_way_t       way;
     kd_xop_e       op;
@@ -263,6 +271,13 @@ package kd_l2_pkg;
 
   function automatic mshr_vec_t mshr_onehot(mshr_id_t id);
     return mshr_vec_t'(1) << id;
+  endfunction
+
+  // A store with bytes to write may read its line before it writes it (a
+  // partial store, or a full one that evicts a dirty victim), and so may an
+  // atomic performed in the slice
+  function automatic logic may_write_d2(kd_xop_e op, kd_scope_e scope, byte_mask_t be);
+    return (op == XOP_WRITE && be != '0) || (op == XOP_ATOMIC && scope != SCOPE_SYS);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -15,12 +15,10 @@ module kd_l2data
 
   input  logic       dop_valid_i,
   input  kd_l2_dop_t dop_i,
-  output logic       stall_o,
   input  line_addr_t probe_addr_i,
   output logic       probe_hit_o,
 
   output logic     rsp_valid_o,
-  input  logic     rsp_ready_i,
   output kd_xrsp_t rsp_o,
 
   output logic         wb_valid_o,
@@ -63,24 +61,26 @@ module kd_l2data
   byte_mask_t    d2_new_mask_q;
   target_count_t d2_sent_q;
 
-  logic          d2_last;
-  logic          d2_advance;
-  logic          conflict;
-  logic          same_bank;
-  logic          front_advance;
+  logic          d2_hold;
+  logic          d2_done;
+  logic          d2_first;
+  logic          d0_write_only;
+  logic          d2_rmw;
 
   // --------------------------------------------------------------------------
-  // Stall
+  // D2 hold
   // --------------------------------------------------------------------------
 
-  // A fill holds D2 until every leading load has its response. A read in D0
-  // waits while D2 writes the same bank, and D1 takes a bubble.
-  assign d2_last       = (d2_sent_q + 1'b1 >= d2_q.rsp_count);
-  assign d2_advance    = !d2_valid_q || d2_q.rsp_count == '0 || (rsp_ready_i && d2_last);
-  assign same_bank     = (d0_q.bank == d2_q.bank);
-  assign conflict      = d0_valid_q && d0_q.read && d2_valid_q && d2_q.write && same_bank;
-  assign front_advance = d2_advance && !conflict;
-  assign stall_o       = !front_advance;
+  // A fill stays in D2 until each of its k loads has had a response. P0 left
+  // the k - 1 cycles behind it empty, so nothing waits in D1 meanwhile.
+  assign d2_hold       = d2_valid_q && (32'(d2_sent_q) + 1 < 32'(d2_q.rsp_count));
+  assign d2_done       = d2_valid_q && !d2_hold;
+  assign d2_first      = d2_valid_q && (d2_sent_q == '0);
+
+  // An op that writes without reading writes in D0, and a read-modify-write
+  // writes in its first D2 cycle
+  assign d0_write_only = d0_valid_q && d0_q.write && !d0_q.read;
+  assign d2_rmw        = d2_first && d2_q.write && d2_q.read;
 
   // --------------------------------------------------------------------------
   // Banks
@@ -93,13 +93,21 @@ module kd_l2data
   byte_mask_t old_mask;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic bank_write;
-    logic bank_read;
-    row_t bank_row;
+    logic       late_write;
+    logic       early_write;
+    logic       bank_read;
+    logic       bank_write;
+    row_t       bank_row;
+    line_data_t bank_wdata;
+    byte_mask_t bank_wmask;
 
-    assign bank_write = d2_valid_q && d2_q.write && d2_advance && (d2_q.bank == bank_t'(bank));
-    assign bank_read  = d0_valid_q && d0_q.read && front_advance && (d0_q.bank == bank_t'(bank));
-    assign bank_row   = bank_write ? d2_q.row : d0_q.row;
+    assign late_write  = d2_rmw && (d2_q.bank == bank_t'(bank));
+    assign early_write = d0_write_only && (d0_q.bank == bank_t'(bank));
+    assign bank_read   = d0_valid_q && d0_q.read && (d0_q.bank == bank_t'(bank));
+    assign bank_write  = late_write || early_write;
+    assign bank_row    = late_write ? d2_q.row : d0_q.row;
+    assign bank_wdata  = late_write ? d2_write_data : d0_q.data;
+    assign bank_wmask  = late_write ? d2_new_mask_q : d0_q.be;
 
     kd_ram_sp #(
       .WIDTH(LINE_W),
@@ -110,7 +118,7 @@ module kd_l2data
       .req_i  (bank_write || bank_read),
       .we_i   (bank_write),
       .addr_i (bank_row),
-      .wdata_i(d2_write_data),
+      .wdata_i(bank_wdata),
       .rdata_o(bank_rdata[bank])
     );
 
@@ -123,11 +131,12 @@ module kd_l2data
       .req_i  (bank_write || bank_read),
       .we_i   (bank_write),
       .addr_i (bank_row),
-      .wdata_i(d2_new_mask_q),
+      .wdata_i(bank_wmask),
       .rdata_o(bank_mask_rdata[bank])
     );
 
-    `KD_ASSERT(OneAccess_A, !(bank_write && bank_read))
+    `KD_ASSERT(NoReadUnderWrite_A, !(late_write && bank_read))
+    `KD_ASSERT(OneWrite_A, !(late_write && early_write))
   end
 
   assign old_data = bank_rdata[d1_q.bank];
@@ -141,7 +150,7 @@ module kd_l2data
     if (!rst_ni) begin
       d0_valid_q <= 1'b0;
       d0_q       <= '0;
-    end else if (front_advance) begin
+    end else begin
       d0_valid_q <= dop_valid_i;
       if (dop_valid_i) begin
         d0_q <= dop_i;
@@ -153,11 +162,9 @@ module kd_l2data
     if (!rst_ni) begin
       d1_valid_q <= 1'b0;
       d1_q       <= '0;
-    end else if (front_advance) begin
+    end else begin
       d1_valid_q <= d0_valid_q;
       d1_q       <= d0_q;
-    end else if (d2_advance) begin
-      d1_valid_q <= 1'b0;
     end
   end
 
@@ -201,7 +208,7 @@ module kd_l2data
   kd_atomic u_atomic (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .advance_i(d2_advance && d1_valid_q && d1_q.atomic),
+    .advance_i(d1_valid_q && d1_q.atomic),
     .line_i   (d1_q.read ? old_data : d1_q.data),
     .operand_i(d1_q.data),
     .be_i     (d1_q.be),
@@ -236,7 +243,7 @@ module kd_l2data
       d2_new_data_q <= '0;
       d2_new_mask_q <= '0;
       d2_sent_q     <= '0;
-    end else if (d2_advance) begin
+    end else if (!d2_hold) begin
       d2_valid_q <= d1_valid_q;
       d2_sent_q  <= '0;
       if (d1_valid_q) begin
@@ -246,7 +253,7 @@ module kd_l2data
         d2_new_data_q <= new_data;
         d2_new_mask_q <= new_mask;
       end
-    end else if (rsp_valid_o && rsp_ready_i) begin
+    end else begin
       d2_sent_q <= d2_sent_q + 1'b1;
     end
   end
@@ -281,14 +288,14 @@ module kd_l2data
     wb_o.sys  = d2_q.evict_sys;
   end
 
-  assign wb_valid_o   = d2_valid_q && d2_q.evict && d2_advance;
-  assign mask_valid_o = d2_valid_q && d2_q.mask_to_mshr && d2_advance;
+  assign wb_valid_o   = d2_done && d2_q.evict;
+  assign mask_valid_o = d2_done && d2_q.mask_to_mshr;
   assign mask_id_o    = d2_q.mshr;
   assign mask_o       = d2_old_mask_q;
 
   // Maintenance markers and release hand-off
-  assign maint_done_o = d2_valid_q && d2_q.maint && d2_advance;
-  assign rel_valid_o  = d2_valid_q && d2_q.sys_release && d2_advance;
+  assign maint_done_o = d2_done && d2_q.maint;
+  assign rel_valid_o  = d2_done && d2_q.sys_release;
   assign rel_src_o    = d2_q.rsp_dest[0].src;
   assign rel_tag_o    = d2_q.rsp_dest[0].tag;
 
@@ -296,7 +303,11 @@ module kd_l2data
   // Assertions
   // --------------------------------------------------------------------------
 
-  `KD_ASSERT(ResponseHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
+  `KD_ASSERT(NothingBehindFill_A, d2_hold |-> !d1_valid_q)
+  `KD_ASSERT(FillAnswersAll_A,
+             d2_done && d2_q.rsp_count != '0 |-> d2_sent_q + 1'b1 == d2_q.rsp_count)
+  `KD_ASSERT(OneResponsePerLoad_A, d2_hold |=> d2_valid_q && d2_sent_q != '0)
+  `KD_ASSERT(WriteOnlyIsPlain_A, d0_write_only |-> d0_q.mode != WRITE_MERGE || d0_q.be == '1)
   `KD_ASSERT(SentInRange_A, d2_valid_q |-> d2_sent_q < d2_q.rsp_count || d2_q.rsp_count == '0)
   `KD_ASSERT(EvictHasDirt_A, wb_valid_o |-> wb_o.mask != '0)
   `KD_ASSERT(ReleaseSilent_A,

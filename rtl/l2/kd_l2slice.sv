@@ -61,7 +61,6 @@ module kd_l2slice
 );
 
   // verilog_format: off
-  localparam int unsigned RspDepth = 4;
   localparam int unsigned PtrW     = SLOT_W + 1;
   localparam int unsigned OwedW    = $clog2(2 * INGRESS_DEPTH + 1);
 
@@ -79,6 +78,8 @@ module kd_l2slice
   // Entries are kept until their request passes P3. A replay moves the issue
   // pointer back to the oldest entry.
   kd_xreq_t  [INGRESS_DEPTH-1:0] ingress_q;
+  l2_set_t   [INGRESS_DEPTH-1:0] ingress_set_q;
+  logic      [INGRESS_DEPTH-1:0] ingress_write_q;
   ptr_t                          head_q;
   ptr_t                          issue_q;
   ptr_t                          tail_q;
@@ -93,7 +94,9 @@ module kd_l2slice
 
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
-      ingress_q[slot_t'(tail_q)] <= req_i;
+      ingress_q[slot_t'(tail_q)]       <= req_i;
+      ingress_set_q[slot_t'(tail_q)]   <= set_of(req_i.addr);
+      ingress_write_q[slot_t'(tail_q)] <= may_write_d2(req_i.op, req_i.scope, req_i.be);
     end
   end
 
@@ -121,19 +124,22 @@ module kd_l2slice
   assign core_valid = (issue_q != tail_q);
 
   always_comb begin
-    core_op         = '0;
-    core_op.source  = SOURCE_CORE;
-    core_op.op      = issue_req.op;
-    core_op.scope   = issue_req.scope;
-    core_op.amo     = issue_req.amo;
-    core_op.size    = issue_req.size;
-    core_op.src     = issue_req.src;
-    core_op.tag     = issue_req.tag;
-    core_op.addr    = issue_req.addr;
-    core_op.be      = issue_req.be;
-    core_op.data    = issue_req.data;
-    core_op.compare = issue_req.compare;
-    core_op.slot    = slot_t'(issue_q);
+    core_op            = '0;
+    core_op.source     = SOURCE_CORE;
+    core_op.set        = ingress_set_q[slot_t'(issue_q)];
+    core_op.credits    = target_count_t'(1);
+    core_op.bank_write = ingress_write_q[slot_t'(issue_q)];
+    core_op.op         = issue_req.op;
+    core_op.scope      = issue_req.scope;
+    core_op.amo        = issue_req.amo;
+    core_op.size       = issue_req.size;
+    core_op.src        = issue_req.src;
+    core_op.tag        = issue_req.tag;
+    core_op.addr       = issue_req.addr;
+    core_op.be         = issue_req.be;
+    core_op.data       = issue_req.data;
+    core_op.compare    = issue_req.compare;
+    core_op.slot       = slot_t'(issue_q);
   end
 
   // --------------------------------------------------------------------------
@@ -187,14 +193,13 @@ module kd_l2slice
   logic          wb_credit_avail;
   logic          wb_credit_take;
   logic          wb_credit_return;
-  logic          stall;
+  logic          rsp_credit;
+  rsp_count_t    rsp_credits;
   logic          dop_valid;
   kd_l2_dop_t    dop;
   logic          journal_valid;
   l2_set_t       journal_set;
   l2_way_t       journal_way;
-  logic          fill_err_valid;
-  line_addr_t    fill_err_addr;
   logic          far_valid;
   logic          far_ready;
   logic          maint_valid;
@@ -282,7 +287,8 @@ module kd_l2slice
     .wb_pending_i      (wb_pending),
     .wb_credit_avail_i (wb_credit_avail),
     .wb_credit_take_o  (wb_credit_take),
-    .stall_i           (stall),
+    .rsp_credit_i      (rsp_credit),
+    .rsp_credits_o     (rsp_credits),
     .dop_valid_o       (dop_valid),
     .dop_o             (dop),
     .journal_valid_o   (journal_valid),
@@ -290,8 +296,6 @@ module kd_l2slice
     .journal_way_o     (journal_way),
     .stat_hit_o        (stat_hit_o),
     .stat_miss_o       (stat_miss_o),
-    .fill_err_valid_o  (fill_err_valid),
-    .fill_err_addr_o   (fill_err_addr),
     .scan_valid_o      (scan_valid),
     .scan_ways_o       (scan_ways),
     .scan_set_o        (scan_set),
@@ -302,26 +306,24 @@ module kd_l2slice
   // Data stage and response queue
   // --------------------------------------------------------------------------
 
-  logic                                  data_rsp_valid;
-  logic                                  data_rsp_ready;
-  kd_xrsp_t                              data_rsp;
-  logic                                  wb_alloc_valid;
-  logic         [$clog2(RspDepth+1)-1:0] rsp_count;
-  kd_wb_alloc_t                          wb_alloc;
-  logic                                  mask_valid;
-  mshr_id_t                              mask_id;
-  byte_mask_t                            mask;
-  logic                                  maint_done;
-  logic                                  release_valid;
-  core_id_t                              release_src;
-  src_tag_t                              release_tag;
-  logic                                  ack_valid;
-  logic                                  ack_ready;
-  kd_xrsp_t                              ack;
-  logic                                  acq_ack_valid;
-  logic                                  acq_ack_ready;
-  kd_xrsp_t                              acq_ack;
-  logic                                  queue_ready;
+  logic         data_rsp_valid;
+  kd_xrsp_t     data_rsp;
+  logic         wb_alloc_valid;
+  rsp_count_t   rsp_count;
+  kd_wb_alloc_t wb_alloc;
+  logic         mask_valid;
+  mshr_id_t     mask_id;
+  byte_mask_t   mask;
+  logic         maint_done;
+  logic         release_valid;
+  core_id_t     release_src;
+  src_tag_t     release_tag;
+  logic         ack_valid;
+  logic         ack_ready;
+  kd_xrsp_t     ack;
+  logic         acq_ack_valid;
+  logic         acq_ack_ready;
+  kd_xrsp_t     acq_ack;
 
   kd_l2data u_data (
     .clk_i       (clk_i),
@@ -329,11 +331,9 @@ module kd_l2slice
     .slice_id_i  (slice_id_i),
     .dop_valid_i (dop_valid),
     .dop_i       (dop),
-    .stall_o     (stall),
     .probe_addr_i(wb_lookup_addr),
     .probe_hit_o (wb_pending),
     .rsp_valid_o (data_rsp_valid),
-    .rsp_ready_i (data_rsp_ready),
     .rsp_o       (data_rsp),
     .wb_valid_o  (wb_alloc_valid),
     .wb_o        (wb_alloc),
@@ -346,26 +346,104 @@ module kd_l2slice
     .rel_tag_o   (release_tag)
   );
 
-  // Release and parked acquire answers go ahead of the data stage, which
-  // simply stalls
-  assign ack_ready      = queue_ready;
-  assign acq_ack_ready  = queue_ready && !ack_valid;
-  assign data_rsp_ready = queue_ready && !ack_valid && !acq_ack_valid;
+  // Every data-stage response has a credit from P0, so the queue always has
+  // room. A response passes the queue when the queue is empty.
+  localparam int unsigned RspPtrW = $clog2(RSP_DEPTH);
 
-  kd_fifo #(
-    .T    (kd_xrsp_t),
-    .DEPTH(RspDepth)
+  typedef logic [RspPtrW-1:0] rsp_ptr_t;
+
+  logic       queue_push;
+  logic       queue_empty;
+  logic       queue_pop;
+  logic       queue_read;
+  kd_xrsp_t   queue_head;
+  rsp_ptr_t   queue_wptr_q;
+  rsp_ptr_t   queue_rptr_q;
+  rsp_count_t queue_stored_q;
+  logic       queue_head_valid_q;
+  logic       side_valid;
+  kd_xrsp_t   side_rsp;
+  logic       answer_valid;
+  kd_xrsp_t   answer;
+  logic       out_valid_q;
+  kd_xrsp_t   out_q;
+  logic       out_load;
+  logic       take_answer;
+  logic       answer_turn_q;
+
+  assign queue_empty   = !queue_head_valid_q && (queue_stored_q == '0);
+  assign side_valid    = queue_head_valid_q || (queue_empty && data_rsp_valid);
+  assign side_rsp      = queue_head_valid_q ? queue_head : data_rsp;
+  assign answer_valid  = ack_valid || acq_ack_valid;
+  assign answer        = ack_valid ? ack : acq_ack;
+
+  // Answers of kd_journal and kd_epoch take turns with the queue side
+  assign out_load      = !out_valid_q || rsp_ready_i;
+  assign take_answer   = answer_valid && (!side_valid || answer_turn_q);
+  assign ack_ready     = out_load && take_answer;
+  assign acq_ack_ready = out_load && take_answer && !ack_valid;
+  assign queue_pop     = out_load && !take_answer && queue_head_valid_q;
+  assign queue_push    = data_rsp_valid && !(out_load && !take_answer && queue_empty);
+  assign rsp_credit    = out_load && !take_answer && side_valid;
+
+  // Queue in a register file. Its read register is the queue head, so the
+  // next entry is read in the cycle of a pop. An entry written in this cycle
+  // is not counted yet, so a row is never read and written together.
+  assign queue_read    = (queue_stored_q != '0) && (!queue_head_valid_q || queue_pop);
+  assign rsp_count     = queue_stored_q + rsp_count_t'(queue_head_valid_q);
+
+  kd_ram_1r1w #(
+    .WIDTH($bits(kd_xrsp_t)),
+    .DEPTH(RSP_DEPTH)
   ) u_rsp_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (ack_valid || acq_ack_valid || data_rsp_valid),
-    .in_ready_o (queue_ready),
-    .in_data_i  (ack_valid ? ack : (acq_ack_valid ? acq_ack : data_rsp)),
-    .out_valid_o(rsp_valid_o),
-    .out_ready_i(rsp_ready_i),
-    .out_data_o (rsp_o),
-    .count_o    (rsp_count)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (queue_read),
+    .raddr_i(queue_rptr_q),
+    .rdata_o(queue_head),
+    .we_i   (queue_push),
+    .waddr_i(queue_wptr_q),
+    .wdata_i(data_rsp)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_wptr_q       <= '0;
+      queue_rptr_q       <= '0;
+      queue_stored_q     <= '0;
+      queue_head_valid_q <= 1'b0;
+    end else begin
+      queue_wptr_q   <= queue_wptr_q + rsp_ptr_t'(queue_push);
+      queue_rptr_q   <= queue_rptr_q + rsp_ptr_t'(queue_read);
+      queue_stored_q <= queue_stored_q + rsp_count_t'(queue_push) - rsp_count_t'(queue_read);
+      if (queue_read) begin
+        queue_head_valid_q <= 1'b1;
+      end else if (queue_pop) begin
+        queue_head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      out_q         <= '0;
+      answer_turn_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= answer_valid || side_valid;
+      if (take_answer) begin
+        out_q <= answer;
+      end else if (side_valid) begin
+        out_q <= side_rsp;
+      end
+      if (answer_valid || side_valid) begin
+        answer_turn_q <= !take_answer;
+      end
+    end
+  end
+
+  assign rsp_valid_o = out_valid_q;
+  assign rsp_o       = out_q;
 
   // --------------------------------------------------------------------------
   // Slice epoch and scrubber
@@ -424,6 +502,10 @@ module kd_l2slice
   logic        far_err_valid;
   line_addr_t  far_err_addr;
   logic        running_q;
+  line_addr_t  rd_err_line;
+  logic        r_beat;
+  logic        r_bad;
+  mshr_id_t    r_id;
 
   kd_mshr u_mshr (
     .clk_i           (clk_i),
@@ -472,7 +554,9 @@ module kd_l2slice
     .far_op_o        (far_op),
     .far_err_valid_o (far_err_valid),
     .far_err_addr_o  (far_err_addr),
-    .epoch_adv_i     (clear_current)
+    .epoch_adv_i     (clear_current),
+    .rd_err_id_i     (r_id),
+    .rd_err_line_o   (rd_err_line)
   );
 
   // The far response ready is low in reset and rises in the first cycle after
@@ -638,16 +722,33 @@ module kd_l2slice
   line_addr_t   event_addr_q [EventKinds];
   kd_err_e      event_kind   [EventKinds];
 
-  assign pass_op       = ingress_q[slot_t'(head_q)].op;
-  assign pass_addr     = ingress_q[slot_t'(head_q)].addr;
-  assign pass_amo      = ingress_q[slot_t'(head_q)].amo;
-  assign pass_be       = ingress_q[slot_t'(head_q)].be;
-  assign pass_size     = ingress_q[slot_t'(head_q)].size;
-  assign pass_amo_ok   = amo_op_ok(pass_amo) && amo_be_ok(pass_be, pass_size);
-  assign pass_amo_bad  = (pass_op == XOP_ATOMIC) && !pass_amo_ok;
+  assign pass_op      = ingress_q[slot_t'(head_q)].op;
+  assign pass_addr    = ingress_q[slot_t'(head_q)].addr;
+  assign pass_amo     = ingress_q[slot_t'(head_q)].amo;
+  assign pass_be      = ingress_q[slot_t'(head_q)].be;
+  assign pass_size    = ingress_q[slot_t'(head_q)].size;
+  assign pass_amo_ok  = amo_op_ok(pass_amo) && amo_be_ok(pass_be, pass_size);
+  assign pass_amo_bad = (pass_op == XOP_ATOMIC) && !pass_amo_ok;
 
-  assign event_new[0]  = fill_err_valid;
-  assign event_addr[0] = fill_err_addr;
+  // A read error is logged at its failing R beat and again at the read's
+  // last beat, because its fill may wait for response credits at P0 longer
+  // than the error log may lag
+  mshr_vec_t read_failed_q;
+
+  assign r_beat = m_axi_r_valid_i && m_axi_r_ready_o;
+  assign r_bad  = (m_axi_r_i.resp != AXI_RESP_OKAY);
+  assign r_id   = mshr_id_t'(m_axi_r_i.id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_failed_q <= '0;
+    end else if (r_beat) begin
+      read_failed_q[r_id] <= r_bad && !m_axi_r_i.last;
+    end
+  end
+
+  assign event_new[0]  = r_beat && (r_bad || (m_axi_r_i.last && read_failed_q[r_id]));
+  assign event_addr[0] = rd_err_line;
   assign event_kind[0] = ERR_RRESP;
   assign event_new[1]  = done_valid && done.err;
   assign event_addr[1] = done_addr;
@@ -697,10 +798,9 @@ module kd_l2slice
   // Unused
   // --------------------------------------------------------------------------
 
-  // The occupancy count is not needed
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{core_pass_slot, rsp_count};
+  assign unused_inputs = ^{core_pass_slot};
   // verilator lint_on UNUSEDSIGNAL
 
   // --------------------------------------------------------------------------
@@ -715,5 +815,10 @@ module kd_l2slice
   `KD_ASSERT(NoRequestBeforeCredit_A, !seeded_q |-> !req_valid_i)
   `KD_ASSERT(CreditsBounded_A, owed_q <= InitCredits)
   `KD_ASSERT(ResponseHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
+  `KD_ASSERT(ResponseQueueRoom_A, queue_push |-> 32'(rsp_count) < RSP_DEPTH)
+  `KD_ASSERT(QueueRowApart_A, queue_push && queue_read |-> queue_wptr_q != queue_rptr_q)
+  `KD_ASSERT(ResponseCreditsFree_A, 32'(rsp_credits) + 32'(rsp_count) <= RSP_DEPTH)
+  `KD_ASSERT(AnswerTurn_A,
+             answer_valid && !take_answer && out_load |=> take_answer || !answer_valid || !out_load)
 
 endmodule

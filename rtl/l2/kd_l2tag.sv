@@ -71,17 +71,16 @@ module kd_l2tag
   input  logic         wb_credit_avail_i,
   output logic         wb_credit_take_o,
 
-  input  logic       stall_i,
+  input  logic       rsp_credit_i,
+  output rsp_count_t rsp_credits_o,
   output logic       dop_valid_o,
   output kd_l2_dop_t dop_o,
 
-  output logic       journal_valid_o,
-  output l2_set_t    journal_set_o,
-  output l2_way_t    journal_way_o,
-  output logic       stat_hit_o,
-  output logic       stat_miss_o,
-  output logic       fill_err_valid_o,
-  output line_addr_t fill_err_addr_o,
+  output logic    journal_valid_o,
+  output l2_set_t journal_set_o,
+  output l2_way_t journal_way_o,
+  output logic    stat_hit_o,
+  output logic    stat_miss_o,
 
   output logic       scan_valid_o,
   output way_vec_t   scan_ways_o,
@@ -138,7 +137,6 @@ module kd_l2tag
   logic          p4_valid_q;
   logic          p4_setless_q;
   l2_set_t       p4_set_q;
-  line_addr_t    p4_addr_q;
   tag_row_t      p4_row_q;
   plru_t         p4_plru_q;
   // The replay, credit and tag entry fields are spent by P4
@@ -146,42 +144,41 @@ module kd_l2tag
   kd_l2_action_t p4_action_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic          advance;
   logic          replay;
-
-  assign advance = !stall_i;
 
   // --------------------------------------------------------------------------
   // P0 arbitration and set conflict
   // --------------------------------------------------------------------------
 
-  l2_set_t   p1_set;
-  l2_set_t   p2_set;
-  l2_set_t   p3_set;
-  logic      p1_busy;
-  logic      p2_busy;
-  logic      p3_busy;
-  logic      p4_busy;
-  logic      delayed_go;
-  logic      fill_go;
-  logic      target_go;
-  logic      far_go;
-  logic      maint_go;
-  logic      core_go;
-  logic      scrub_go;
-  logic      fill_clear;
-  logic      target_clear;
-  logic      far_clear;
-  logic      maint_clear;
-  logic      core_clear;
-  logic      scrub_clear;
-  logic      core_offer;
-  logic      accept;
-  kd_l2_op_t p0_op;
+  l2_set_t       p1_set;
+  l2_set_t       p2_set;
+  l2_set_t       p3_set;
+  logic          p1_busy;
+  logic          p2_busy;
+  logic          p3_busy;
+  logic          p4_busy;
+  logic          delayed_go;
+  logic          fill_go;
+  logic          target_go;
+  logic          far_go;
+  logic          maint_go;
+  logic          core_go;
+  logic          scrub_go;
+  logic          fill_clear;
+  logic          target_clear;
+  logic          far_clear;
+  logic          maint_clear;
+  logic          core_clear;
+  logic          scrub_clear;
+  logic          core_offer;
+  logic          accept;
+  kd_l2_op_t     p0_op;
+  l2_set_t       scrub_set;
 
-  assign p1_set = set_of(p1_op_q.addr);
-  assign p2_set = set_of(p2_op_q.addr);
-  assign p3_set = set_of(p3_op_q.addr);
+  assign p1_set    = p1_op_q.set;
+  assign p2_set    = p2_op_q.set;
+  assign p3_set    = p3_op_q.set;
+  assign scrub_set = set_of(scrub_op_i.addr);
 
   // A system acquire and the delayed advance read and write no set, so they
   // neither wait for nor hold one
@@ -200,14 +197,56 @@ module kd_l2tag
         || (p3_busy && p3_set == set) || (p4_busy && p4_set_q == set);
   endfunction
 
+  // The op issued two cycles ago writes its bank in D2 in the cycle that an
+  // op issued now reads or writes in D0
+  function automatic logic bank_busy(bank_t bank);
+    return p2_valid_q && p2_op_q.bank_write && (bank_t'(p2_set) == bank);
+  endfunction
+
+  function automatic logic uses_bank(kd_l2_source_e source, kd_xop_e op);
+    return (source inside {SOURCE_FILL, SOURCE_TARGET, SOURCE_MAINT})
+        || (source == SOURCE_CORE && !(op inside {XOP_SYS_ACQ, XOP_SYS_REL}));
+  endfunction
+
+  function automatic logic op_clear(kd_l2_source_e source, kd_xop_e op, l2_set_t set);
+    return !set_busy(set) && !(uses_bank(source, op) && bank_busy(bank_t'(set)));
+  endfunction
+
   always_comb begin
-    fill_clear   = !set_busy(set_of(fill_op_i.addr));
-    target_clear = !set_busy(set_of(target_op_i.addr));
-    far_clear    = !set_busy(set_of(far_op_i.addr));
-    maint_clear  = !set_busy(set_of(maint_op_i.addr));
-    core_clear   = !set_busy(set_of(core_op_i.addr)) || setless(core_op_i.source, core_op_i.op);
-    scrub_clear  = !set_busy(set_of(scrub_op_i.addr));
+    fill_clear = op_clear(fill_op_i.source, fill_op_i.op, fill_op_i.set);
+    target_clear = op_clear(target_op_i.source, target_op_i.op, target_op_i.set);
+    far_clear = op_clear(far_op_i.source, far_op_i.op, far_op_i.set);
+    maint_clear = op_clear(maint_op_i.source, maint_op_i.op, maint_op_i.set);
+    core_clear = op_clear(core_op_i.source, core_op_i.op, core_op_i.set) ||
+        setless(core_op_i.source, core_op_i.op);
+    scrub_clear = !set_busy(scrub_set);
   end
+
+  // --------------------------------------------------------------------------
+  // Response credits and data-stage holds
+  // --------------------------------------------------------------------------
+
+  // One credit per response an op may give in D2, taken here only. A fill
+  // short of credits reserves them, so no lower source takes one meanwhile.
+  // A fill answering k loads holds D2 for k cycles, so the data stage is
+  // kept free for the k - 1 cycles after it.
+  localparam rsp_count_t CreditsInit = rsp_count_t'(RSP_DEPTH);
+
+  rsp_count_t    credits_q;
+  rsp_count_t    credits_take;
+  rsp_count_t    credits_back;
+  target_count_t data_hold_q;
+  logic          data_hold;
+  logic          fill_fits;
+  logic          one_fits;
+  logic          reserve;
+
+  assign data_hold     = (data_hold_q != '0);
+  assign fill_fits     = (rsp_count_t'(fill_op_i.credits) <= credits_q);
+  assign one_fits      = (credits_q != '0);
+  assign reserve       = fill_valid_i && !fill_fits;
+
+  assign rsp_credits_o = credits_q;
 
   // The delayed advance and internal ops first, then the ingress head, then
   // the scrubber. An urgent scrubber takes turns with the ingress head, so
@@ -221,7 +260,7 @@ module kd_l2tag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_last_q <= 1'b0;
-    end else if (advance) begin
+    end else begin
       scrub_last_q <= scrub_go;
     end
   end
@@ -234,20 +273,20 @@ module kd_l2tag
     maint_go   = 1'b0;
     core_go    = 1'b0;
     scrub_go   = 1'b0;
-    if (advance && init_done_o) begin
+    if (init_done_o) begin
       if (delayed_valid_i) begin
         delayed_go = 1'b1;
-      end else if (fill_valid_i && fill_clear) begin
+      end else if (fill_valid_i && fill_clear && fill_fits && !data_hold) begin
         fill_go = 1'b1;
-      end else if (target_valid_i && target_clear) begin
+      end else if (target_valid_i && target_clear && one_fits && !reserve && !data_hold) begin
         target_go = 1'b1;
-      end else if (far_valid_i && far_clear) begin
+      end else if (far_valid_i && far_clear && one_fits && !reserve && !data_hold) begin
         far_go = 1'b1;
-      end else if (maint_valid_i && maint_clear && !wb_hold_i) begin
+      end else if (maint_valid_i && maint_clear && !wb_hold_i && !data_hold) begin
         maint_go = 1'b1;
       end else if (scrub_valid_i && scrub_clear && scrub_urgent_i && !scrub_last_q) begin
         scrub_go = 1'b1;
-      end else if (core_offer) begin
+      end else if (core_offer && one_fits && !reserve && !data_hold) begin
         core_go = 1'b1;
       end else if (scrub_valid_i && scrub_clear) begin
         scrub_go = 1'b1;
@@ -274,6 +313,31 @@ module kd_l2tag
       scrub_go:   p0_op = scrub_op_i;
       default:    p0_op = core_op_i;
     endcase
+    if (scrub_go) begin
+      p0_op.set = scrub_set;
+    end
+  end
+
+  assign credits_take = accept ? rsp_count_t'(p0_op.credits) : '0;
+
+  // Credits come back from ops cancelled by a replay, from ops that give
+  // fewer responses than they took credits for, and from the queue
+  logic          p1_cancel;
+  logic          p2_cancel;
+  target_count_t p3_refund;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q   <= CreditsInit;
+      data_hold_q <= '0;
+    end else begin
+      credits_q <= credits_q - credits_take + credits_back;
+      if (fill_go && fill_op_i.credits > target_count_t'(1)) begin
+        data_hold_q <= fill_op_i.credits - 1'b1;
+      end else if (data_hold) begin
+        data_hold_q <= data_hold_q - 1'b1;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -300,7 +364,7 @@ module kd_l2tag
   ) u_tags (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .re_i   (p1_valid_q && advance),
+    .re_i   (p1_valid_q),
     .raddr_i(p1_set),
     .rdata_o(set_rdata),
     .we_i   (tag_we),
@@ -312,7 +376,7 @@ module kd_l2tag
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
       p1_op_q    <= '0;
-    end else if (advance) begin
+    end else begin
       p1_valid_q <= accept;
       if (accept) begin
         p1_op_q <= p0_op;
@@ -330,8 +394,8 @@ module kd_l2tag
       p2_wb_hit_q     <= 1'b0;
       p2_wb_pending_q <= 1'b0;
       p2_wb_q         <= '0;
-    end else if (advance) begin
-      p2_valid_q      <= p1_valid_q && !(replay && p1_op_q.source == SOURCE_CORE);
+    end else begin
+      p2_valid_q      <= p1_valid_q && !p1_cancel;
       p2_op_q         <= p1_op_q;
       p2_mshr_hit_q   <= mshr_lookup_hit_i;
       p2_mshr_id_q    <= mshr_lookup_id_i;
@@ -406,8 +470,8 @@ module kd_l2tag
       p3_info_q   <= '0;
       p3_row_q    <= '0;
       p3_plru_q   <= '0;
-    end else if (advance) begin
-      p3_valid_q               <= p2_valid_q && !(replay && p2_op_q.source == SOURCE_CORE);
+    end else begin
+      p3_valid_q               <= p2_valid_q && !p2_cancel;
       p3_op_q                  <= p2_op_q;
       p3_lookup_q.hit          <= p2_hit;
       p3_lookup_q.hit_way      <= p2_hit_way;
@@ -489,24 +553,42 @@ module kd_l2tag
     end
   end
 
-  assign p3_core = p3_valid_q && (p3_op_q.source == SOURCE_CORE) && advance;
-  assign replay = p3_core && action.replay;
-  assign replay_o = replay;
-  assign core_pass_o = p3_core && !action.replay;
+  assign p3_core          = p3_valid_q && (p3_op_q.source == SOURCE_CORE);
+  assign replay           = p3_core && action.replay;
+  assign replay_o         = replay;
+  assign core_pass_o      = p3_core && !action.replay;
   assign core_pass_slot_o = p3_op_q.slot;
-  assign wb_credit_take_o = p3_valid_q && !action.replay && action.take_wb && advance;
+  assign wb_credit_take_o = p3_valid_q && !action.replay && action.take_wb;
+
+  // Credits that the ops in P1 to P3 will not use
+  assign p1_cancel        = replay && p1_valid_q && (p1_op_q.source == SOURCE_CORE);
+  assign p2_cancel        = replay && p2_valid_q && (p2_op_q.source == SOURCE_CORE);
+
+  always_comb begin
+    p3_refund = '0;
+    if (p3_valid_q) begin
+      p3_refund = p3_op_q.credits;
+      if (!action.replay && action.dop_valid) begin
+        p3_refund = p3_op_q.credits - action.dop.rsp_count;
+      end
+    end
+  end
+
+  assign credits_back = rsp_count_t'(p3_refund) + rsp_count_t'(rsp_credit_i)
+      + (p1_cancel ? rsp_count_t'(p1_op_q.credits) : '0)
+      + (p2_cancel ? rsp_count_t'(p2_op_q.credits) : '0);
 
   // An acquire is served or parked here, and the epoch or the current bits
   // change at the end of this cycle
   assign acquire_valid_o = p3_core && (p3_op_q.op == XOP_SYS_ACQ);
   assign acquire_src_o = p3_op_q.src;
   assign acquire_tag_o = p3_op_q.tag;
-  assign delayed_pass_o = p3_valid_q && (p3_op_q.source == SOURCE_EPOCH) && advance;
+  assign delayed_pass_o = p3_valid_q && (p3_op_q.source == SOURCE_EPOCH);
 
   // A fill that may install an S line with F set stamps at P3, one stage
   // ahead of its tag write, so that an acquire right behind it already sees
   // the flag. Its current bit is not known yet and is not waited for.
-  assign stamp_o = p3_valid_q && action.fill && action.fill_full && action.entry.sys && advance;
+  assign stamp_o = p3_valid_q && action.fill && action.fill_full && action.entry.sys;
 
   // --------------------------------------------------------------------------
   // P4 tag, PLRU and MSHR update
@@ -517,15 +599,13 @@ module kd_l2tag
       p4_valid_q   <= 1'b0;
       p4_setless_q <= 1'b0;
       p4_set_q     <= '0;
-      p4_addr_q    <= '0;
       p4_row_q     <= '0;
       p4_plru_q    <= '0;
       p4_action_q  <= '0;
-    end else if (advance) begin
+    end else begin
       p4_valid_q   <= p3_valid_q && !action.replay;
       p4_setless_q <= setless(p3_op_q.source, p3_op_q.op);
       p4_set_q     <= p3_set;
-      p4_addr_q    <= p3_op_q.addr;
       p4_row_q     <= next_row;
       p4_plru_q    <= action.plru_touch ? plru_touch(p3_plru_q, action.way) : p3_plru_q;
       p4_action_q  <= action;
@@ -552,7 +632,7 @@ module kd_l2tag
     plru_wdata = p4_plru_q;
     // The row read in P1 is still the set's state, so a PLRU touch rewrites
     // the tags unchanged
-    tag_we     = p4_valid_q && (p4_row_write || p4_action_q.plru_touch) && advance;
+    tag_we     = p4_valid_q && (p4_row_write || p4_action_q.plru_touch);
     tag_waddr  = p4_set_q;
     if (init_busy_q) begin
       tag_wdata  = '0;
@@ -562,18 +642,16 @@ module kd_l2tag
     end
   end
 
-  assign mshr_cmd_valid_o = p4_valid_q && p4_action_q.cmd_valid && advance;
+  assign mshr_cmd_valid_o = p4_valid_q && p4_action_q.cmd_valid;
   assign mshr_cmd_o       = p4_action_q.cmd;
   assign dop_valid_o      = p4_valid_q && p4_action_q.dop_valid;
   assign dop_o            = p4_action_q.dop;
-  assign journal_valid_o  = p4_valid_q && p4_action_q.journal && advance;
+  assign journal_valid_o  = p4_valid_q && p4_action_q.journal;
   assign journal_set_o    = p4_set_q;
   assign journal_way_o    = p4_action_q.way;
-  assign stat_hit_o       = p4_valid_q && p4_action_q.count_hit && advance;
-  assign stat_miss_o      = p4_valid_q && p4_action_q.count_miss && advance;
-  assign fill_err_valid_o = p4_valid_q && p4_action_q.fill_err && advance;
-  assign fill_err_addr_o  = p4_addr_q;
-  assign scrub_done_o     = p4_valid_q && p4_action_q.scrub && advance;
+  assign stat_hit_o       = p4_valid_q && p4_action_q.count_hit;
+  assign stat_miss_o      = p4_valid_q && p4_action_q.count_miss;
+  assign scrub_done_o     = p4_valid_q && p4_action_q.scrub;
   assign scrub_done_set_o = p4_set_q;
 
   // --------------------------------------------------------------------------
@@ -587,7 +665,7 @@ module kd_l2tag
   end
 
   always_comb begin
-    scan_valid_o = p4_valid_q && p4_action_q.scan && advance;
+    scan_valid_o = p4_valid_q && p4_action_q.scan;
     scan_ways_o  = p4_action_q.scan_ways;
     scan_set_o   = p4_set_q;
   end
@@ -615,6 +693,34 @@ module kd_l2tag
       && !(p2_busy && p4_busy && p2_set == p4_set_q)
       && !(p3_busy && p4_busy && p3_set == p4_set_q);
 
+  logic credits_expected;
+
+  always_comb begin
+    unique case (p0_op.source)
+      SOURCE_CORE, SOURCE_TARGET, SOURCE_FAR: credits_expected = (p0_op.credits == 1);
+      SOURCE_FILL:                            credits_expected = 1'b1;
+      default:                                credits_expected = (p0_op.credits == '0);
+    endcase
+  end
+
+  `KD_ASSERT(CreditsCovered_A, rsp_count_t'(p0_op.credits) > credits_q |-> !accept)
+  `KD_ASSERT(CreditsBounded_A, credits_q <= CreditsInit)
+  `KD_ASSERT(CreditsOfSource_A, accept |-> credits_expected)
+  `KD_ASSERT(
+      FillAnswersCount_A,
+      p3_valid_q && action.fill |-> action.dop_valid && action.dop.rsp_count == p3_op_q.credits)
+  `KD_ASSERT(
+      RefundInRange_A,
+      p3_valid_q && !action.replay && action.dop_valid |-> action.dop.rsp_count <= p3_op_q.credits)
+  `KD_ASSERT(SetFormed_A, accept && !setless(p0_op.source, p0_op.op) |-> p0_op.set == set_of(
+                          p0_op.addr))
+  `KD_ASSERT(DataStageFreeBehindFill_A,
+             data_hold && accept |-> p0_op.source inside {SOURCE_SCRUB, SOURCE_EPOCH})
+  `KD_ASSERT(NoBankMeeting_A, accept && uses_bank(p0_op.source, p0_op.op) |-> !bank_busy(
+                              bank_t'(p0_op.set)))
+  `KD_ASSERT(
+      BankWriterMarked_A,
+      p3_valid_q && action.dop_valid && action.dop.read && action.dop.write |-> p3_op_q.bank_write)
   `KD_ASSERT(OneSource_A, $onehot0({delayed_go, fill_go, target_go, far_go, maint_go, core_go,
                                     scrub_go}))
   `KD_ASSERT(SetsApart_A, sets_apart)

@@ -64,7 +64,9 @@ module kd_mshr
   output logic        far_err_valid_o,
   output line_addr_t  far_err_addr_o,
 
-  input logic epoch_adv_i
+  input  logic       epoch_adv_i,
+  input  mshr_id_t   rd_err_id_i,
+  output line_addr_t rd_err_line_o
 );
 
   localparam int unsigned PayloadW = $bits(kd_mshr_payload_t);
@@ -92,7 +94,8 @@ module kd_mshr
   typedef enum logic [1:0] {
     TARGET_IDLE = 2'd0,
     TARGET_READ = 2'd1,
-    TARGET_SHOW = 2'd2
+    TARGET_LOAD = 2'd2,
+    TARGET_SHOW = 2'd3
   } target_state_e;
 
   // fresh_sys is set when the read in flight, or the line it filled, is fresh
@@ -297,17 +300,27 @@ module kd_mshr
   // --------------------------------------------------------------------------
 
   // Only one forward is in flight, so its answer always finds the buffer free.
-  logic     forward_valid_q;
-  kd_fill_t forward_fill_q;
-  logic     forward_taken;
-  logic     forward_refused;
-  kd_fill_t fill_pick;
+  // Fills are offered to P0 from a two-entry queue, each with its set and its
+  // count k of leading loads. A load that joins later is re-issued behind it.
+  logic      forward_valid_q;
+  kd_fill_t  forward_fill_q;
+  logic      forward_taken;
+  logic      forward_refused;
+  kd_fill_t  fill_pick;
+  logic      fill_in_valid;
+  logic      fill_in_ready;
+  kd_l2_op_t fill_in_op;
+  // Only the address, merge mask and list of the entry are read
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t    fill_entry;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign forward_refused  = fwd_rsp_valid_i && !fwd_rsp_ok_i;
-  assign fill_valid_o     = forward_valid_q || mem_fill_valid_i;
+  assign fill_in_valid    = forward_valid_q || mem_fill_valid_i;
   assign fill_pick        = forward_valid_q ? forward_fill_q : mem_fill_i;
-  assign forward_taken    = forward_valid_q && fill_ready_i;
-  assign mem_fill_ready_o = fill_ready_i && !forward_valid_q;
+  assign forward_taken    = forward_valid_q && fill_in_ready;
+  assign mem_fill_ready_o = fill_in_ready && !forward_valid_q;
+  assign fill_entry       = entry_q[fill_pick.id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,14 +343,42 @@ module kd_mshr
   end
 
   always_comb begin
-    fill_op_o        = '0;
-    fill_op_o.source = SOURCE_FILL;
-    fill_op_o.op     = XOP_READ;
-    fill_op_o.mshr   = fill_pick.id;
-    fill_op_o.addr   = entry_q[fill_pick.id].addr;
-    fill_op_o.data   = fill_pick.data;
-    fill_op_o.err    = fill_pick.err;
+    fill_in_op            = '0;
+    fill_in_op.source     = SOURCE_FILL;
+    fill_in_op.set        = entry_set[fill_pick.id];
+    fill_in_op.bank_write = (fill_entry.merge_mask != '0);
+    fill_in_op.op         = XOP_READ;
+    fill_in_op.mshr       = fill_pick.id;
+    fill_in_op.addr       = fill_entry.addr;
+    fill_in_op.data       = fill_pick.data;
+    fill_in_op.err        = fill_pick.err;
+    for (int unsigned k = 0; k < L2_TARGETS; k++) begin
+      automatic int unsigned slot = 32'(fill_entry.head) + k;
+      automatic target_idx_t index = target_idx_t'(slot);
+      if (slot < 32'(fill_entry.tail) && fill_in_op.credits == target_count_t'(k)
+          && fill_entry.targets[index].op == XOP_READ && !fill_entry.targets[index].refetch)
+      begin
+        fill_in_op.credits = fill_in_op.credits + 1'b1;
+      end
+    end
   end
+
+  kd_fifo #(
+    .T    (kd_l2_op_t),
+    .DEPTH(2)
+  ) u_fill_offers (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (fill_in_valid),
+    .in_ready_o (fill_in_ready),
+    .in_data_i  (fill_in_op),
+    .out_valid_o(fill_valid_o),
+    .out_ready_i(fill_ready_i),
+    .out_data_o (fill_op_o),
+    // verilator lint_off PINCONNECTEMPTY
+    .count_o    ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
 
   // --------------------------------------------------------------------------
   // Target re-issue
@@ -399,8 +440,11 @@ module kd_mshr
           end
         end
         TARGET_READ: begin
-          target_state_q <= TARGET_SHOW;
+          target_state_q <= TARGET_LOAD;
           target_slot_q  <= entry_q[target_id_q].head;
+        end
+        TARGET_LOAD: begin
+          target_state_q <= TARGET_SHOW;
         end
         TARGET_SHOW: begin
           if (target_ready_i) begin
@@ -435,25 +479,42 @@ module kd_mshr
     .wdata_i(cmd_i.payload)
   );
 
+  // The op is formed from the payload read and the list in TARGET_LOAD and
+  // offered from a register
+  kd_l2_op_t target_op_d;
+  kd_l2_op_t target_op_q;
+
   assign target_meta    = entry_q[target_id_q].targets[target_slot_q];
   assign target_valid_o = (target_state_q == TARGET_SHOW);
+  assign target_op_o    = target_op_q;
 
   always_comb begin
-    target_op_o         = '0;
-    target_op_o.source  = SOURCE_TARGET;
-    target_op_o.op      = target_meta.op;
-    target_op_o.scope   = target_meta.scope;
-    target_op_o.amo     = target_meta.amo;
-    target_op_o.size    = target_meta.size;
-    target_op_o.src     = target_meta.src;
-    target_op_o.tag     = target_meta.tag;
-    target_op_o.refetch = target_meta.refetch;
-    target_op_o.addr    = entry_q[target_id_q].addr;
-    target_op_o.be      = payload_rdata.be;
-    target_op_o.data    = payload_rdata.data;
-    target_op_o.compare = payload_rdata.compare;
-    target_op_o.mshr    = target_id_q;
-    target_op_o.err     = entry_q[target_id_q].err;
+    target_op_d            = '0;
+    target_op_d.source     = SOURCE_TARGET;
+    target_op_d.set        = entry_set[target_id_q];
+    target_op_d.credits    = target_count_t'(1);
+    target_op_d.bank_write = may_write_d2(target_meta.op, target_meta.scope, payload_rdata.be);
+    target_op_d.op         = target_meta.op;
+    target_op_d.scope      = target_meta.scope;
+    target_op_d.amo        = target_meta.amo;
+    target_op_d.size       = target_meta.size;
+    target_op_d.src        = target_meta.src;
+    target_op_d.tag        = target_meta.tag;
+    target_op_d.refetch    = target_meta.refetch;
+    target_op_d.addr       = entry_q[target_id_q].addr;
+    target_op_d.be         = payload_rdata.be;
+    target_op_d.data       = payload_rdata.data;
+    target_op_d.compare    = payload_rdata.compare;
+    target_op_d.mshr       = target_id_q;
+    target_op_d.err        = entry_q[target_id_q].err;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_op_q <= '0;
+    end else if (target_state_q == TARGET_LOAD) begin
+      target_op_q <= target_op_d;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -487,6 +548,7 @@ module kd_mshr
     .far_rsp_ready_o(far_rsp_ready_o),
     .far_rsp_i      (far_rsp_i),
     .rsp_id_o       (far_rsp_id),
+    .rsp_set_i      (entry_set[far_rsp_id]),
     .rsp_line_i     (entry_q[far_rsp_id].addr),
     .rsp_lane_i     (entry_q[far_rsp_id].lane),
     .rsp_head_i     (entry_q[far_rsp_id].targets[entry_q[far_rsp_id].head]),
@@ -499,6 +561,9 @@ module kd_mshr
   // takes it, so that the log is not held behind fills
   assign far_err_valid_o = far_rsp_valid_i && far_rsp_ready_o && far_rsp_i.err;
   assign far_err_addr_o  = entry_q[far_rsp_i.id].addr;
+
+  // Line of a read answered with an error, logged at the R beat
+  assign rd_err_line_o   = entry_q[rd_err_id_i].addr;
 
   // --------------------------------------------------------------------------
   // Entry update
@@ -736,9 +801,14 @@ module kd_mshr
   `KD_ASSERT(ReadHeld_A, read_stall |=> rd_req_valid_o && $stable(rd_req_o))
   `KD_ASSERT(ForwardHeld_A, forward_stall |=> fwd_req_valid_o && $stable(fwd_req_o))
   `KD_ASSERT(FillHeld_A, fill_valid_o && !fill_ready_i |=> fill_valid_o)
+  `KD_ASSERT(FillOfferAwaited_A,
+             fill_valid_o |-> entry_q[fill_op_o.mshr].state inside {ENTRY_READ, ENTRY_FORWARD})
+  `KD_ASSERT(
+      FillCountLeads_A,
+      fill_valid_o |-> 32'(entry_q[fill_op_o.mshr].head) + 32'(fill_op_o.credits) <= 32'(entry_q[fill_op_o.mshr].tail))
   `KD_ASSERT(TargetHeld_A, target_stall |=> target_valid_o && $stable(target_op_o))
   `KD_ASSERT(FarSendState_A, !far_free |-> entry_q[far_id].state == ENTRY_FAR_SEND)
-  `KD_ASSERT(FarAnswerAwaited_A, far_valid_o |-> entry_q[far_rsp_id].state == ENTRY_FAR)
+  `KD_ASSERT(FarAnswerAwaited_A, far_valid_o |-> entry_q[far_op_o.mshr].state == ENTRY_FAR)
   `KD_ASSERT(FarDoneAwaited_A, cmd_valid_i && cmd_i.cmd == MSHR_FAR_DONE |-> cmd_state == ENTRY_FAR)
 
 endmodule

@@ -18,17 +18,17 @@ kd_input reg slice_id_i*
 # Registers and command pulses of kd_csr
 kd_input reg {journal_limit_i* journal_watermark_i* flush_req_i inval_req_i}
 
-# From kd_l2tag: P4 append and scan results and the P1 ready, gated by the
-# stall, and the count of ops in P1 to P3, one adder after its valid flops
+# From kd_l2tag: P4 append and scan results and the P0 ready, and the count
+# of ops in P1 to P3, one adder after its valid flops
 kd_input late {append_valid_i scan_valid_i maint_ready_i}
 kd_input reg  {append_set_i* append_way_i* ops_ahead_i*}
 kd_input near {scan_set_i* scan_ways_i*}
 
-# From kd_l2data D2, the valids gated by the D2 advance
+# From kd_l2data D2, the valids gated by the end of a fill's hold
 kd_input logic {release_valid_i maint_done_i}
 kd_input reg   {release_src_i* release_tag_i*}
 
-# Ingress pointer compare and response queue room of the slice top
+# Ingress pointer compare and output register select of the slice top
 kd_input near {core_waiting_i ack_ready_i}
 
 # Write-back credit counter of the slice, kd_evict entry flags and the write
@@ -44,11 +44,12 @@ kd_input near {wb_busy_i* wb_done_valid_i wb_done_i*}
 # passed on to kd_epoch
 kd_output near {walk_busy_o mshr_clear_o}
 
-# Into the P1 arbitration of kd_l2tag
-kd_output logic {maint_valid_o maint_op_o*}
+# Into the P0 arbitration of kd_l2tag: the op from the offer queue, and its
+# valid after the credit compare
+kd_output reg  maint_op_o*
+kd_output near maint_valid_o
 
-# Acknowledgement into the response queue of the slice top: the valid also
-# holds off the data responses of kd_l2data, the payload is only written
+# Acknowledgement into the output register select of the slice top
 kd_output near ack_valid_o
 kd_output late ack_o*
 

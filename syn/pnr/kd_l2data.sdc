@@ -18,15 +18,9 @@ kd_input reg slice_id_i*
 # Data op from the kd_l2tag P4 registers, and the P1 line for the probe
 kd_input reg {dop_valid_i dop_i* probe_addr_i*}
 
-# Response queue room of the slice top behind a journal acknowledgement
-kd_input mid rsp_ready_i
-
 # ----------------------------------------------------------------------------
 # Outputs
 # ----------------------------------------------------------------------------
-
-# Stall of the kd_l2tag pipeline
-kd_output logic stall_o
 
 # Answer of the kd_l2tag P1 probe, registered in P2
 kd_output answer probe_hit_o
@@ -34,7 +28,7 @@ kd_output answer probe_hit_o
 # Response into the queue select of the slice top
 kd_output near {rsp_valid_o rsp_o*}
 
-# D2 results gated by the D2 advance, with their data from the D2 registers
+# D2 results at the end of a fill's hold, with their data from the D2 registers
 kd_output logic {wb_valid_o mask_valid_o maint_done_o rel_valid_o}
 kd_output reg   {wb_o* mask_id_o* mask_o* rel_src_o* rel_tag_o*}
 

@@ -18,12 +18,14 @@ kd_input reg {slice_id_i* epoch_i*}
 # Current-bit clear of kd_epoch, read at P4
 kd_input last clear_current_i
 
-# Op sources: kd_mshr fills, targets and far ops, kd_journal maintenance,
-# the ingress head picked by the issue pointer in the slice top, and the
-# scrubber of kd_epoch
-kd_input logic {fill_valid_i fill_op_i* target_op_i* far_valid_i far_op_i*}
-kd_input logic {maint_valid_i maint_op_i* core_op_i*}
-kd_input near  {target_valid_i core_valid_i scrub_valid_i scrub_urgent_i scrub_op_i*}
+# Op sources, each offered from a register with its set formed: kd_mshr
+# fills, targets and far ops and kd_journal maintenance ops. The ingress head
+# is picked by the issue pointer in the slice top, and the maintenance valid
+# and the scrubber are decoded from flops.
+kd_input reg    {fill_valid_i fill_op_i* target_valid_i target_op_i* far_valid_i far_op_i*}
+kd_input reg    maint_op_i*
+kd_input lookup core_op_i*
+kd_input near   {maint_valid_i core_valid_i scrub_valid_i scrub_urgent_i scrub_op_i*}
 
 # Delayed advance, park decision and write-back hold of kd_epoch, decoded
 # from its flops
@@ -41,8 +43,8 @@ kd_input near  mshr_free_i*
 # Write-back credit counter of the slice
 kd_input near wb_credit_avail_i
 
-# Stall of kd_l2data
-kd_input logic stall_i
+# Response credit returned by the output register select of the slice top
+kd_input mid rsp_credit_i
 
 # ----------------------------------------------------------------------------
 # Outputs
@@ -51,20 +53,23 @@ kd_input logic stall_i
 # Tag initialization flag
 kd_output reg init_done_o
 
-# P1 arbitration and P3 and P4 results gated by the stall
+# P0 arbitration and P3 results
 kd_output late {fill_ready_o target_ready_o far_ready_o maint_ready_o core_ready_o scrub_ready_o}
 kd_output late {delayed_ready_o delayed_pass_o stamp_o}
-kd_output late {scrub_done_o acquire_valid_o replay_o core_pass_o wb_credit_take_o}
-kd_output late {mshr_cmd_valid_o journal_valid_o stat_hit_o stat_miss_o fill_err_valid_o scan_valid_o}
+kd_output late {acquire_valid_o replay_o core_pass_o wb_credit_take_o}
+
+# P4 results decoded from the P4 registers
+kd_output near {scrub_done_o mshr_cmd_valid_o journal_valid_o stat_hit_o stat_miss_o}
+kd_output near scan_valid_o
 
 # Fields from the P1 to P4 registers
 kd_output reg {scrub_done_set_o* core_pass_slot_o* mshr_lookup_addr_o* wb_lookup_addr_o*}
 kd_output reg {acquire_src_o* acquire_tag_o*}
-kd_output reg {mshr_cmd_o* dop_valid_o dop_o* journal_set_o* journal_way_o* fill_err_addr_o*}
+kd_output reg {mshr_cmd_o* dop_valid_o dop_o* journal_set_o* journal_way_o*}
 
 # Decoded from the pipeline registers, and the count of ops in P1 to P3,
 # one adder after the valid flops
 kd_output near {mshr_info_id_o* scan_ways_o* scan_set_o*}
-kd_output reg  ops_ahead_o*
+kd_output reg  {ops_ahead_o* rsp_credits_o*}
 
 kd_check_ports

@@ -16,16 +16,16 @@ kd_input reg rst_ni
 kd_input reg  lookup_addr_i*
 kd_input near info_id_i*
 
-# Command of kd_l2tag from its P4 registers, applied when the stall is low
-kd_input late cmd_valid_i
+# Command of kd_l2tag from its P4 registers
+kd_input near cmd_valid_i
 kd_input reg  cmd_i*
 
-# Merge mask from kd_l2data D2: the valid is gated by the D2 advance, the
+# Merge mask from kd_l2data D2: the valid is gated by the end of a hold, the
 # entry and mask come from the D2 registers
 kd_input logic mask_valid_i
 kd_input reg   {mask_id_i* mask_i*}
 
-# Ready terms of the kd_l2tag P1 arbitration, gated by the stall
+# Ready terms of the kd_l2tag P0 arbitration, which move only the offers
 kd_input late {fill_ready_i target_ready_i far_ready_i}
 
 # From kd_axi: the read ready and the head of the fill queue
@@ -58,14 +58,19 @@ kd_output logic info_o*
 kd_output near  free_o*
 kd_output reg   current_o*
 
-# Into the kd_l2tag P1 arbitration
-kd_output near  target_valid_o
-kd_output logic {fill_valid_o fill_op_o* target_op_o* far_valid_o far_op_o*}
+# Into the kd_l2tag P0 arbitration, from the offer registers
+kd_output near {target_valid_o fill_valid_o fill_op_o*}
+kd_output reg  {target_op_o* far_valid_o far_op_o*}
 
-# Into kd_axi: the read request from the send register, and the fill ready
-# of kd_l2tag passed on
+# Into kd_axi: the read request from the send register, and the room of the
+# fill offer queue
 kd_output reg  {rd_req_valid_o rd_req_o*}
-kd_output last mem_fill_ready_o
+kd_output near mem_fill_ready_o
+
+# Id of the R beat on the slice's AXI port, and the line of that entry for
+# the error event register of the slice top
+kd_input  ext    rd_err_id_i*
+kd_output answer rd_err_line_o*
 
 # Line of the picked entry, answered by kd_evict in the same cycle
 kd_output lookup check_addr_o*

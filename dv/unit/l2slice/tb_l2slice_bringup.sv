@@ -744,7 +744,7 @@ module tb_l2slice_bringup;
       forwards += 32'(dut.fwd_rsp_valid && dut.fwd_rsp_ok);
       joins += 32'(dut.mshr_cmd_valid && dut.mshr_cmd.cmd == kd_l2_pkg::MSHR_JOIN);
       reissues += 32'(dut.target_valid && dut.target_ready);
-      conflicts += 32'(dut.u_data.conflict && dut.u_data.d2_advance);
+      conflicts += 32'(dut.u_data.d2_hold);
       refetches += 32'(dut.mshr_cmd_valid && dut.mshr_cmd.cmd == kd_l2_pkg::MSHR_REFETCH);
       walks += 32'(dut.u_journal.start_walk);
       if (err_valid) begin
@@ -785,7 +785,7 @@ module tb_l2slice_bringup;
         );
       if (rsp_valid && rsp_ready)
         $display("[%0d] rsp tag %0d kind %0d err %0d", cycle, rsp.tag, rsp.kind, rsp.err);
-      if (dut.u_tag.p3_valid_q && !dut.stall)
+      if (dut.u_tag.p3_valid_q)
         $display(
             "[%0d] P3 src %0d op %0d line %h hit %0d way %0d mshr %0d replay %0d",
             cycle,
@@ -2060,7 +2060,7 @@ module tb_l2slice_bringup;
              sent, received, hits, misses, write_backs);
     $display("%0d replays, %0d reads, %0d forwards, %0d joins", replays, reads_issued, forwards,
              joins);
-    $display("%0d re-issued, %0d refetches, %0d bank stalls", reissues, refetches, conflicts);
+    $display("%0d re-issued, %0d refetches, %0d fill hold cycles", reissues, refetches, conflicts);
     $display("%0d releases (%0d with err), %0d walks, %0d walk writes, %0d write errors",
              releases_done, releases_err, walks, walk_writes, bresp_errors);
     if (hits + misses != counted) begin

@@ -240,7 +240,7 @@ The following table lists what each wrapper assumes of the inputs it drives.
 | `kd_fence_bound` | Sixteen lines and request id zero, the crossbar and slices as for `kd_l1d_fill` with fence messages answered by `XRSP_FENCE`, and enable held high once raised |
 | `kd_scope_bound` | Responses come only for open accesses and messages, and the L1 takes the flash clear and the fence response when nothing is open |
 | `kd_xbar_order`  | Requests carry their own core as source, with the payload beyond op, address and tag tied off because the crossbar does not read it. Ingress credits are honoured and the response network is idle |
-| `kd_epoch_fresh` | Fill, target and core ops carry their own source and four tags per set, the MSHR view, lock vector, current bits, write-back lookup, credits and stalls are free, and a re-issued target works on its own way |
+| `kd_epoch_fresh` | Fill, target and core ops carry their own source and four tags per set, the MSHR view, lock vector, current bits, write-back lookup, write-back credits and response credit returns are free, and a re-issued target works on its own way |
 | `kd_journal_bound` | The contract of section 4.3, acknowledgements always taken, write-back credits never above the entry count, and each core has at most one release open |
 
 The request count and the prompt memory of the slice proofs cut the trace
