@@ -303,9 +303,9 @@ advance. In the full build a slice makes the advance that serves an acquire at
 most 1,035 cycles (520 when no other request waits at the slice) after the
 acquire has passed the last stage of its lookup pipeline at which requests are
 replayed, plus one cycle for each fill, re-issued target, far-atomic result and
-maintenance operation taken in that time and each cycle in which its data stage
-stalls (Kaduna-L2 Specification, section 5.9.3). The answer follows within
-``CORES`` cycles unless the slice's response queue is held.
+maintenance operation taken in that time and each cycle in which a fill keeps
+its data stage (Kaduna-L2 Specification, section 5.9.3). The answer follows
+within 2 x ``CORES`` cycles unless the slice's response port is held.
 
 6 Memory Model
 ==============

@@ -526,10 +526,7 @@ the early write of a write-only op never passes an older access to its row.
 The slice holds a ``kd_credit`` counter for the write-back buffer and takes one
 credit at P3 for any op that may allocate a write-back. A core request that
 finds no credit is replayed. Under the write-back hold of section 5.9.3 a core
-request or re-issued target finds no credit even when one is left. A drain or
-walk way op is never replayed, so P0 issues it only while the write-back
-credits held exceed the ops in P1 to P3, and after each maintenance op P0
-gives a waiting core request the next turn.
+request or re-issued target finds no credit even when one is left.
 
 5.2.1 Response Credits
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -552,13 +549,14 @@ Drain, walk and scan op                        0
 Scrub op, delayed advance                      0
 =============================================  ======================================
 
-An op returns at P4 every credit that it took and will not use. That is all
-of them for an op that leaves P4 without a data op (a miss, a parked acquire)
-and its credits less its responses otherwise (a system release, a victim read,
-a refetch). A core op cancelled by a replay returns its credit in the cycle of
-the replay. A credit also returns when a response leaves the queue side for
-the slice output register. The counter is never negative and never exceeds
-the free places of the queue.
+An op returns at P3 every credit that it took and will not use, once its
+action is known. That is all of them for an op replayed at P3 or left without
+a data op (a miss, a parked acquire), and its credits less its responses
+otherwise (a system release, a victim read, a refetch). A core op in P1 or P2
+that a replay cancels returns its credit in the cycle of the replay. A credit
+also returns when a response leaves the queue side for the slice output
+register. The counter is never negative and never exceeds the free places of
+the queue.
 
 An op that needs more credits than are left reserves them. While it waits, P0
 issues no op of a lower source that takes a credit, so a fill with a long
@@ -569,9 +567,9 @@ place decides from the count. Ops that take no credit may still pass it.
 ~~~~~~~~~~~~~~~~~
 
 A fill carries the number k of leading loads that it answers (``credits`` in
-``kd_l2_op_t``). ``kd_mshr`` counts k when it loads the fill into its offer
-register, and the fill answers exactly those k loads, whatever joins the list
-later. A load that joins after the count, behind the k, is served after the
+``kd_l2_op_t``). ``kd_mshr`` counts k when it writes the fill into its
+two-entry fill offer queue, and the fill answers exactly those k loads,
+whatever joins the list later. A load that joins after the count, behind the k, is served after the
 fill as a re-issued target, so the credits taken at P0 and the responses in
 D2 always agree.
 
@@ -596,6 +594,8 @@ The ingress keeps an entry until its request passes P3, the last replay point,
 then frees it and returns its credit. The credit loop (grant, payload, output
 register, ingress write, P0 to P3, credit return) is about 10 cycles, and the
 L2-resident stream needs 0.9 requests per cycle per slice, hence 16 entries.
+The set index and the writer mark of section 5.2 are formed as a request is
+written and kept beside it.
 
 Responses leave through the response queue and the slice output register,
 which drives ``rsp_valid_o`` and ``rsp_o``. The queue holds 16 responses. The
@@ -603,7 +603,10 @@ credit loop (P0 to D2, then the credit return) is 8 cycles, so 8 credits keep
 one response per cycle, and 16 also cover a fill with the largest target list
 (``L2_TARGETS``) beside a stream of hits. A response from D2 goes straight to
 the output register when the queue is empty and the register is free or being
-emptied, and otherwise waits in the queue.
+emptied, and otherwise waits in the queue. The queue is a ``kd_ram_1r1w``
+whose read register holds the queue head, and the next entry is read in the
+cycle the head leaves. A response written in a cycle is read at the earliest
+in the next one.
 
 The answers of ``kd_journal`` (release acknowledgements) and ``kd_epoch``
 (answers to parked acquires) take no credit. They merge at the output
@@ -860,13 +863,14 @@ register (section 5.3).
 A maintenance op has priority 4 (section 5.2) and passes the set-conflict
 check like any op. It is not taken while the write-back hold of a parked
 acquire is on (section 5.9.3), which delays a pass by at most the 11 cycles
-of that hold for each delayed advance. It is never replayed, so P0 takes a
-way op only when the write-back credit count is larger than the number of ops
-in P1 to P3, each of which may take one credit before it. Scan ops need no
-credit. In the cycle after P0 takes a maintenance op, it takes no other one if
-a core request waits at the ingress, so core requests keep at least every
-other pipeline slot during a pass. ``kd_journal`` offers each op from a
-register and counts it as in flight from the cycle it is loaded.
+of that hold for each delayed advance. ``kd_journal`` forms each op into a
+two-entry offer queue and counts it as in flight from the cycle it enters.
+The op is never replayed, so a way op at the head of that queue is offered
+only when the write-back credit count is larger than the number of ops in P1
+to P3 (``ops_ahead_o``), each of which may take one credit before it. Scan ops
+need no credit. In the cycle after ``kd_l2tag`` takes a maintenance op,
+``kd_journal`` offers nothing if a core request waits at the ingress, so core
+requests keep at least every other pipeline slot during a pass.
 
 The budget for 64 lines per slice is about 10 cycles to reach the slices, one
 pipeline op and one or two W beats per line, 32 write ids at 80 cycles of
@@ -1246,7 +1250,8 @@ The check shares the read-issue pipeline of section 5.4 and its port of
 operand and compare value come from the target payload RAM, read in a cycle
 in which no target re-issue uses its read port. ``kd_far`` forms one far
 request at a time per slice, and far responses wait for the pipeline in its
-two-entry queue.
+two-entry queue. The op of the queue head is formed into an offer register
+when that register is empty.
 A far op has the priority of re-issued targets and comes after them.
 
 Internal ops are never replayed. A re-issued system atomic that must write
@@ -1325,7 +1330,11 @@ Malformed requests never reach a slice from the L1, so they are answered in
 the core group and are not logged. A malformed atomic that reaches a slice all
 the same is logged as ``ERR_REQUEST`` when it passes P3 at the ingress head
 (section 5.10). ``kd_mshr`` logs ``ERR_FAR`` with the line address when it
-takes a far response with ``err`` from the channel.
+takes a far response with ``err`` from the channel. ``ERR_RRESP`` is logged
+at each R beat that the slice takes with a response other than ``OKAY`` and at
+the last beat of a read whose first beat failed, with the line of the entry
+that the beat's id names. It is not logged when the fill passes the pipeline,
+which may wait at P0 for response credits.
 
 A slice cannot tell which core's bytes a failed write carried, so
 ``kd_journal`` marks every core when an entry of ``kd_evict`` retires with
@@ -1572,7 +1581,6 @@ Port                    Dir  Type               Description
 ``rsp_credit_i``        in   logic              A response left the queue side for the
                                                 output register, one credit returns
 ``rsp_credits_o``       out  ``rsp_count_t``    Response credits held, registered
-``wb_credit_count_i``   in   ``wb_count_t``     Write-back credits held, for way ops at P0
 ``dop_valid_o``         out  logic              P4 holds a data op
 ``dop_o``               out  ``kd_l2_dop_t``    Data op
 ``journal_valid_o``     out  logic              An op left a line S and dirty with J clear,
@@ -1583,11 +1591,10 @@ Port                    Dir  Type               Description
                                                 present with the bytes it needs
 ``stat_miss_o``         out  logic              A core load, store or atomic allocated or
                                                 joined an MSHR, or found its line absent
-``fill_err_valid_o``    out  logic              A fill with a read error has passed P4
-``fill_err_addr_o``     out  ``line_addr_t``    Line of that fill
 ``scan_valid_o``        out  logic              A scan op has passed P4
 ``scan_set_o``          out  ``l2_set_t``       Set of that scan
 ``scan_ways_o``         out  ``way_vec_t``      Ways of the set that need a way op
+``ops_ahead_o``         out  ``ops_ahead_t``    Ops in P1 to P3
 ======================  ===  =================  ==============================================
 
 9.5 Slice Data Stage
@@ -1683,7 +1690,11 @@ Port                                                     Dir   Description
 ``append_valid_i``, ``append_set_i``, ``append_way_i``   in    Journal append from P4 (``journal_valid_o``)
 ``release_valid_i``, ``release_src_i``,                  in    System release from D2 (``rel_valid_o``)
 ``release_tag_i``
-``maint_valid_o``, ``maint_ready_i``, ``maint_op_o``     out   Maintenance op to ``kd_l2tag``, registered
+``maint_valid_o``, ``maint_ready_i``, ``maint_op_o``     out   Maintenance op to ``kd_l2tag``, from the
+                                                               offer queue
+``core_waiting_i``                                       in    The ingress holds an unissued request
+``ops_ahead_i``                                          in    Ops in P1 to P3
+``wb_credits_i``                                         in    Write-back credits held
 ``scan_valid_i``, ``scan_set_i``, ``scan_ways_i``        in    Scan result from P4
 ``maint_done_i``                                         in    A maintenance op has left D2
 ``wb_busy_i`` [WB_ENTRIES]                               in    Occupied ``kd_evict`` entries
@@ -1786,4 +1797,7 @@ Port                   Dir  Type               Description
 ``far_op_o``           out  ``kd_l2_op_t``     Far op, registered
 ``far_err_valid_o``    out  logic              A far response with ``err`` was taken
 ``far_err_addr_o``     out  ``line_addr_t``    Line of that response
+``rd_err_id_i``        in   ``mshr_id_t``      Id of the R beat on the AXI port
+``rd_err_line_o``      out  ``line_addr_t``    Line of that entry, for a read error logged at
+                                               its R beat
 =====================  ===  =================  =====================================================

@@ -318,8 +318,11 @@ Layout and synthesis targets not met, and blocks not laid out:
   cells, far beyond one layout block, and has no cut. So `make pnr` fails on
   the blocks not run.
 - The full-size `kd_top`, synthesized and linked by `make synth-hier`,
-  misses setup by 159.8 ps in every slice (see the results). The path is
-  not yet fixed in the RTL.
+  misses setup by 159.8 ps in every slice (see the results). The slice now
+  takes response credits at P0 and never stalls, and its op sources offer
+  from registers (Kaduna-L2 Specification, section 5.2), so the stall and
+  the combinational far op of these paths are gone from the RTL. The
+  synthesis and the layout budgets have not been rerun on it.
 - `make gates-top` has not passed. Its one completed run had `kd_scope`,
   `kd_l2tag`, `kd_l2data`, `kd_journal`, `kd_epoch` and `kd_axi` as
   netlists (87,000 cells, 757 s and 4.5 GiB to build) and the other units as
