@@ -30,7 +30,7 @@ module kd_epoch_fv
   input logic          wb_pending_i,
   input logic          wb_credit_avail_i,
   input logic          wb_alloc_i,
-  input logic          stall_i
+  input logic          rsp_credit_i
 );
 
   localparam slice_id_t SliceId = '0;
@@ -96,6 +96,11 @@ module kd_epoch_fv
     narrowed.source = source;
     narrowed.addr =
         line_of(SliceId, set_of(op.addr), l2_tag_t'(op.addr[L2_SET_W+TagBits:L2_SET_W+1]));
+    narrowed.set = set_of(narrowed.addr);
+    narrowed.bank_write = 1'b1;
+    if (source != SOURCE_FILL) begin
+      narrowed.credits = target_count_t'(1);
+    end
     narrowed.data = '0;
     narrowed.compare = '0;
     narrowed.tag = '0;
@@ -164,7 +169,8 @@ module kd_epoch_fv
     .wb_pending_i      (wb_pending_i),
     .wb_credit_avail_i (wb_credit_avail_i),
     .wb_credit_take_o  (wb_credit_take),
-    .stall_i           (stall_i),
+    .rsp_credit_i      (rsp_credit_i),
+    .rsp_credits_o     (),
     .dop_valid_o       (dop_valid),
     .dop_o             (dop),
     .journal_valid_o   (journal_valid),
