@@ -1507,14 +1507,14 @@ end
 
 // Longest acceptance-to-answer time of a system acquire at the top level.
 // The slice makes the serving advance within 2 x L2_SETS + 11 cycles of the
-// acquire passing P3 when core requests wait, plus one per fill and stall,
-// and answers within CORES cycles. The margin covers the acquiring core,
-// the crossbar both ways and the requests ahead of the acquire in the
-// ingress, which no rule bounds.
+// acquire passing P3 when core requests wait, plus one per fill and per
+// cycle a fill holds the data stage, and answers within 2 x CORES + 1
+// cycles. The margin covers the acquiring core, the crossbar both ways and
+// the requests ahead of the acquire in the ingress, which no rule bounds.
 localparam int unsigned AcquirePathMargin = 256;
 
 function automatic int acquire_bound(kd_tb_acquire_t entry);
-  return 2 * int'(L2_SETS) + 11 + int'(CORES) + int'(AcquirePathMargin) + int'(entry.fills);
+  return 2 * int'(L2_SETS) + 11 + 2 * int'(CORES) + 1 + int'(AcquirePathMargin) + int'(entry.fills);
 endfunction
 
 // Requests of other cores keep at least every other slot of each slice
