@@ -8,7 +8,7 @@ module tb_kd_ref
   import kd_ref_pkg::*;
 ;
 
-  localparam line_addr_t Line  = line_addr_t'(34'h0_0001_2345);
+  localparam line_addr_t Line = line_addr_t'(34'h0_0001_2345);
   localparam line_addr_t Spare = line_addr_t'(34'h0_0001_2346);
   localparam int Other = (CORES > 1) ? 1 : 0;
 
@@ -58,8 +58,8 @@ module tb_kd_ref
 
     // A store answered with err after a load of its core on its line was
     // checked. A later load of the core may return the old bytes again.
-    stored  = ~memory.read(Spare);
-    failing = model.store_accept(0, Spare, byte_mask_t'(8'hff) << 24, stored, cycle, SCOPE_DEV);
+    stored   = ~memory.read(Spare);
+    failing  = model.store_accept(0, Spare, byte_mask_t'(8'hff) << 24, stored, cycle, SCOPE_DEV);
     cycle += 2;
     model.load_accept(0, cycle - 1);
     expect_verdict("other word while the store is open", model.load_check(
@@ -68,9 +68,10 @@ module tb_kd_ref
     model.store_drop(0, failing, Spare, failing.accepted);
     cycle += 2;
     model.load_accept(0, cycle - 1);
-    expect_verdict("old bytes after the own store failed", model.load_check(
-                   0, Spare, SCOPE_DEV, cycle - 1, cycle, memory.read(Spare),
-                   byte_mask_t'(8'hff) << 24), 1'b1);
+    expect_verdict(
+        "old bytes after the own store failed", model.load_check(
+        0, Spare, SCOPE_DEV, cycle - 1, cycle, memory.read(Spare), byte_mask_t'(8'hff) << 24),
+        1'b1);
     cycle += 2;
 
     // One unanswered add: the old word, its sum, and a carry above byte 0
