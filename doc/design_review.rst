@@ -347,3 +347,10 @@ The following table gives the effect on each row.
        would install the fill full and fresh.
      - ``l2slice_noadvance_fill_sweep``, ``l2slice_clear_window_sweep_formal``,
        ``make model`` (``pipe_clear_late``)
+
+Row 24 was worked through with the later clear as well. The answers of
+parked acquires still merge at the slice output register, but they are
+offered from the second cycle after the advance rather than the first. Each
+answer may wait one cycle for the queue side, so the last of ``CORES``
+answers is taken at most 2 x ``CORES`` + 1 cycles after the advance
+(Kaduna-L2 Specification, section 5.9.3).
