@@ -238,11 +238,11 @@ synth-hier:
 
 # One block per unit, smallest first, and the parts of kd_evict, which is
 # cut in three. kd_l2tag holds kd_l2action, kd_l2data holds kd_atomic,
-# kd_mshr holds kd_far and kd_l1d holds kd_l1_mshr. The units of PNR_NOT_RUN
-# are each far above the 25,000 cells that one run may hold (kd_mshr has
-# 205,171), have no cut set up yet, and make the report fail as not run. The
-# slice top's ingress and response queues (kd_l2slice without its units) are
-# among them.
+# kd_mshr holds kd_far and kd_l1d holds kd_l1_mshr and kd_l1_rspbuf. The
+# units of PNR_NOT_RUN are each far above the 25,000 cells that one run may
+# hold (kd_mshr has 205,171), have no cut set up yet, and make the report
+# fail as not run. The slice top's ingress and response queues (kd_l2slice
+# without its units) are among them.
 PNR_BLOCKS  ?= kd_epoch kd_scope kd_journal kd_axi kd_evict_p0 kd_evict_p1 kd_evict_p2
 PNR_NOT_RUN ?= kd_l2tag kd_l2data kd_mshr kd_l1d kd_l2slice
 PNR_WORK   ?= build/pnr
@@ -319,8 +319,8 @@ gates:
 # core group and slice units in place of their RTL. The shells of
 # kd_core_group and kd_l2slice, kd_xbar, kd_csr and kd_top stay RTL.
 # kd_l2tag holds kd_l2action, kd_l2data holds kd_atomic, kd_mshr holds
-# kd_far and kd_l1d holds kd_l1_mshr. An empty GATES_TOP_RESYNTH keeps the
-# netlists that are already there.
+# kd_far and kd_l1d holds kd_l1_mshr and kd_l1_rspbuf. An empty
+# GATES_TOP_RESYNTH keeps the netlists that are already there.
 GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2tag kd_l2data kd_mshr kd_evict kd_journal kd_epoch kd_axi
 GATES_TOP_TEST    ?= reduced_allops_short
 GATES_TOP_WORK    ?= build/gates_top

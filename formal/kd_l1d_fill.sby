@@ -12,7 +12,7 @@ timeout 290
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_l1d_fv kd_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l1_mshr.sv kd_l1d.sv kd_fv_stale_fifo.sv kd_l1d_fv.sv
+read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_l1d_fv kd_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l1_mshr.sv kd_l1_rspbuf.sv kd_l1d.sv kd_fv_stale_fifo.sv kd_l1d_fv.sv
 prep -top kd_l1d_fv
 flatten
 memory_map
@@ -28,6 +28,7 @@ opt_clean
 ../rtl/prim/kd_ram_sp.sv
 ../rtl/prim/kd_ram_1r1w.sv
 ../rtl/l1/kd_l1_mshr.sv
+../rtl/l1/kd_l1_rspbuf.sv
 ../rtl/l1/kd_l1d.sv
 kd_fv_stale_fifo.sv
 kd_l1d_fv.sv

@@ -216,9 +216,9 @@ module kd_l1d_fv
   ) u_buffer_stale (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_i      (u_l1d.u_rsp_buffer.push),
+    .push_i      (u_l1d.u_rspbuf.u_rsp_buffer.push),
     .push_stale_i(rsp_stale),
-    .pop_i       (u_l1d.u_rsp_buffer.pop),
+    .pop_i       (u_l1d.u_rspbuf.u_rsp_buffer.pop),
     .mark_all_i  (inval_fire),
     .head_stale_o(buffer_head_stale)
   );
@@ -254,15 +254,6 @@ module kd_l1d_fv
 
   typedef logic [L1_MSHR_W-1:0] mshr_idx_t;
 
-  // Low bits of the L1 source tag
-  typedef struct packed {
-    logic         fill;
-    l1_epoch_t    epoch;
-    kd_rsp_kind_e kind;
-    mshr_idx_t    mshr;
-    req_id_t      id;
-  } fv_tag_t;
-
   logic [L1_MSHRS-1:0] mshr_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,27 +267,27 @@ module kd_l1d_fv
   end
 
   // Live entries of the request queue, the slots and the response buffer
-  logic                    queue_live  [  QueueDepth];
-  fv_tag_t                 queue_tag   [  QueueDepth];
-  logic                    buffer_live [L1_RSP_DEPTH];
-  fv_tag_t                 buffer_tag  [L1_RSP_DEPTH];
-  fv_tag_t                 slot_fv_tag [       SLOTS];
-  logic    [RefCountW-1:0] mshr_refs   [    L1_MSHRS];
-  logic                    marks_agree;
+  logic                       queue_live  [  QueueDepth];
+  kd_l1_tag_t                 queue_tag   [  QueueDepth];
+  logic                       buffer_live [L1_RSP_DEPTH];
+  kd_l1_tag_t                 buffer_tag  [L1_RSP_DEPTH];
+  kd_l1_tag_t                 slot_fv_tag [       SLOTS];
+  logic       [RefCountW-1:0] mshr_refs   [    L1_MSHRS];
+  logic                       marks_agree;
 
   always_comb begin
     for (int unsigned i = 0; i < QueueDepth; i++) begin
       queue_live[i] = (32'(QueuePtrW'(QueuePtrW'(i) - u_l1d.u_xreq_queue.read_ptr_q))
           < 32'(u_l1d.u_xreq_queue.count_q));
-      queue_tag[i] = fv_tag_t'(u_l1d.u_xreq_queue.storage_q[i].tag);
+      queue_tag[i] = kd_l1_tag_t'(u_l1d.u_xreq_queue.storage_q[i].tag);
     end
     for (int unsigned i = 0; i < L1_RSP_DEPTH; i++) begin
-      buffer_live[i] = (32'(BufferPtrW'(BufferPtrW'(i) - u_l1d.u_rsp_buffer.read_ptr_q))
-          < 32'(u_l1d.u_rsp_buffer.count_q));
-      buffer_tag[i] = fv_tag_t'(u_l1d.u_rsp_buffer.storage_q[i].tag);
+      buffer_live[i] = (32'(BufferPtrW'(BufferPtrW'(i) - u_l1d.u_rspbuf.u_rsp_buffer.read_ptr_q))
+          < 32'(u_l1d.u_rspbuf.u_rsp_buffer.count_q));
+      buffer_tag[i] = kd_l1_tag_t'(u_l1d.u_rspbuf.u_rsp_buffer.storage_q[i].tag);
     end
     for (int unsigned i = 0; i < SLOTS; i++) begin
-      slot_fv_tag[i] = fv_tag_t'(slot_tag_q[i]);
+      slot_fv_tag[i] = kd_l1_tag_t'(slot_tag_q[i]);
     end
 
     // The head being drained has already freed its MSHR
@@ -320,11 +311,11 @@ module kd_l1d_fv
       end
       for (int unsigned i = 0; i < L1_RSP_DEPTH; i++) begin
         if (buffer_live[i] && buffer_tag[i].fill && (buffer_tag[i].mshr == mshr_idx_t'(m))
-            && !(u_l1d.drain_active_q && (BufferPtrW'(i) == u_l1d.u_rsp_buffer.read_ptr_q))) begin
+            && !(u_l1d.u_rspbuf.drain_active_q && (BufferPtrW'(i) == u_l1d.u_rspbuf.u_rsp_buffer.read_ptr_q))) begin
           mshr_refs[m] += 1'b1;
           marks_agree &= (buffer_tag[i].epoch == u_l1d.u_mshr.epoch_q[m])
               && (u_buffer_stale.stale_q[i] == mshr_stale_q[m])
-              && (u_l1d.u_rsp_buffer.storage_q[i].kind == XRSP_DATA);
+              && (u_l1d.u_rspbuf.u_rsp_buffer.storage_q[i].kind == XRSP_DATA);
         end
       end
     end
@@ -343,22 +334,22 @@ module kd_l1d_fv
       (u_queue_stale.read_ptr_q == u_l1d.u_xreq_queue.read_ptr_q) && (u_queue_stale.write_ptr_q == u_l1d.u_xreq_queue.write_ptr_q))
   `KD_PROVE(
       BufferPointers_A,
-      (u_buffer_stale.read_ptr_q == u_l1d.u_rsp_buffer.read_ptr_q) && (u_buffer_stale.write_ptr_q == u_l1d.u_rsp_buffer.write_ptr_q))
+      (u_buffer_stale.read_ptr_q == u_l1d.u_rspbuf.u_rsp_buffer.read_ptr_q) && (u_buffer_stale.write_ptr_q == u_l1d.u_rspbuf.u_rsp_buffer.write_ptr_q))
   `KD_PROVE(
       QueueShape_A,
       (u_l1d.u_xreq_queue.write_ptr_q == QueuePtrW'(u_l1d.u_xreq_queue.read_ptr_q + u_l1d.u_xreq_queue.count_q)) && (32'(u_l1d.u_xreq_queue.count_q) <= QueueDepth))
   `KD_PROVE(
       BufferShape_A,
-      (u_l1d.u_rsp_buffer.write_ptr_q == BufferPtrW'(u_l1d.u_rsp_buffer.read_ptr_q + u_l1d.u_rsp_buffer.count_q)) && (32'(u_l1d.u_rsp_buffer.count_q) <= L1_RSP_DEPTH))
+      (u_l1d.u_rspbuf.u_rsp_buffer.write_ptr_q == BufferPtrW'(u_l1d.u_rspbuf.u_rsp_buffer.read_ptr_q + u_l1d.u_rspbuf.u_rsp_buffer.count_q)) && (32'(u_l1d.u_rspbuf.u_rsp_buffer.count_q) <= L1_RSP_DEPTH))
   `KD_PROVE(QueueRoom_A, 32'(u_l1d.u_xreq_queue.count_q) + 32'(u_l1d.s1_valid_q) <= QueueDepth)
   `KD_PROVE(
       CreditsAdd_A,
-      32'(credits_q) + 32'(u_l1d.credit_q) + 32'(u_l1d.credit_owed_q) + 32'(u_l1d.u_rsp_buffer.count_q) == L1_RSP_DEPTH)
+      32'(credits_q) + 32'(u_l1d.u_rspbuf.credit_q) + 32'(u_l1d.u_rspbuf.credit_owed_q) + 32'(u_l1d.u_rspbuf.u_rsp_buffer.count_q) == L1_RSP_DEPTH)
   for (genvar set = 0; set < L1_SETS; set++) begin : g_line_inv
     `KD_PROVE(LineFresh_A, (u_l1d.valid_q[set] & line_stale_q[set]) == '0)
   end
 
-  `KD_PROVE(DrainHead_A, !u_l1d.drain_active_q || u_l1d.head_fill)
+  `KD_PROVE(DrainHead_A, !u_l1d.u_rspbuf.drain_active_q || u_l1d.u_rspbuf.head_fill)
 
   // --------------------------------------------------------------------------
   // Properties

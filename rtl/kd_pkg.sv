@@ -257,6 +257,16 @@ package kd_pkg;
     line_data_t    data;
   } kd_xrsp_t;
 
+  // Low bits of the L1 source tag, the rest sent as zero. The layout is
+  // shared by kd_l1d and its response buffer only.
+  typedef struct packed {
+    logic                 fill;
+    l1_epoch_t            epoch;
+    kd_rsp_kind_e         kind;
+    logic [L1_MSHR_W-1:0] mshr;
+    req_id_t              id;
+  } kd_l1_tag_t;
+
   // --------------------------------------------------------------------------
   // AXI4 channels
   // --------------------------------------------------------------------------

@@ -4,6 +4,7 @@
 // ============================================================================
 
 rtl/l1/kd_l1_mshr.sv
+rtl/l1/kd_l1_rspbuf.sv
 rtl/l1/kd_l1d.sv
 rtl/l1/kd_scope.sv
 rtl/xbar/kd_xbar_inbuf.sv

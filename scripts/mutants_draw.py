@@ -49,7 +49,8 @@ UNITS = {
     "epoch":    (["rtl/l2/kd_epoch.sv"],                      "l2slice_wrap_formal"),
     "journal":  (["rtl/l2/kd_journal.sv"],                    "l2slice_release_formal"),
     "atomic":   (["rtl/l2/kd_atomic.sv"],                     "l2slice_atomic_formal"),
-    "l1d":      (["rtl/l1/kd_l1d.sv", "rtl/l1/kd_l1_mshr.sv"], "l1d_formal_random"),
+    "l1d":      (["rtl/l1/kd_l1d.sv", "rtl/l1/kd_l1_mshr.sv", "rtl/l1/kd_l1_rspbuf.sv"],
+                 "l1d_formal_random"),
     "scope":    (["rtl/l1/kd_scope.sv"],                      "l1d_formal_random"),
     "csr":      (["rtl/top/kd_csr.sv"],                       "csr_formal_all"),
 }

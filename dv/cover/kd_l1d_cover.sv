@@ -43,7 +43,7 @@ bind kd_l1d kd_l1d_cover u_cover (
   .rst_ni        (rst_ni),
   .fill_start_i  (fill_start),
   .fill_current_i(fill_current),
-  .fill_err_i    (buf_head.err),
+  .fill_err_i    (fill_err),
   .join_i        (s1_join),
   .join_full_i   (s1_miss && mshr_open_hit && mshr_open_full),
   .no_alloc_i    (s1_no_alloc),

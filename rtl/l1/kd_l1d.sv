@@ -57,13 +57,9 @@ module kd_l1d
   localparam int unsigned RowWidth = $clog2(Rows);
   localparam int unsigned WayWidth = (L1_WAYS > 1) ? L1_WAY_W : 1;
   localparam int unsigned CountWidth = $clog2(L1_TARGETS + 1);
-  localparam int unsigned SlotWidth = (L1_TARGETS > 1) ? $clog2(L1_TARGETS) : 1;
   localparam int unsigned XreqDepth = 4;
   localparam int unsigned XreqCountW = $clog2(XreqDepth + 1);
   localparam int unsigned XreqPtrW = $clog2(XreqDepth);
-  localparam int unsigned CreditW = $clog2(L1_RSP_DEPTH + 1);
-  localparam int unsigned RspCountW = $clog2(L1_RSP_DEPTH + 1);
-  localparam int unsigned RspPtrW = (L1_RSP_DEPTH > 1) ? $clog2(L1_RSP_DEPTH) : 1;
 
   typedef logic [L1_SET_W-1:0] set_t;
   typedef logic [WayWidth-1:0] way_t;
@@ -71,13 +67,8 @@ module kd_l1d
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [L1_MSHR_W-1:0] mshr_idx_t;
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [SlotWidth-1:0] slot_t;
-  typedef logic [CreditW-1:0] credit_t;
   typedef tag_t [L1_WAYS-1:0] tag_set_t;
-  typedef logic [RspPtrW-1:0] rsp_ptr_t;
   typedef logic [XreqPtrW-1:0] xreq_ptr_t;
-
-  localparam rsp_ptr_t RspLastSlot = rsp_ptr_t'(L1_RSP_DEPTH - 1);
 
   // Request fields kept by the lookup stage
   typedef struct packed {
@@ -108,49 +99,12 @@ module kd_l1d
     amo_data_t  compare;
   } l1_xdata_t;
 
-  // Low bits of the source tag, the rest sent as zero
-  typedef struct packed {
-    logic         fill;
-    l1_epoch_t    epoch;
-    kd_rsp_kind_e kind;
-    mshr_idx_t    mshr;
-    req_id_t      id;
-  } l1_tag_t;
-
-  // Response buffer entry, control part in flops
-  typedef struct packed {
-    kd_xrsp_kind_e kind;
-    l1_tag_t       tag;
-    logic          err;
-  } l1_rsp_t;
-
-  // Response buffer entry, payload part in RAM
-  typedef struct packed {
-    slice_id_t  src;
-    line_data_t data;
-  } l1_payload_t;
-
-  // Response buffer entry, decoded for the drain
-  typedef struct packed {
-    logic fill;
-    logic direct;
-    logic err;
-  } l1_class_t;
-
-  function automatic l1_class_t rsp_class_of(kd_xrsp_kind_e kind, logic fill, logic err);
-    l1_class_t result;
-    result.fill   = (kind != XRSP_FENCE) && fill;
-    result.direct = (kind != XRSP_FENCE) && !fill;
-    result.err    = err;
-    return result;
-  endfunction
-
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
 
   // Tag array and epoch
-  logic         [   L1_WAYS-1:0] valid_q            [     L1_SETS];
+  logic         [   L1_WAYS-1:0] valid_q            [   L1_SETS];
   l1_epoch_t                     epoch_q;
   way_t                          victim_q;
   logic                          tag_re;
@@ -185,7 +139,7 @@ module kd_l1d
   logic                          s1_local;
   kd_rsp_kind_e                  s1_kind;
   kd_xop_e                       s1_xop;
-  l1_tag_t                       s1_xtag;
+  kd_l1_tag_t                    s1_xtag;
   l1_xctl_t                      s1_xreq;
 
   // Stage 2: local response
@@ -205,7 +159,7 @@ module kd_l1d
   l1_epoch_t                     mshr_retire_epoch;
   line_addr_t                    mshr_retire_addr;
   count_t                        mshr_retire_count;
-  req_id_t                       mshr_retire_ids    [  L1_TARGETS];
+  req_id_t                       mshr_retire_ids    [L1_TARGETS];
   logic                          epoch_busy;
 
   // Data array
@@ -228,29 +182,12 @@ module kd_l1d
   l1_xdata_t                     xdata_head;
   kd_xreq_t                      xq_head;
 
-  // Response buffer and drain
-  logic                          buf_valid;
-  logic                          buf_pop;
-  l1_rsp_t                       buf_in;
-  l1_rsp_t                       buf_head;
-  logic                          buf_in_ready;
-  logic         [ RspCountW-1:0] buf_count;
-  logic                          buf_push;
-  rsp_ptr_t                      buf_write_ptr_q;
-  rsp_ptr_t                      buf_read_ptr_q;
-  rsp_ptr_t                      payload_raddr;
-  l1_payload_t                   payload_in;
-  l1_payload_t                   payload_rdata;
-  l1_payload_t                   payload_written_q;
-  logic                          payload_bypass_q;
-  l1_payload_t                   head_payload;
-  l1_tag_t                       head_tag;
-  l1_class_t                     class_q            [L1_RSP_DEPTH];
-  l1_class_t                     head_class_d;
-  l1_class_t                     head_class_q;
-  logic                          head_fence;
-  logic                          head_fill;
-  logic                          head_direct;
+  // Fill and response buffer
+  logic                          fill_valid;
+  l1_epoch_t                     fill_epoch;
+  mshr_idx_t                     fill_mshr;
+  logic                          fill_err;
+  line_data_t                    fill_data;
   logic                          fill_lookup;
   logic                          fill_read_q;
   logic                          fill_start;
@@ -262,17 +199,10 @@ module kd_l1d
   logic                          fill_has_free;
   way_t                          fill_free_way;
   logic                          fill_line_present;
-  logic                          drain_active_q;
-  count_t                        drain_count_q;
-  slot_t                         drain_slot_q;
-  req_id_t                       drain_ids_q        [  L1_TARGETS];
-  logic                          drain_last;
   logic                          drain_rsp_valid;
+  logic                          drain_rsp_ready;
   kd_core_rsp_t                  drain_rsp;
-  logic                          drain_take;
-  logic                          drain_done;
-  credit_t                       credit_owed_q;
-  logic                          credit_q;
+  slice_id_t                     drain_slice;
 
   // Output
   logic                          inval_fire;
@@ -434,7 +364,7 @@ module kd_l1d
     .close_i        (s1_evict),
     .target_id_i    (s1_req_q.id),
     .retire_i       (fill_start),
-    .retire_idx_i   (head_tag.mshr),
+    .retire_idx_i   (fill_mshr),
     .retire_valid_o (mshr_retire_valid),
     .retire_closed_o(mshr_retire_closed),
     .retire_epoch_o (mshr_retire_epoch),
@@ -543,7 +473,7 @@ module kd_l1d
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_addr),
-    .wdata_i(head_payload.data),
+    .wdata_i(fill_data),
     .rdata_o(ram_rdata)
   );
 
@@ -628,141 +558,38 @@ module kd_l1d
   assign msg_ready_o  = !xq_valid && xreq_ready_i;
 
   // --------------------------------------------------------------------------
-  // Response buffer and credits
+  // Response buffer and drain
   // --------------------------------------------------------------------------
 
-  always_comb begin
-    buf_in.kind     = xrsp_i.kind;
-    buf_in.tag      = l1_tag_t'(xrsp_i.tag);
-    buf_in.err      = xrsp_i.err;
-    payload_in.src  = xrsp_i.src;
-    payload_in.data = xrsp_i.data;
-  end
-
-  kd_fifo #(
-    .T    (l1_rsp_t),
-    .DEPTH(L1_RSP_DEPTH)
-  ) u_rsp_buffer (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (xrsp_valid_i),
-    .in_ready_o (buf_in_ready),
-    .in_data_i  (buf_in),
-    .out_valid_o(buf_valid),
-    .out_ready_i(buf_pop),
-    .out_data_o (buf_head),
-    .count_o    (buf_count)
+  kd_l1_rspbuf #(
+    .CORE_ID(CORE_ID)
+  ) u_rspbuf (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .xrsp_valid_i (xrsp_valid_i),
+    .xrsp_i       (xrsp_i),
+    .xrsp_credit_o(xrsp_credit_o),
+    .ack_valid_o  (ack_valid_o),
+    .ack_err_o    (ack_err_o),
+    .fill_valid_o (fill_valid),
+    .fill_epoch_o (fill_epoch),
+    .fill_mshr_o  (fill_mshr),
+    .fill_err_o   (fill_err),
+    .fill_data_o  (fill_data),
+    .fill_start_i (fill_start),
+    .fill_count_i (mshr_retire_count),
+    .fill_ids_i   (mshr_retire_ids),
+    .rsp_valid_o  (drain_rsp_valid),
+    .rsp_ready_i  (drain_rsp_ready),
+    .rsp_o        (drain_rsp),
+    .rsp_slice_o  (drain_slice)
   );
 
-  assign buf_push = xrsp_valid_i && buf_in_ready;
-
-  // Payload pointers, in step with the control FIFO
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_write_ptr_q <= '0;
-      buf_read_ptr_q  <= '0;
-    end else begin
-      if (buf_push) begin
-        buf_write_ptr_q <= (buf_write_ptr_q == RspLastSlot) ? '0 : buf_write_ptr_q + 1'b1;
-      end
-      if (buf_pop) begin
-        buf_read_ptr_q <= payload_raddr;
-      end
-    end
-  end
-
-  // The payload RAM reads the next head every cycle, so the head payload is
-  // on its output whenever the head is valid. An entry written into the slot
-  // being read is taken from the input register instead, because the RAM
-  // output is undefined for that read.
-  always_comb begin
-    payload_raddr = buf_read_ptr_q;
-    if (buf_pop) begin
-      payload_raddr = (buf_read_ptr_q == RspLastSlot) ? '0 : buf_read_ptr_q + 1'b1;
-    end
-  end
-
-  kd_ram_1r1w #(
-    .WIDTH($bits(l1_payload_t)),
-    .DEPTH(L1_RSP_DEPTH)
-  ) u_payload (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (1'b1),
-    .raddr_i(payload_raddr),
-    .rdata_o(payload_rdata),
-    .we_i   (buf_push),
-    .waddr_i(buf_write_ptr_q),
-    .wdata_i(payload_in)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      payload_bypass_q <= 1'b0;
-    end else begin
-      payload_bypass_q <= buf_push && (buf_write_ptr_q == payload_raddr);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    payload_written_q <= payload_in;
-  end
-
-  assign head_payload = payload_bypass_q ? payload_written_q : payload_rdata;
-
-  // Credits start owed so that the crossbar learns the buffer depth one pulse
-  // per cycle after reset, and every freed entry adds one more.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_owed_q <= credit_t'(L1_RSP_DEPTH);
-      credit_q      <= 1'b0;
-    end else begin
-      credit_owed_q <= credit_owed_q + credit_t'(buf_pop) - credit_t'(credit_owed_q != '0);
-      credit_q      <= (credit_owed_q != '0);
-    end
-  end
-
-  assign xrsp_credit_o = credit_q;
+  // Local responses first
+  assign drain_rsp_ready = !s2_valid_q;
 
   // --------------------------------------------------------------------------
-  // Drain: head decode
-  // --------------------------------------------------------------------------
-
-  // The class and error bit of every entry are kept beside the buffer, and
-  // those of the next head are registered, so that the outputs to kd_scope
-  // do not wait for the buffer's read mux.
-  always_ff @(posedge clk_i) begin
-    if (buf_push) begin
-      class_q[buf_write_ptr_q] <= rsp_class_of(buf_in.kind, buf_in.tag.fill, buf_in.err);
-    end
-  end
-
-  always_comb begin
-    head_class_d = '0;
-    if (buf_count != RspCountW'(buf_pop)) begin
-      head_class_d = class_q[payload_raddr];
-    end else if (buf_push) begin
-      head_class_d = rsp_class_of(buf_in.kind, buf_in.tag.fill, buf_in.err);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_class_q <= '0;
-    end else begin
-      head_class_q <= head_class_d;
-    end
-  end
-
-  assign head_tag     = buf_head.tag;
-  assign head_fill    = head_class_q.fill;
-  assign head_direct  = head_class_q.direct;
-  assign head_fence   = buf_valid && !head_fill && !head_direct;
-  assign ack_valid_o  = head_fence;
-  assign ack_err_o    = head_class_q.err;
-
-  // --------------------------------------------------------------------------
-  // Drain: fill start and install
+  // Fill start and install
   // --------------------------------------------------------------------------
 
   // A fill first reads its set from the tag array and holds off the core for
@@ -770,11 +597,11 @@ module kd_l1d
   // no load can join its MSHR while the target list is copied out and the
   // entry freed. A flash clear in the start cycle sends the fill back to the
   // read.
-  assign fill_lookup  = head_fill && !drain_active_q && !fill_read_q;
-  assign fill_start   = fill_read_q && !inval_fire;
-  assign fill_current = (head_tag.epoch == epoch_q) && !mshr_retire_closed && !head_class_q.err;
-  assign fill_install = fill_start && fill_current;
-  assign fill_set     = l1_set_of(mshr_retire_addr);
+  assign fill_lookup     = fill_valid && !fill_read_q;
+  assign fill_start      = fill_read_q && !inval_fire;
+  assign fill_current    = (fill_epoch == epoch_q) && !mshr_retire_closed && !fill_err;
+  assign fill_install    = fill_start && fill_current;
+  assign fill_set        = l1_set_of(mshr_retire_addr);
 
   always_comb begin
     for (int unsigned w = 0; w < L1_WAYS; w++) begin
@@ -808,57 +635,6 @@ module kd_l1d
   end
 
   // --------------------------------------------------------------------------
-  // Drain: target delivery
-  // --------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_active_q <= 1'b0;
-      drain_count_q  <= '0;
-      drain_slot_q   <= '0;
-    end else if (fill_start) begin
-      drain_active_q <= 1'b1;
-      drain_count_q  <= mshr_retire_count;
-      drain_slot_q   <= '0;
-    end else if (drain_active_q && drain_take) begin
-      drain_active_q <= !drain_last;
-      drain_slot_q   <= drain_slot_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fill_start) begin
-      drain_ids_q <= mshr_retire_ids;
-    end
-  end
-
-  assign drain_last = (count_t'(drain_slot_q) + 1'b1 == drain_count_q);
-
-  always_comb begin
-    drain_rsp       = '0;
-    drain_rsp.err   = head_class_q.err;
-    drain_rsp.data  = head_payload.data;
-    drain_rsp_valid = 1'b0;
-    if (drain_active_q) begin
-      drain_rsp_valid = 1'b1;
-      drain_rsp.kind  = RSP_LOAD;
-      drain_rsp.id    = drain_ids_q[drain_slot_q];
-    end else if (head_direct) begin
-      drain_rsp_valid = 1'b1;
-      drain_rsp.kind  = head_tag.kind;
-      drain_rsp.id    = head_tag.id;
-      if (head_tag.kind == RSP_STORE) begin
-        drain_rsp.data = '0;
-      end
-    end
-  end
-
-  // Local responses first
-  assign drain_take        = drain_rsp_valid && !s2_valid_q;
-  assign drain_done        = head_direct || (drain_active_q && drain_last);
-  assign buf_pop           = head_fence || (drain_take && drain_done);
-
-  // --------------------------------------------------------------------------
   // Core response register
   // --------------------------------------------------------------------------
 
@@ -876,7 +652,7 @@ module kd_l1d
       rsp_slice_d = s2_slice_q;
     end else if (drain_rsp_valid) begin
       rsp_d       = drain_rsp;
-      rsp_slice_d = head_payload.src;
+      rsp_slice_d = drain_slice;
     end else if (fence_rsp_valid_i) begin
       rsp_d.kind = RSP_FENCE;
       rsp_d.id   = fence_rsp_id_i;
@@ -932,24 +708,17 @@ module kd_l1d
              xreq_ptr_t'(xq_write_ptr_q - xq_read_ptr_q) == xreq_ptr_t'(xq_count))
   `KD_ASSERT(XdataSlotFree_A,
              req_valid_i && req_ready_o |-> 32'(xq_count) + 32'(xq_push) < XreqDepth)
-  `KD_ASSERT(RspNoOverflow_A, xrsp_valid_i |-> buf_in_ready)
-  `KD_ASSERT(RspForThisCore_A, xrsp_valid_i |-> xrsp_i.dst == core_id_t'(CORE_ID))
-  `KD_ASSERT(CreditsConserved_A,
-             32'(credit_owed_q) + 32'(credit_q) + 32'(buf_count) <= L1_RSP_DEPTH)
 
   // Pipeline and MSHRs
   `KD_ASSERT(OneAction_A, $onehot0(s1_actions))
   `KD_ASSERT(LookupAction_A, s1_valid_q |-> s1_actions != '0)
   `KD_ASSERT(OneWayHit_A, s1_valid_q |-> $onehot0(s1_way_hit))
   `KD_ASSERT(FillHasMshr_A, fill_start |-> mshr_retire_valid)
-  `KD_ASSERT(FillEpochMatchesMshr_A, fill_start |-> head_tag.epoch == mshr_retire_epoch)
-  `KD_ASSERT(FillIsData_A, buf_valid && head_tag.fill && !head_fence |-> buf_head.kind == XRSP_DATA)
+  `KD_ASSERT(FillEpochMatchesMshr_A, fill_start |-> fill_epoch == mshr_retire_epoch)
   `KD_ASSERT(FillLineAbsent_A, fill_install |-> !fill_line_present)
-  `KD_PROVE(FillStartIdle_A, !fill_read_q || (head_fill && !drain_active_q && !s1_valid_q))
+  `KD_PROVE(FillStartIdle_A, !fill_read_q || (fill_valid && !s1_valid_q))
   `KD_ASSERT(FillReadNotWritten_A, fill_lookup |-> !tag_we)
   `KD_ASSERT(FillLookupExclusive_A, fill_lookup |-> !req_ready_o)
-  `KD_ASSERT(DrainTargetsInRange_A,
-             drain_active_q |-> drain_count_q != '0 && count_t'(drain_slot_q) < drain_count_q)
 
   // Responses
   `KD_ASSERT(RspHitData_A, s2_valid_q && s2_hit_q |-> s2_kind_q == RSP_LOAD)
@@ -968,45 +737,6 @@ module kd_l1d
     `KD_ASSERT(LookupTagCurrent_A,
                s1_valid_q && valid_q[s1_set][w] |-> s1_tags[w] == shadow_tags_q[s1_set][w])
   end
-
-  // Payloads as written, to check the RAM read and its bypass
-  l1_payload_t shadow_payload_q[L1_RSP_DEPTH];
-
-  always_ff @(posedge clk_i) begin
-    if (buf_push) begin
-      shadow_payload_q[buf_write_ptr_q] <= payload_in;
-    end
-  end
-
-  `KD_ASSERT(HeadPayloadCurrent_A, buf_valid |-> head_payload == shadow_payload_q[buf_read_ptr_q])
-`endif
-
-  // Buffer pointers and classes against the control FIFO, also used by the
-  // fill proof as induction strengthening
-  `KD_PROVE(RspReadPointerAgrees_A, buf_read_ptr_q == u_rsp_buffer.read_ptr_q)
-  `KD_PROVE(RspWritePointerAgrees_A, buf_write_ptr_q == u_rsp_buffer.write_ptr_q)
-
-  l1_class_t buf_head_class;
-
-  assign buf_head_class = buf_valid ? rsp_class_of(
-      buf_head.kind, buf_head.tag.fill, buf_head.err
-  ) : '0;
-
-  `KD_PROVE(HeadClassCurrent_A, head_class_q == buf_head_class)
-
-  for (genvar i = 0; i < L1_RSP_DEPTH; i++) begin : g_class_checks
-    `KD_PROVE(ClassCurrent_A,
-              (32'(rsp_ptr_t'(rsp_ptr_t'(i) - buf_read_ptr_q)) >= 32'(buf_count)) ||
-              (class_q[i] == rsp_class_of(
-              u_rsp_buffer.storage_q[i].kind,
-              u_rsp_buffer.storage_q[i].tag.fill,
-              u_rsp_buffer.storage_q[i].err
-              )))
-  end
-
-`ifndef SYNTHESIS
-  `KD_ASSERT(PayloadPointersAgree_A,
-             rsp_ptr_t'(buf_write_ptr_q - buf_read_ptr_q) == rsp_ptr_t'(buf_count))
 
   // Every accepted request gets one response: the count of requests without
   // a response never goes negative.

@@ -1,6 +1,6 @@
 # ============================================================================
 # kd_l1d.sdc
-# Port budgets of kd_l1d with kd_l1_mshr in the core group
+# Port budgets of kd_l1d and its units in the core group
 # ============================================================================
 
 source $::env(KD_BUDGET_TCL)
