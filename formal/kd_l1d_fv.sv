@@ -178,11 +178,12 @@ module kd_l1d_fv
   // --------------------------------------------------------------------------
 
   // A request is stale once an acquire has fired after its acceptance. The
-  // mark follows it through the request queue, the slot and the response
-  // buffer. A flash clear never shares a cycle with a lookup, so no request
-  // is accepted and aged in the same step.
+  // mark follows it through the request queue, the request register, the
+  // slot and the response buffer. A flash clear never shares a cycle with a
+  // lookup, so no request is accepted and aged in the same step.
   logic inval_fire;
   logic queue_head_stale;
+  logic xreq_stale_q;
   logic buffer_head_stale;
   logic rsp_stale;
 
@@ -201,13 +202,24 @@ module kd_l1d_fv
     .head_stale_o(queue_head_stale)
   );
 
+  // Messages are idle, so the register holds only requests from the queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xreq_stale_q <= 1'b0;
+    end else if (inval_fire) begin
+      xreq_stale_q <= 1'b1;
+    end else if (u_l1d.xq_pop) begin
+      xreq_stale_q <= queue_head_stale;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_stale_q <= '0;
     end else if (inval_fire) begin
       slot_stale_q <= '1;
     end else if (xreq_fire) begin
-      slot_stale_q[free_slot] <= queue_head_stale;
+      slot_stale_q[free_slot] <= xreq_stale_q;
     end
   end
 
@@ -266,12 +278,14 @@ module kd_l1d_fv
     end
   end
 
-  // Live entries of the request queue, the slots and the response buffer
+  // Live entries of the request queue, the request register, the slots and
+  // the response buffer
   logic                       queue_live  [  QueueDepth];
   kd_l1_tag_t                 queue_tag   [  QueueDepth];
   logic                       buffer_live [L1_RSP_DEPTH];
   kd_l1_tag_t                 buffer_tag  [L1_RSP_DEPTH];
   kd_l1_tag_t                 slot_fv_tag [       SLOTS];
+  kd_l1_tag_t                 xreq_tag;
   logic       [RefCountW-1:0] mshr_refs   [    L1_MSHRS];
   logic                       marks_agree;
 
@@ -289,6 +303,7 @@ module kd_l1d_fv
     for (int unsigned i = 0; i < SLOTS; i++) begin
       slot_fv_tag[i] = kd_l1_tag_t'(slot_tag_q[i]);
     end
+    xreq_tag    = kd_l1_tag_t'(u_l1d.xreq_q.tag);
 
     // The head being drained has already freed its MSHR
     marks_agree = 1'b1;
@@ -301,6 +316,11 @@ module kd_l1d_fv
               && (u_queue_stale.stale_q[i] == mshr_stale_q[m])
               && (u_l1d.u_xreq_queue.storage_q[i].op == XOP_READ);
         end
+      end
+      if (u_l1d.xreq_valid_q && xreq_tag.fill && (xreq_tag.mshr == mshr_idx_t'(m))) begin
+        mshr_refs[m] += 1'b1;
+        marks_agree &= (xreq_tag.epoch == u_l1d.u_mshr.epoch_q[m])
+            && (xreq_stale_q == mshr_stale_q[m]) && (u_l1d.xreq_q.op == XOP_READ);
       end
       for (int unsigned i = 0; i < SLOTS; i++) begin
         if (slot_busy_q[i] && slot_fv_tag[i].fill && (slot_fv_tag[i].mshr == mshr_idx_t'(m))) begin

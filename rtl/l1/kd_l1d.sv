@@ -168,7 +168,11 @@ module kd_l1d
   row_t                          ram_addr;
   line_data_t                    ram_rdata;
 
-  // Crossbar request queue
+  // Core request ready
+  logic                          req_ready_d;
+  logic                          req_ready_q;
+
+  // Crossbar request queue and register
   logic                          xq_in_ready;
   logic                          xq_valid;
   l1_xctl_t                      xq_data;
@@ -181,6 +185,10 @@ module kd_l1d
   l1_xdata_t    [ XreqDepth-1:0] xdata_q;
   l1_xdata_t                     xdata_head;
   kd_xreq_t                      xq_head;
+  logic                          xreq_take;
+  logic                          msg_take;
+  logic                          xreq_valid_q;
+  kd_xreq_t                      xreq_q;
 
   // Fill and response buffer
   logic                          fill_valid;
@@ -188,6 +196,7 @@ module kd_l1d
   mshr_idx_t                     fill_mshr;
   logic                          fill_err;
   line_data_t                    fill_data;
+  logic                          fill_wait;
   logic                          fill_lookup;
   logic                          fill_read_q;
   logic                          fill_start;
@@ -206,7 +215,6 @@ module kd_l1d
 
   // Output
   logic                          inval_fire;
-  logic                          inval_wait_q;
   logic                          rsp_valid_d;
   kd_core_rsp_t                  rsp_d;
   slice_id_t                     rsp_slice_d;
@@ -218,24 +226,34 @@ module kd_l1d
   // Request acceptance
   // --------------------------------------------------------------------------
 
-  // The core is held off while the request queue could overflow, while a
-  // flash clear waits for an empty lookup stage, for the cycle a fill reads
-  // its set from the tag array, and when a waiting buffered response would
-  // otherwise lose the response port again. The clear holds off the core
-  // from its second cycle only, so that ready does not depend on the clear
-  // request of kd_scope in the same cycle.
+  // Ready leaves a flop, so it is decided one cycle ahead from the state
+  // of this cycle. The room check counts the lookup stage as sending and the
+  // queue as not popped, which keeps it clear of xreq_ready_i. The core is
+  // also held off from the second cycle of a waiting clear, for one cycle
+  // before a waiting fill reads its tag row, and for one cycle when a hit
+  // would take the response port from a waiting buffered response again.
   always_comb begin
-    req_ready_o = (XreqCountW'(xq_count) + XreqCountW'(s1_valid_q) < XreqCountW'(XreqDepth));
-    if (inval_wait_q) begin
-      req_ready_o = 1'b0;
+    req_ready_d = (XreqCountW'(xq_count) + XreqCountW'(s1_valid_q) + 1'b1 < XreqCountW'(XreqDepth));
+    if (inval_valid_i && !inval_fire) begin
+      req_ready_d = 1'b0;
     end
-    if (fill_lookup) begin
-      req_ready_o = 1'b0;
+    if (fill_wait && req_ready_q) begin
+      req_ready_d = 1'b0;
     end
-    if (drain_rsp_valid && s2_valid_q && s1_valid_q) begin
-      req_ready_o = 1'b0;
+    if (drain_rsp_valid && s1_local && req_ready_q) begin
+      req_ready_d = 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_ready_q <= 1'b1;
+    end else begin
+      req_ready_q <= req_ready_d;
+    end
+  end
+
+  assign req_ready_o = req_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,17 +398,11 @@ module kd_l1d
   // --------------------------------------------------------------------------
 
   // Lookup, fill start and flash clear never share a cycle, so each cycle has
-  // at most one writer of the tags, valid bits and MSHRs.
-  assign inval_ready_o = !s1_valid_q && !epoch_busy;
+  // at most one writer of the tags, valid bits and MSHRs. The clear waits
+  // out a fill start rather than cancel it, so that inval_valid_i does not
+  // reach the MSHR retire and the drain.
+  assign inval_ready_o = !s1_valid_q && !epoch_busy && !fill_read_q;
   assign inval_fire    = inval_valid_i && inval_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inval_wait_q <= 1'b0;
-    end else begin
-      inval_wait_q <= inval_valid_i && !inval_fire;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -512,13 +524,13 @@ module kd_l1d
     .in_ready_o (xq_in_ready),
     .in_data_i  (s1_xreq),
     .out_valid_o(xq_valid),
-    .out_ready_i(xreq_ready_i),
+    .out_ready_i(xreq_take),
     .out_data_o (xq_data),
     .count_o    (xq_count)
   );
 
   assign xq_push = s1_send && xq_in_ready;
-  assign xq_pop  = xq_valid && xreq_ready_i;
+  assign xq_pop  = xq_valid && xreq_take;
 
   // Payload pointers, in step with the queue FIFO
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -551,11 +563,30 @@ module kd_l1d
     xq_head.compare = xdata_head.compare;
   end
 
-  // Fence messages are sent only once every earlier request has completed,
-  // so they never overtake queued requests.
-  assign xreq_valid_o = xq_valid || msg_valid_i;
-  assign xreq_o       = xq_valid ? xq_head : msg_i;
-  assign msg_ready_o  = !xq_valid && xreq_ready_i;
+  // The request leaves from a register that xreq_ready_i only empties. A
+  // fence message enters it when the queue and the register are empty, so
+  // msg_ready_o does not depend on xreq_ready_i, and the queue keeps
+  // priority over messages.
+  assign xreq_take   = !xreq_valid_q || xreq_ready_i;
+  assign msg_ready_o = !xq_valid && !xreq_valid_q;
+  assign msg_take    = msg_valid_i && msg_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xreq_valid_q <= 1'b0;
+    end else if (xreq_take) begin
+      xreq_valid_q <= xq_valid || msg_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xq_pop || msg_take) begin
+      xreq_q <= xq_valid ? xq_head : msg_i;
+    end
+  end
+
+  assign xreq_valid_o = xreq_valid_q;
+  assign xreq_o       = xreq_q;
 
   // --------------------------------------------------------------------------
   // Response buffer and drain
@@ -592,13 +623,13 @@ module kd_l1d
   // Fill start and install
   // --------------------------------------------------------------------------
 
-  // A fill first reads its set from the tag array and holds off the core for
-  // that cycle. It starts in the next cycle, when the lookup stage is empty, so
-  // no load can join its MSHR while the target list is copied out and the
-  // entry freed. A flash clear in the start cycle sends the fill back to the
-  // read.
-  assign fill_lookup     = fill_valid && !fill_read_q;
-  assign fill_start      = fill_read_q && !inval_fire;
+  // A fill reads its set from the tag array in a cycle in which the core is
+  // held off, which the registered ready announces one cycle ahead. It
+  // starts in the next cycle, when the lookup stage is empty, so no load can
+  // join its MSHR while the target list is copied out and the entry freed.
+  assign fill_wait       = fill_valid && !fill_read_q;
+  assign fill_lookup     = fill_wait && !req_ready_q;
+  assign fill_start      = fill_read_q;
   assign fill_current    = (fill_epoch == epoch_q) && !mshr_retire_closed && !fill_err;
   assign fill_install    = fill_start && fill_current;
   assign fill_set        = l1_set_of(mshr_retire_addr);
@@ -701,6 +732,7 @@ module kd_l1d
   `KD_ASSERT(XreqHeld_A, xreq_valid_o && !xreq_ready_i |=> xreq_valid_o && $stable(xreq_o))
   `KD_ASSERT(ReleaseMsgOnlyWhenIdle_A,
              msg_valid_i && msg_i.op == XOP_SYS_REL |-> !s1_valid_q && !xq_valid)
+  `KD_ASSERT(MsgAfterQueue_A, msg_take |-> !xq_valid && !xreq_valid_q)
 
   // Queues and credits
   `KD_ASSERT(XreqNoOverflow_A, s1_send |-> xq_in_ready)
@@ -708,6 +740,7 @@ module kd_l1d
              xreq_ptr_t'(xq_write_ptr_q - xq_read_ptr_q) == xreq_ptr_t'(xq_count))
   `KD_ASSERT(XdataSlotFree_A,
              req_valid_i && req_ready_o |-> 32'(xq_count) + 32'(xq_push) < XreqDepth)
+  `KD_PROVE(ReadyLeavesRoom_A, !req_ready_q || (32'(xq_count) + 1 < XreqDepth))
 
   // Pipeline and MSHRs
   `KD_ASSERT(OneAction_A, $onehot0(s1_actions))
@@ -719,6 +752,8 @@ module kd_l1d
   `KD_PROVE(FillStartIdle_A, !fill_read_q || (fill_valid && !s1_valid_q))
   `KD_ASSERT(FillReadNotWritten_A, fill_lookup |-> !tag_we)
   `KD_ASSERT(FillLookupExclusive_A, fill_lookup |-> !req_ready_o)
+  `KD_ASSERT(FillWaitsOneCycle_A, fill_wait && req_ready_q |=> fill_lookup)
+  `KD_ASSERT(ClearNotInFillStart_A, fill_start |-> !inval_fire)
 
   // Responses
   `KD_ASSERT(RspHitData_A, s2_valid_q && s2_hit_q |-> s2_kind_q == RSP_LOAD)
