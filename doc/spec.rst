@@ -25,7 +25,9 @@ Unit               Instances       Contents
 ``kd_scope``       1 per group     Outstanding-request counters, fence sequencing,
                                    release-latency measurement
 ``kd_l1d``         1 per group     L1 tag and data arrays, valid bits, 16 MSHRs,
-                                   response buffer
+                                   crossbar request queue and register
+``kd_l1_rspbuf``   1 per group     Response buffer, credits and target drain, inside
+                                   ``kd_l1d``
 ``kd_xbar``        1               8x4 request and 4x8 response crossbars, credits
 ``kd_l2slice``     4               Ingress, credit counters, response queue, error events
 ``kd_l2tag``       1 per slice     Tag array, tree PLRU, lookup stages P0 to P4,
@@ -138,7 +140,9 @@ registered, so a hit is answered on the core port in the third cycle after
 acceptance.
 
 A fill at the head of the response buffer takes two cycles, which are listed
-in the following table.
+in the following table. The core ready is a register (section 3.6), so a
+fill that arrives while it is high first waits one cycle in which it is
+lowered.
 
 =========  ==================================================================
 Cycle      Work
@@ -154,14 +158,18 @@ write of the same row, and the register file leaves that read undefined, so
 the written row is kept for one cycle and replaces the read row in stage 1
 when the sets are equal. The read cycle never meets a tag write, because the
 next fill cannot reach its read cycle before its predecessor has delivered its
-targets. A clear in the start cycle takes priority, and the fill returns to
-its read cycle.
+targets. A clear is not done in the start cycle and waits for the next one.
 
 The crossbar request queue keeps the control fields of a request in flops and
 its byte enables, data and compare value in a payload array of the same depth.
 The payload is written at acceptance into the slot that the request will take
 if the lookup sends it. That slot is always free, because the core is held off
 while the queue and the lookup stage together could fill the queue.
+
+The request at the queue head moves into a request register, which drives
+``xreq_valid_o`` and ``xreq_o``. The register is loaded whenever it is empty
+or its request is taken by ``xreq_ready_i``, so requests still leave at one
+per cycle, one cycle later than from the queue head.
 
 3.2 Scope Rules
 ---------------
@@ -239,6 +247,12 @@ crossbar and the slices return the tag unchanged. Its layout is private to
 a zero tag, and ``kd_l1d`` recognizes their acknowledgements by
 ``XRSP_FENCE`` alone.
 
+The response buffer and its drain form ``kd_l1_rspbuf`` inside ``kd_l1d``.
+The unit offers the fill at its head to ``kd_l1d``, which reads the tag row,
+retires the MSHR and hands the target list back at the start cycle. The
+responses of the drain go to the core response register of ``kd_l1d``, which
+gives its own hits and errors priority.
+
 The response buffer holds ``L1_RSP_DEPTH`` (8) crossbar responses. The kind,
 source tag and ``err`` bit of each entry are kept in flops, and its data and
 source slice in a ``kd_ram_1r1w`` that reads the slot of the next head in
@@ -307,29 +321,75 @@ until ready is seen, and no ready depends on its own valid.
 ``core_req_i`` and the state of ``kd_scope``. ``core_req_ready_o`` depends on
 registered state only: it is high when ``enable_i`` is high, ``kd_scope`` is
 idle, no outstanding counter (the read count or any slice's write count) is at
-``SCOPE_CNT_MAX`` and ``l1_req_ready_i`` is high. ``l1_req_ready_i`` is itself
-a function of the registers of ``kd_l1d``. A counter at its limit therefore
-holds every op, fences included, and not only the ops it counts, until a
-response lowers it.
+``SCOPE_CNT_MAX`` and ``l1_req_ready_i`` is high. ``l1_req_ready_i`` is a
+register of ``kd_l1d``. A counter at its limit therefore holds every op,
+fences included, and not only the ops it counts, until a response lowers it.
 
-``kd_l1d`` lowers ``req_ready_o`` in the following cases:
+``req_ready_o`` of ``kd_l1d`` is set from the state of the cycle before, and
+it is high after reset. It is low in the cycle after any of the following:
 
-- its crossbar request queue (4 entries) could overflow with the request in
-  the lookup stage,
-- ``inval_valid_i`` was high in the previous cycle and the clear has not been
-  done,
-- a fill at the head of the response buffer reads its tag row,
-- a buffered response has lost the core response port to a hit and would lose
-  it again.
+- the crossbar request queue (4 entries) and the lookup stage hold 3 or more
+  requests together, counted as if the queue were not popped,
+- ``inval_valid_i`` is high and the clear is not done,
+- ready is high and a fill at the head of the response buffer waits for its
+  tag read, which then follows in the cycle of low ready,
+- ready is high, a buffered response waits and the lookup stage holds a hit
+  or an error that will take the core response port.
 
-``inval_ready_o`` is high only when the lookup stage is empty and the
-registered alias rule of section 3.3 allows the advance. Both ready outputs
-therefore depend on registers of ``kd_l1d`` only.
-For a release, ``msg_valid_i`` is raised only once every earlier access of
-the core has completed, so the crossbar request queue is then empty and the
-message leaves at once. An acquire waits only for the core's reads, so its
-message may find earlier stores in the lookup stage or the queue. The queue
-keeps priority, and the message leaves behind them.
+The last two cases lower ready for one cycle at a time, so a stream of hits
+is accepted at one per cycle while no fill or buffered response waits.
+
+``inval_ready_o`` is high only when the lookup stage is empty, no fill is in
+its start cycle and the registered alias rule of section 3.3 allows the
+advance. ``msg_ready_o`` is high when the crossbar request queue and the
+request register are both empty, and an accepted message enters the request
+register. For a release, ``msg_valid_i`` is raised only once every earlier
+access of the core has completed, so the message is taken at once. An acquire
+waits only for the core's reads, so its message may find earlier stores in the
+lookup stage, the queue or the register. The queue keeps priority, and the
+message leaves behind them.
+
+3.7 L1 Port Timing
+------------------
+
+``kd_l1d`` drives its requests to the crossbar and its ready to the core from
+flops, and an input from another unit passes at most a compare or a small mux
+before its first flop. The following table gives the timing of each port at
+the unit boundary.
+
+========================  ===  ===============================================================
+Port                      Dir  Timing
+========================  ===  ===============================================================
+``req_ready_o``           out  Register
+``xreq_valid_o``          out  Register
+``xreq_o``                out  Register
+``xrsp_credit_o``         out  Register
+``core_rsp_valid_o``      out  Register
+``core_rsp_o``            out  Register
+``rsp_slice_o``           out  Register
+``inval_ready_o``         out  Decoded from registers
+``msg_ready_o``           out  Decoded from registers
+``fence_rsp_ready_o``     out  Decoded from registers
+``ack_valid_o``           out  Decoded from registers
+``ack_err_o``             out  Register
+``req_valid_i``           in   Gates the lookup stage and payload registers and the tag read
+``req_i``                 in   Registered in the lookup stage, the payload array and the tag
+                               read address, with the atomic byte-enable compare
+``inval_valid_i``         in   Gates the clear of the valid bits, the epoch advance, the
+                               MSHR epoch guard and the next ready
+``msg_valid_i``           in   Loads the request register
+``msg_i``                 in   Selected into the request register
+``fence_rsp_valid_i``     in   Selected into the core response register
+``fence_rsp_id_i``        in   Selected into the core response register
+``fence_rsp_err_i``       in   Selected into the core response register
+``xreq_ready_i``          in   Loads the request register and pops the request queue
+``xrsp_valid_i``          in   Writes the response buffer
+``xrsp_i``                in   Written into the response buffer, with the class compare
+========================  ===  ===============================================================
+
+Against the design without the request register, a request reaches the
+crossbar one cycle later, and a fill that arrives while the core ready is high
+starts one cycle later. The hit latency at the core port does not change.
 
 4 Crossbar
 ==========
@@ -1287,10 +1347,11 @@ Port                     Dir  Type                 Unit          Description
 ``core_req_i``           in   ``kd_core_req_t``    ``kd_scope``  Core request
 ``core_rsp_valid_o``     out  logic                ``kd_l1d``    Core response valid, registered
 ``core_rsp_o``           out  ``kd_core_rsp_t``    ``kd_l1d``    Core response, registered
-``xreq_valid_o``         out  logic                ``kd_l1d``    Crossbar request valid, into the crossbar input buffer
+``xreq_valid_o``         out  logic                ``kd_l1d``    Crossbar request valid, registered, into the crossbar
+                                                                 input buffer
 ``xreq_ready_i``         in   logic                ``kd_l1d``    Crossbar request ready
-``xreq_o``               out  ``kd_xreq_t``        ``kd_l1d``    Request, ``src`` = ``CORE_ID``, fence messages
-                                                                 included
+``xreq_o``               out  ``kd_xreq_t``        ``kd_l1d``    Request, registered, ``src`` = ``CORE_ID``, fence
+                                                                 messages included
 ``xrsp_valid_i``         in   logic                ``kd_l1d``    Crossbar response valid
 ``xrsp_i``               in   ``kd_xrsp_t``        ``kd_l1d``    Response
 ``xrsp_credit_o``        out  logic                ``kd_l1d``    Registered pulse per freed response-buffer entry,
@@ -1307,14 +1368,15 @@ is given from ``kd_scope``.
 ``kd_scope`` port      Dir  Type               ``kd_l1d`` port           Description
 =====================  ===  =================  ========================  ==============================================
 ``l1_req_valid_o``     out  logic              ``req_valid_i``           Load, store or atomic valid, never a fence
-``l1_req_ready_i``     in   logic              ``req_ready_o``           Request ready
+``l1_req_ready_i``     in   logic              ``req_ready_o``           Request ready, registered
 ``l1_req_o``           out  ``kd_core_req_t``  ``req_i``                 Request
 ``inval_valid_o``      out  logic              ``inval_valid_i``         Clear the valid bits and advance the epoch,
                                                                          for an acquire or an invalidate-all
 ``inval_ready_i``      in   logic              ``inval_ready_o``         Clear done this cycle
 ``msg_valid_o``        out  logic              ``msg_valid_i``           ``XOP_SYS_REL`` or ``XOP_SYS_ACQ`` message
                                                                          valid, one per slice
-``msg_ready_i``        in   logic              ``msg_ready_o``           Message ready
+``msg_ready_i``        in   logic              ``msg_ready_o``           Message ready, high when the L1 request
+                                                                         queue and register are empty
 ``msg_o``              out  ``kd_xreq_t``      ``msg_i``                 Message, slice number in the low address bits
 ``ack_valid_i``        in   logic              ``ack_valid_o``           Pulse, an ``XRSP_FENCE`` left the response
                                                                          buffer, no ready

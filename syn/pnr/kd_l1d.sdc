@@ -27,18 +27,18 @@ kd_input reg  {xrsp_valid_i xrsp_i*}
 # Outputs
 # ----------------------------------------------------------------------------
 
-# Into kd_scope: ready and acknowledgement terms decoded from flops, and the
-# crossbar ready passed through
-kd_output near {req_ready_o inval_ready_o fence_rsp_ready_o ack_valid_o ack_err_o}
-kd_output mid  msg_ready_o
+# Into kd_scope: the registered request ready, and the other ready and
+# acknowledgement terms decoded from flops
+kd_output reg  req_ready_o
+kd_output near {inval_ready_o msg_ready_o fence_rsp_ready_o ack_valid_o ack_err_o}
 
 # Registered core response, to kd_top and kd_scope
 kd_output ext {core_rsp_valid_o core_rsp_o*}
 kd_output reg rsp_slice_o*
 
-# Into the crossbar input buffer and response credit counter, the request
-# selected between the L1 queue and the fence messages of kd_scope
-kd_output mid {xreq_valid_o xreq_o*}
-kd_output reg xrsp_credit_o
+# Into the crossbar input buffer and response credit counter, both from
+# flops. The request register is loaded from the L1 queue or from a fence
+# message of kd_scope.
+kd_output reg {xreq_valid_o xreq_o* xrsp_credit_o}
 
 kd_check_ports

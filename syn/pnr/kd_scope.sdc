@@ -20,12 +20,12 @@ kd_input reg {enable_i inval_all_i}
 # Core request port of kd_top
 kd_input ext {core_req_valid_i core_req_i*}
 
-# From kd_l1d: request ready from its queue count, clear, fence response and
-# acknowledgement terms decoded from its flops
-kd_input near {l1_req_ready_i inval_ready_i fence_rsp_ready_i ack_valid_i ack_err_i}
+# From kd_l1d: the registered request ready
+kd_input reg l1_req_ready_i
 
-# From kd_l1d, the crossbar ready passed through
-kd_input mid msg_ready_i
+# From kd_l1d: clear, message, fence response and acknowledgement terms
+# decoded from its flops
+kd_input near {inval_ready_i msg_ready_i fence_rsp_ready_i ack_valid_i ack_err_i}
 
 # From kd_l1d: registered copies of the core response
 kd_input reg {rsp_valid_i rsp_kind_i* rsp_slice_i*}

@@ -47,10 +47,10 @@ table lists the proofs of `make formal`.
 | `kd_slice_order`, `bmc`   | `kd_l2slice`           | Same-address order of one source                           | abc bmc3                | 26 cycles          | 310  | 162 |
 | `kd_slice_order`, `pair`  | `kd_l2slice`           | As above, for the pair scenario, past its longest trace    | abc bmc3                | 44 cycles          | 232  | 102 |
 | `kd_epoch_fresh`, `induct` | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices, induction | unbounded (k = 2) | 136 | 26 |
-| `kd_fence_bound`          | `kd_core_group`        | A fence is answered within 3 cycles once ready             | smtbmc yices            | 16 cycles          | 230  | 109 |
+| `kd_fence_bound`          | `kd_core_group`        | A fence is answered within 3 cycles once ready             | smtbmc yices            | 16 cycles          | 228  | 147 |
 | `kd_journal_bound`, `bmc` | `kd_journal`           | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 12   | 2   |
 | `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 195  | 59  |
-| `kd_l1d_fill`             | `kd_l1d`               | No fill older than the core's last acquire                 | smtbmc yices, induction | unbounded (k = 2)  | 74   | 32  |
+| `kd_l1d_fill`             | `kd_l1d`, `kd_l1_rspbuf` | No fill older than the core's last acquire               | smtbmc yices, induction | unbounded (k = 2)  | 18   | 15  |
 | `kd_scope_bound`          | `kd_scope`             | A fence completes within 2 cycles once ready               | abc pdr                 | unbounded          | 4    | 3   |
 
 Times are seconds from `formal/run_formal.sh` on the shared 8-core machine,
@@ -61,8 +61,10 @@ only 8 to 62 CPU seconds, which is why the limit now counts CPU time. Those
 proofs were rerun at a load average of about 20,
 and their figures and those of the task `pair` are from the rerun. The task
 `walk` was added after that, and both tasks of `kd_dirty_once` were run
-again together at a load average of about 15. The proofs took 1,083 CPU
-seconds together, against the 1,200 seconds aimed at for `make formal`.
+again together at a load average of about 15. `kd_l1d_fill` and
+`kd_fence_bound` were run again at a load average of about 18 once the L1
+request register was added. The proofs took 1,104 CPU seconds together,
+against the 1,200 seconds aimed at for `make formal`.
 
 The following runs are outside `make formal`, because they take longer than
 its budget allows. Each is started by hand in this folder with the `sby`
@@ -109,7 +111,8 @@ The properties are stated as follows.
    13 cycles also passed at the same depth, so 16 is not shown to be tight.
 4. `kd_l1d_fill`: a request is stale once an acquire (flash clear) has fired
    after its acceptance. A ghost mark follows each request through the request
-   queue, the crossbar slot and the response buffer. A stale fill is never
+   queue, the request register, the crossbar slot and the response buffer of
+   `kd_l1_rspbuf`. A stale fill is never
    installed (`FillNotStale_A`), and a load hit never reads a line installed
    from a stale fill (`HitNotStale_A`). The remaining assertions are the
    invariants that make the induction close.
