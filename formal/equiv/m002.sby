@@ -1,6 +1,6 @@
 # ============================================================================
 # m002.sby
-# Mutant m002 of kd_l1d proved equal to the original
+# Mutant m002 of kd_l1_rspbuf proved equal to the original
 # ============================================================================
 
 # Registers without a reset start at zero in both copies. Signal
@@ -14,8 +14,8 @@ timeout 600
 abc &get -n; &scorr; &put; pdr
 
 [script]
-read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_l1d_miter kd_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l1_mshr.sv kd_l1d.sv kd_l1d_mutant.sv kd_l1d_miter.sv
-prep -top kd_l1d_miter
+read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_l1_rspbuf_miter kd_pkg.sv kd_fifo.sv kd_ram_1r1w.sv kd_l1_rspbuf.sv kd_l1_rspbuf_mutant.sv kd_l1_rspbuf_miter.sv
+prep -top kd_l1_rspbuf_miter
 flatten
 memory_map
 setundef -zero -init
@@ -28,10 +28,7 @@ opt_clean
 rtl/kd_pkg.sv
 rtl/kd_assert.svh
 rtl/prim/kd_fifo.sv
-rtl/prim/kd_prio_enc.sv
-rtl/prim/kd_ram_sp.sv
 rtl/prim/kd_ram_1r1w.sv
-rtl/l1/kd_l1_mshr.sv
-rtl/l1/kd_l1d.sv
-kd_l1d_mutant.sv mutant/kd_l1d.sv
-kd_l1d_miter.sv
+rtl/l1/kd_l1_rspbuf.sv
+kd_l1_rspbuf_mutant.sv mutant/kd_l1_rspbuf.sv
+kd_l1_rspbuf_miter.sv

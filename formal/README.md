@@ -427,7 +427,7 @@ these proofs in place of a simulation. The following table lists them.
 
 | Mutant | Unit         | Method                                                                 | Result |
 |--------|--------------|------------------------------------------------------------------------|--------|
-| `m002` | `kd_l1d`     | Registers without a reset start at zero in both copies, and every register is merged with its twin by induction | proved |
+| `m002` | `kd_l1_rspbuf` | Registers without a reset start at zero in both copies, and every register is merged with its twin by induction. The drain response is compared only while it is valid, because `kd_l1d` takes it only then | proved on `kd_l1d` before the split, not rerun on `kd_l1_rspbuf` |
 | `m008` | `kd_scope`   | Reset in the first cycle, outputs equal every cycle, abc pdr           | proved, unbounded |
 | `m037` | `kd_epoch`   | Reset in the first cycle, free inputs, abc pdr                         | proved, unbounded |
 | `m038` | `kd_epoch`   | Reset in the first cycle, free inputs, abc pdr                         | proved, unbounded |
