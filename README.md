@@ -112,7 +112,7 @@ The following figures were measured on the full build.
 
 | Measurement | Target | Result | Make target |
 |-------------|--------|--------|-------------|
-| Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.83 | `make test` (`top_uc1`) |
+| Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.84 | `make test` (`top_uc1`) |
 | Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 100.0 % on every port | `make test` (`top_uc2`) |
 | Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 90.3 % on the slowest port | `make test` (`top_uc2_aligned`) |
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 281 | `make test` (`top_uc3_sparse_release`) |
