@@ -167,10 +167,16 @@ in the core's floors are removed as well.
 
 A byte written on AXI must equal the data of a store to that byte that was
 accepted before the beat and is still dirty. The matching store and every store
-that precedes it become clean for that byte. A byte that matches no dirty store
-but equals the store written last is reported as written twice for one store.
-Any other value is reported as written with no matching dirty store, which
-covers clean bytes written with their old contents.
+that precedes it become clean for that byte. Stores of different cores may
+carry the same value, and then the model cannot tell which one was written.
+Such a write cleans only the stores that precede every store carrying its
+value, and the stores carrying it stay dirty. A store of one core that precedes
+only some of them may still be written later, because writes of different cores
+to a byte are performed in any order (Kaduna-L2 Interface Specification,
+section 6.1). A byte that matches no dirty store but equals the store written
+last is reported as written twice for one store. Any other value is reported as
+written with no matching dirty store, which covers clean bytes written with
+their old contents.
 
 A store that a later one has overwritten may still leave the block in a
 write-back buffered before the overwrite. Such a byte stays dirty until 20,000

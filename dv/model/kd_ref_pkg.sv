@@ -925,11 +925,19 @@ package kd_ref_pkg;
     // Write log
     // ------------------------------------------------------------------------
 
+    function bit precedes_all(kd_ref_store store, kd_ref_store later[$]);
+      foreach (later[position]) begin
+        if (!store.precedes(later[position])) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
     // Every written byte must carry a store that is still dirty
     function string axi_write(line_addr_t addr, line_data_t data, byte_mask_t strb, int cycle);
       kd_ref_line        state;
       kd_ref_store       matched      [$];
-      kd_ref_store       earliest;
       logic        [7:0] value;
       string             dirty_values;
 
@@ -939,7 +947,6 @@ package kd_ref_pkg;
         if (!strb[index]) continue;
         value = byte_at(data, index);
         matched.delete();
-        earliest     = null;
         dirty_values = "";
         for (
             int position = 0; position < state.stores.size() + state.retired.size(); position++
@@ -955,9 +962,6 @@ package kd_ref_pkg;
           end
           if (!holds(state, store, index, value, cycle)) continue;
           matched.push_back(store);
-          if (earliest == null || store.accepted < earliest.accepted) begin
-            earliest = store;
-          end
         end
 
         if (matched.size() == 0) begin
@@ -981,14 +985,16 @@ package kd_ref_pkg;
           );
         end
 
-        // Older values can never reach memory after this one
+        // Older values can never reach memory after this one. When several
+        // stores carry the value, only a store known to precede all of them
+        // is settled, because the write may belong to any of them.
         foreach (state.stores[position]) begin
-          if (state.stores[position].precedes(earliest)) begin
+          if (precedes_all(state.stores[position], matched)) begin
             state.stores[position].dirty[index] = 1'b0;
           end
         end
         foreach (state.retired[position]) begin
-          if (state.retired[position].precedes(earliest)) begin
+          if (precedes_all(state.retired[position], matched)) begin
             state.retired[position].dirty[index] = 1'b0;
           end
         end

@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_kd_ref.sv
-// Reference model checks of unanswered atomics and failed stores
+// Reference model checks of atomics, failed stores and the write log
 // ============================================================================
 
 module tb_kd_ref
@@ -42,6 +42,9 @@ module tb_kd_ref
     kd_ref_store first;
     kd_ref_store second;
     kd_ref_store dropped;
+    kd_ref_store settled;
+    kd_ref_store older;
+    kd_ref_store shared;
     amo_data_t   old;
     line_data_t  data;
 
@@ -127,8 +130,37 @@ module tb_kd_ref
                    Other, Line, SCOPE_DEV, cycle - 1, cycle, data, byte_mask_t'(8'hff) << 16),
                    1'b0);
 
+    // Two cores store one value over an older store of one of them. The
+    // write of that value may come from the other core, so the older store
+    // can still follow it, while a store performed before both is settled.
+    cycle += 2;
+    data    = memory.read(Line);
+    data[199:192] = data[199:192] ^ 8'h22;
+    settled = model.store_accept(0, Line, byte_mask_t'(1) << 24, data, cycle, SCOPE_DEV);
+    cycle += 2;
+    model.store_performed(settled, cycle);
+    cycle += 2;
+    data[199:192] = data[199:192] ^ 8'h74;
+    older = model.store_accept(Other, Line, byte_mask_t'(1) << 24, data, cycle, SCOPE_SYS);
+    cycle += 2;
+    data[199:192] = data[199:192] ^ 8'hce;
+    void'(model.store_accept(Other, Line, byte_mask_t'(1) << 24, data, cycle, SCOPE_SYS));
+    cycle += 2;
+    shared = model.store_accept(0, Line, byte_mask_t'(1) << 24, data, cycle, SCOPE_DEV);
+    cycle += 2;
+    model.store_performed(shared, cycle);
+    cycle += 2;
+    expect_verdict("write of the value of both cores", model.axi_write(
+                   Line, data, byte_mask_t'(1) << 24, cycle), 1'b1);
+    cycle += 2;
+    expect_verdict("older store of one core after it", model.axi_write(
+                   Line, older.data, byte_mask_t'(1) << 24, cycle), 1'b1);
+    cycle += 2;
+    expect_verdict("store performed before both after it", model.axi_write(
+                   Line, settled.data, byte_mask_t'(1) << 24, cycle), 1'b0);
+
     $display("%0d checks, %0d failed", checks, failures);
-    if (failures != 0 || checks != 14) begin
+    if (failures != 0 || checks != 17) begin
       $fatal(1, "reference model checks failed");
     end
     $display("TEST PASSED");
