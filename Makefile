@@ -105,6 +105,24 @@ format:
 	verible-verilog-format --flagfile=.verible-format --inplace $(SV_SOURCES)
 
 # ----------------------------------------------------------------------------
+# Seed sweep (outside CI)
+# ----------------------------------------------------------------------------
+
+# SWEEP_ARGS holds plusargs that replace or add to those of each seed. The
+# build is compiled without coverage when it is missing.
+SWEEP_BUILD ?= top_formal
+SWEEP_TEST  ?= allops
+SWEEP_COUNT ?= 200
+SWEEP_FIRST ?= 0
+SWEEP_JOBS  ?= $(shell nproc)
+SWEEP_ARGS  ?=
+
+.PHONY: sweep
+sweep:
+	python3 scripts/sweep.py --build $(SWEEP_BUILD) --test $(SWEEP_TEST) --count $(SWEEP_COUNT) \
+	  --first $(SWEEP_FIRST) --jobs $(SWEEP_JOBS) $(SWEEP_ARGS)
+
+# ----------------------------------------------------------------------------
 # Formal
 # ----------------------------------------------------------------------------
 

@@ -38,7 +38,11 @@ other primitive benches  ``kd_credit``, ``kd_prio_enc``,
 =======================  ===============================  ================================================
 
 The tests and their arguments are listed in the test lists under ``dv``, and
-``make test`` runs every one of them on fixed seeds.
+``make test`` runs every one of them on fixed seeds. A ``seeds`` line of a
+list stands for one test per generated seed of the random test of every
+operation, named by its prefix and the seed number, with the plusargs that
+``make sweep`` gives the same seed. Sixty seeds of one build catch with a
+probability of 95 % a fault that one seed in twenty meets.
 
 1.2 Coverage
 ------------

@@ -71,6 +71,11 @@ def read_list(path, builds=None, tests=None):
             elif words[0] == "test" and len(words) >= 3:
                 tests.append({"name": words[1], "build": words[2], "args": words[3:],
                               "where": where})
+            elif words[0] == "seeds" and len(words) >= 5 and words[3].isdigit() and words[4].isdigit():
+                first, count = int(words[3]), int(words[4])
+                for number in range(first, first + count):
+                    tests.append({"name": f"{words[1]}{number}", "build": words[2],
+                                  "args": seed_args(number, words[5:]), "where": where})
             else:
                 sys.exit(f"{where}: cannot parse '{line.strip()}'")
     if not top:
@@ -79,6 +84,28 @@ def read_list(path, builds=None, tests=None):
         if test["build"] not in builds:
             sys.exit(f"{test['where']}: unknown build '{test['build']}'")
     return builds, tests
+
+
+# A plusarg is named by the text before its value, so a later one of the same
+# name replaces it
+def plusarg_name(arg):
+    if arg.startswith("+verilator+"):
+        return arg.rsplit("+", 1)[0]
+    return arg.split("=", 1)[0]
+
+
+def merge_args(defaults, extra):
+    given = {plusarg_name(arg) for arg in extra}
+    return [arg for arg in defaults if plusarg_name(arg) not in given] + list(extra)
+
+
+# Generated seed N of a seeds line and of scripts/sweep.py. Even seeds take
+# the lighter backpressure and odd ones the heavier, and each seed has its
+# own random initial state.
+def seed_args(number, extra=()):
+    ready, far_ready = (70, 60) if number % 2 == 0 else (50, 40)
+    return merge_args([f"+seed=sweep{number}", f"+ready={ready}", f"+far_ready={far_ready}",
+                       f"+verilator+seed+{7919 * number + 13}", "+verilator+rand+reset+2"], extra)
 
 
 def read_known(path):

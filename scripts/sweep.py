@@ -17,14 +17,8 @@ REQUESTS = {"top_full": 600, "top_formal": 1500, "top_reduced": 3000}
 
 
 def seed_args(test, build, number, extra):
-    # Even seeds take the lighter backpressure of the named seeds, odd ones
-    # the heavier, and each seed has its own random initial state
-    ready, far_ready = (70, 60) if number % 2 == 0 else (50, 40)
-    args = [f"+test={test}", f"+seed=sweep{number}", f"+requests={REQUESTS.get(build, 1000)}",
-            f"+ready={ready}", f"+far_ready={far_ready}",
-            f"+verilator+seed+{7919 * number + 13}", "+verilator+rand+reset+2"]
-    names = {arg.split("=", 1)[0] for arg in extra}
-    return [arg for arg in args if arg.split("=", 1)[0] not in names] + list(extra)
+    defaults = [f"+test={test}", f"+requests={REQUESTS.get(build, 1000)}"]
+    return run_tests.seed_args(number, run_tests.merge_args(defaults, extra))
 
 
 def first_error(name):

@@ -90,6 +90,7 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make coverage` | Merges the coverage of the last `make test` and reports lines, branches and cover points |
 | `make formal` | SymbiYosys proofs of `formal/proofs.list` and the mutant equivalence proofs |
 | `make mutants`| Planted one-line faults from `dv/mutants.tsv`, each in a copy      |
+| `make sweep`  | The random test of every operation on generated seeds of one build (outside CI) |
 | `make model`  | rumur models of the release and acquire protocol (outside CI)     |
 | `make synth`  | ASAP7 synthesis and slow-corner timing before placement (outside CI) |
 | `make synth-hier` | The same with the hierarchy kept (outside CI)                 |
@@ -101,6 +102,23 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 Builds compile their C++ at `-O1` unless their line in a test list gives
 another level (`cxx=-O0`). When `ccache` is on the path, every build and
 every mutant copy share one compiler cache in `build/ccache`.
+
+`make sweep` runs the random test of every operation on `SWEEP_COUNT`
+generated seeds from `SWEEP_FIRST` (200 from 0 by default) on the build
+`SWEEP_BUILD` (`top_formal`), `SWEEP_JOBS` at a time (one per core by
+default), and prints each failing seed with its first error. `SWEEP_TEST`
+selects another test of the top-level bench and `SWEEP_ARGS` gives plusargs
+that replace or add to those of each seed. Seed N runs with `+seed=sweepN`,
+the backpressure `+ready=70 +far_ready=60` when N is even and `+ready=50
++far_ready=40` when it is odd, `+verilator+seed+` 7919 N + 13 and
+`+verilator+rand+reset+2`, with 1,500 requests per kernel on `top_formal`,
+3,000 on `top_reduced` and 600 on `top_full`.
+
+A `seeds` line of a test list gives the same seeds as named tests, so that
+`seeds formal_allops_s top_formal 1000 60 +test=allops +requests=600` adds
+`formal_allops_s1000` to `formal_allops_s1059`, each with 600 requests per
+kernel. The seed lines of `dv/tb/tests_seeds.list` run in `make test` once
+their include line in `dv/tb/tests.list` is enabled.
 
 Tests that are expected to fail are listed in `dv/known_failures.txt`. They
 run in every `make test` and are counted apart from the passing and failing
