@@ -73,7 +73,7 @@ ci:
 	cpu() { awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
 	                       printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $$1; }; \
 	ci_start=$$(date +%s); \
-	( ( start=$$(date +%s); $(MAKE) --no-print-directory formal > build/ci_formal.log 2>&1; rc=$$?; \
+	( ( start=$$(date +%s); $(MAKE) --no-print-directory formal $(if $(MUTANT_UNITS),FORMAL_EQUIV=) > build/ci_formal.log 2>&1; rc=$$?; \
 	    times > build/ci_formal_times; echo "$$rc $$(( $$(date +%s) - start ))" > build/ci_formal.done ) & ); \
 	status=0; failed=""; report=""; \
 	for step in $(CI_STEPS); do \
@@ -126,11 +126,16 @@ sweep:
 # Formal
 # ----------------------------------------------------------------------------
 
-# One line per proof and per mutant proved equivalent
+# One line per proof and per mutant proved equivalent. An empty FORMAL_EQUIV
+# leaves out the equivalence proofs, which make ci does when the mutant step
+# runs, because that step proves its equivalent rows itself and both would
+# share one work folder.
+FORMAL_EQUIV ?= 1
+
 formal:
 	@status=0; \
 	formal/run_formal.sh || status=1; \
-	formal/run_equiv.sh || status=1; \
+	$(if $(FORMAL_EQUIV),formal/run_equiv.sh || status=1;) \
 	exit $$status
 
 # ----------------------------------------------------------------------------

@@ -101,7 +101,9 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 
 Builds compile their C++ at `-O1` unless their line in a test list gives
 another level (`cxx=-O0`). When `ccache` is on the path, every build and
-every mutant copy share one compiler cache in `build/ccache`.
+every mutant copy share one compiler cache in `build/ccache`. In `make ci`
+the equivalence proofs run once, in the mutant step, which proves each
+equivalent row of its units in place of a test.
 
 `make sweep` runs the random test of every operation on `SWEEP_COUNT`
 generated seeds from `SWEEP_FIRST` (200 from 0 by default) on the build
