@@ -41,8 +41,10 @@ The tests and their arguments are listed in the test lists under ``dv``, and
 ``make test`` runs every one of them on fixed seeds. A ``seeds`` line of a
 list stands for one test per generated seed of the random test of every
 operation, named by its prefix and the seed number, with the plusargs that
-``make sweep`` gives the same seed. Sixty seeds of one build catch with a
-probability of 95 % a fault that one seed in twenty meets.
+``make sweep`` gives the same seed. A fault that one seed in twenty meets is
+caught with a probability of 95 % by the sixty seeds of the formal or the
+reduced build, and of 64 % by the twenty of the full build, whose runs cost
+about five times as much.
 
 1.2 Coverage
 ------------
