@@ -164,7 +164,12 @@ again alone. m002 erred because its miter did not yet read the new
 register-file wrapper of `kd_l1d`, and was proved equivalent once it did.
 The four `kd_journal` rows ran on their own and gave 3 killed and 1
 equivalent. The eight rows of `kd_axi` and `kd_evict`, run on this release
-afterwards, gave 8 killed.
+afterwards, gave 8 killed. Nine rows of `kd_l2action`, `kd_l2tag`, `kd_mshr`
+and `kd_atomic` were then moved from the bring-up bench to the slice
+testbench of the formal build (`l2s_formal_random_b` and
+`l2s_formal_atomic_stress`), whose build needs 0.5 GiB instead of about
+10 GiB, and each was killed there by a failing check or the watchdog. m024
+survives those tests and stays on the bring-up bench.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in
 `formal/README.md`. The following table gives what each of the four required
