@@ -168,35 +168,60 @@ def compile_build(name, build, build_jobs, coverage):
     folder = os.path.join(BUILD_ROOT, name)
     os.makedirs(folder, exist_ok=True)
     make_vars, cache_env = cache_settings()
-    # Verilator inlines the testbench tasks into one timing coroutine of
-    # several megabytes, which takes many minutes at -O1, so the testbench
-    # files alone are compiled without optimization and without the
-    # precompiled header, which holds only for the level it was built with.
-    # Pattern-specific values are used because a value on the make command
-    # line would override them.
     top = build["top"]
-    make_vars += [f"--eval=%.o:OPT_FAST={build['cxx']}", f"--eval=%.o:OPT_SLOW={build['cxx']}"]
-    for pattern in (f"V{top}_{top}__%.o", f"V{top}___024root__0.o"):
-        make_vars += [f"--eval={pattern}:OPT_FAST=-O0", f"--eval={pattern}:OPT_SLOW=-O0",
-                      f"--eval={pattern}:VK_PCH_I_FAST=", f"--eval={pattern}:VK_PCH_I_SLOW="]
-    command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(build_jobs)]
+    command = ["verilator"] + [flag for flag in VERILATOR_FLAGS if flag != "--binary"]
+    command += ["--main", "--exe", "-j", str(build_jobs)]
     for item in build["files"]:
         command += ["-f", item] if item.endswith(".f") else [item]
     if coverage:
         command += COVERAGE_FLAGS + cover_files(build)
-    command += build["flags"] + ["-MAKEFLAGS", " ".join(make_vars)]
-    command += ["--top-module", build["top"], "--Mdir", folder, "-o", "sim"]
+    command += build["flags"]
+    command += ["--top-module", top, "--Mdir", folder, "-o", "sim"]
     started = time.time()
+    cpu = 0.0
+    peak = 0
     with open(os.path.join(folder, "build.log"), "w") as log:
-        log.write(" ".join(command) + "\n")
-        log.flush()
-        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                   env=dict(os.environ, **cache_env))
-        _, status, usage = os.wait4(process.pid, 0)
-    cpu = usage.ru_utime + usage.ru_stime
-    # ru_maxrss is the peak of the largest single process, the compiler of
-    # the largest file, in KiB
-    return os.waitstatus_to_exitcode(status) == 0, time.time() - started, cpu, usage.ru_maxrss
+        for step in ("generate", "compile"):
+            if step == "compile":
+                command = ["make", "-C", folder, "-f", f"V{top}.mk", "-j", str(build_jobs)]
+                command += make_vars + testbench_levels(folder, top, build["cxx"])
+            log.write(" ".join(command) + "\n")
+            log.flush()
+            process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                       env=dict(os.environ, **cache_env))
+            _, status, usage = os.wait4(process.pid, 0)
+            cpu += usage.ru_utime + usage.ru_stime
+            # ru_maxrss is the peak of the largest single process, the
+            # compiler of the largest file, in KiB
+            peak = max(peak, usage.ru_maxrss)
+            if os.waitstatus_to_exitcode(status) != 0:
+                return False, time.time() - started, cpu, peak
+    return True, time.time() - started, cpu, peak
+
+
+# Verilator inlines the testbench tasks into one timing coroutine of several
+# megabytes, which takes many minutes at -O1, so the testbench files alone are
+# compiled without optimization and without the precompiled header, which
+# holds only for the level it was built with. The coroutine usually lands in
+# the first root file, but a design inlined ahead of it can push it into a
+# later one, which is found by its count of co_await. Pattern-specific values
+# are used because a value on the make command line would override them.
+def testbench_levels(folder, top, level):
+    with open(os.path.join(folder, f"V{top}_classes.mk")) as handle:
+        words = handle.read().split()
+    roots = [word for word in words if word.startswith(f"V{top}___024root__") and "Slow" not in word]
+    awaits = {}
+    for root in roots:
+        with open(os.path.join(folder, root + ".cpp"), errors="replace") as handle:
+            awaits[root] = handle.read().count("co_await")
+    patterns = [f"V{top}_{top}__%.o", f"V{top}___024root__0.o"]
+    if awaits and max(awaits.values()) > 0:
+        patterns.append(max(sorted(awaits), key=awaits.get) + ".o")
+    flags = [f"--eval=%.o:OPT_FAST={level}", f"--eval=%.o:OPT_SLOW={level}"]
+    for pattern in dict.fromkeys(patterns):
+        flags += [f"--eval={pattern}:OPT_FAST=-O0", f"--eval={pattern}:OPT_SLOW=-O0",
+                  f"--eval={pattern}:VK_PCH_I_FAST=", f"--eval={pattern}:VK_PCH_I_SLOW="]
+    return flags
 
 
 def run_test(test, timeout, coverage):
