@@ -40,8 +40,8 @@ PASS_LINE = "TEST PASSED"
 BUILD_ORDER = {"tb_kd_top": 0, "tb_l2slice": 1, "tb_l2slice_bringup": 2, "tb_l1d": 3, "tb_kd_csr": 4}
 # Peak memory of one build in GiB by top module, with two compile jobs, as
 # measured with margin. The testbench coroutine of the slice bring-up bench
-# takes 9.2 GiB alone in the formal and reduced builds.
-BUILD_MEMORY = {"tb_kd_top": 4, "tb_l2slice_bringup": 10}
+# takes 4.1 GiB alone.
+BUILD_MEMORY = {"tb_kd_top": 4, "tb_l2slice_bringup": 5}
 BUILD_MEMORY_DEFAULT = 2
 ERROR_MARKS = ("%Error", "$error")
 
