@@ -290,9 +290,14 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--no-coverage", dest="coverage", action="store_false",
                         help="build without coverage counters")
+    parser.add_argument("--cxx", help="C++ optimization of the design code of every build,"
+                                      " in place of the level of its line")
     options = parser.parse_args()
 
     builds, tests = read_list(options.list)
+    if options.cxx:
+        for build in builds.values():
+            build["cxx"] = options.cxx
     known = read_known(options.known)
     if options.patterns:
         tests = [test for test in tests
