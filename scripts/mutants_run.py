@@ -96,7 +96,7 @@ def classify(output, folder, test, build, timeout):
     return "killed", first_error(folder, test) or state.group(2)
 
 
-def run(name, row, tests, timeout, test_list, builds, cxx):
+def run(name, row, tests, timeout, test_list, builds):
     """Return {test: (result, detail)}, seconds and CPU seconds of one copy.
 
     A result is pass, killed, timeout, nobuild, gone or error."""
@@ -105,10 +105,8 @@ def run(name, row, tests, timeout, test_list, builds, cxx):
     copy_tree(folder)
     if row and not plant(folder, row):
         return {test: ("gone", "old text is not at that line") for test in tests}, 0.0, 0.0
-    # A copy only decides pass or fail, so it carries no coverage counters
     command = [sys.executable, "scripts/run_tests.py", "--jobs", "1", "--known", os.devnull,
-               "--list", test_list, "--timeout", str(timeout), "--no-coverage", f"--cxx={cxx}"]
-    command += list(tests)
+               "--list", test_list, "--timeout", str(timeout)] + list(tests)
     # Every copy shares the compiler cache of this tree, so a mutant rebuilds
     # only the generated files that its change touches
     env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR") or CACHE)
@@ -170,9 +168,6 @@ def main():
     parser.add_argument("--ids", nargs="+", default=[], help="run only these rows")
     parser.add_argument("--test", help="run the rows against this test instead of their own")
     parser.add_argument("--update", action="store_true", help="write the results into the table")
-    # The mutant tests run for seconds, so the compile of the design code
-    # outweighs its speed
-    parser.add_argument("--cxx", default="-O0", help="C++ optimization of the design code of the copies")
     options = parser.parse_args()
     if options.test and options.update:
         parser.error("--test is a trial run and does not update the table")
@@ -207,12 +202,12 @@ def main():
     cpu_total = {"baseline": 0.0, "mutant": 0.0, "proof": 0.0}
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         baseline = {build: pool.submit(run, "baseline_" + build, None, tests, options.timeout,
-                                       options.list, build_of, options.cxx)
+                                       options.list, build_of)
                     for build, tests in by_build.items()}
         proofs = {pool.submit(prove, row): row for row in selected if row["status"] == "equivalent"}
         concurrent.futures.wait(baseline.values())
         futures = {pool.submit(run, row["id"], row, [test_of[row["id"]]], options.timeout,
-                               options.list, build_of, options.cxx): row
+                               options.list, build_of): row
                    for row in simulated}
         for future in concurrent.futures.as_completed(list(futures) + list(proofs)):
             row = futures.get(future) or proofs[future]

@@ -105,11 +105,6 @@ every mutant copy share one compiler cache in `build/ccache`. In `make ci`
 the equivalence proofs run once, in the mutant step, which proves each
 equivalent row of its units in place of a test.
 
-Mutant copies and the clean runs beside them are built without coverage
-counters and compile the design at `-O0`, because each of their tests runs
-for seconds and only its verdict is kept. Their builds therefore no longer
-fill the compiler cache for the coverage builds of `make test`.
-
 `make sweep` runs the random test of every operation on `SWEEP_COUNT`
 generated seeds from `SWEEP_FIRST` (200 from 0 by default) on the build
 `SWEEP_BUILD` (`top_formal`), `SWEEP_JOBS` at a time (one per core by
@@ -173,7 +168,7 @@ afterwards, gave 8 killed. Nine rows of `kd_l2action`, `kd_l2tag`, `kd_mshr`
 and `kd_atomic` were then moved from the bring-up bench to the slice
 testbench of the formal build (`l2s_formal_random_b` and
 `l2s_formal_atomic_stress`), whose build needs 0.5 GiB instead of about
-4 GiB, and each was killed there by a failing check or the watchdog. m024
+10 GiB, and each was killed there by a failing check or the watchdog. m024
 survives those tests and stays on the bring-up bench.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in
