@@ -1500,30 +1500,30 @@ Port                                                      Dir      Description
 their priority order. An op is taken in the cycle its ready is asserted. The
 following table lists the op source ports.
 
-==================  ===  ================  ==============================================
-Port                Dir  Type              Description
-==================  ===  ================  ==============================================
-``epoch_i``         in   ``epoch_t``       Slice epoch
-``fill_valid_i``    in   logic             A fill is offered by ``kd_mshr``
-``fill_ready_o``    out  logic             Fill taken into P1
-``fill_op_i``       in   ``kd_l2_op_t``    Fill data, error and MSHR index
-``target_valid_i``  in   logic             A re-issued target is offered by ``kd_mshr``
-``target_ready_o``  out  logic             Target taken into P1
-``target_op_i``     in   ``kd_l2_op_t``    Target fields, payload and MSHR index
-``far_valid_i``     in   logic             A far response is offered by ``kd_mshr``
-``far_ready_o``     out  logic             Far op taken into P1
-``far_op_i``        in   ``kd_l2_op_t``    Atomic fields, old value at every lane of
-                                           its size, ``err`` and MSHR index
-``maint_valid_i``   in   logic             A drain or walk op is offered by ``kd_journal``
-``maint_ready_o``   out  logic             Maintenance op taken into P1
-``maint_op_i``      in   ``kd_l2_op_t``    Kind (``maint``), set in ``addr``, and ``way``
-``core_valid_i``    in   logic             The ingress holds an unissued request
-``core_ready_o``    out  logic             Request taken into P1
-``core_op_i``       in   ``kd_l2_op_t``    Request with its ingress slot
-``delayed_valid_i`` in   logic             The delayed advance is offered by ``kd_epoch``
-``delayed_ready_o`` out  logic             Delayed advance taken into P1
-``delayed_op_i``    in   ``kd_l2_op_t``    Delayed advance op (``SOURCE_EPOCH``)
-==================  ===  ================  ==============================================
+===================  ===  ================  ==============================================
+Port                 Dir  Type              Description
+===================  ===  ================  ==============================================
+``epoch_i``          in   ``epoch_t``       Slice epoch
+``fill_valid_i``     in   logic             A fill is offered by ``kd_mshr``
+``fill_ready_o``     out  logic             Fill taken into P1
+``fill_op_i``        in   ``kd_l2_op_t``    Fill data, error and MSHR index
+``target_valid_i``   in   logic             A re-issued target is offered by ``kd_mshr``
+``target_ready_o``   out  logic             Target taken into P1
+``target_op_i``      in   ``kd_l2_op_t``    Target fields, payload and MSHR index
+``far_valid_i``      in   logic             A far response is offered by ``kd_mshr``
+``far_ready_o``      out  logic             Far op taken into P1
+``far_op_i``         in   ``kd_l2_op_t``    Atomic fields, old value at every lane of
+                                            its size, ``err`` and MSHR index
+``maint_valid_i``    in   logic             A drain or walk op is offered by ``kd_journal``
+``maint_ready_o``    out  logic             Maintenance op taken into P1
+``maint_op_i``       in   ``kd_l2_op_t``    Kind (``maint``), set in ``addr``, and ``way``
+``core_valid_i``     in   logic             The ingress holds an unissued request
+``core_ready_o``     out  logic             Request taken into P1
+``core_op_i``        in   ``kd_l2_op_t``    Request with its ingress slot
+``delayed_valid_i``  in   logic             The delayed advance is offered by ``kd_epoch``
+``delayed_ready_o``  out  logic             Delayed advance taken into P1
+``delayed_op_i``     in   ``kd_l2_op_t``    Delayed advance op (``SOURCE_EPOCH``)
+===================  ===  ================  ==============================================
 
 The ingress in ``kd_l2slice`` is controlled by the ports in the following
 table. A replay rewinds the issue pointer to the oldest entry.

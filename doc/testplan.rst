@@ -229,8 +229,8 @@ A scrub op on a locked way                       ``l2slice_scrub``,             
 A scrub op held by a busy set                    ``l2slice_scrub``                          ``kd_l2tag_cover.scrub_held_by_set``
 A fill returning after an acquire at the slice   ``top_fill_after_acquire``,                ``kd_mshr_cover.fill_after_acquire``,
                                                  ``l2slice_acquire_fill_sweep``             ``kd_mshr_cover.acquire_beside_fill``
-A fill, a forward and an MSHR read from one     ``l2slice_clear_window_sweep_formal``      Counted by distance in the test, which
-cycle before to two cycles after a clear at P3                                              fails on any distance not reached
+Fill, forward and MSHR read around a clear       ``l2slice_clear_window_sweep_formal``      Counted by distance in the test, which
+                                                                                            fails on any distance not reached
 Reset in a scrub pass or with acquires parked    ``top_reset_mid_scrub``,                   ``kd_epoch_cover.reset_in_scrub``,
                                                  ``top_reset_mid_acquire``                  ``kd_epoch_cover.reset_with_parked``
 ===============================================  =========================================  ==========================================
@@ -304,6 +304,15 @@ Read error on each beat with each code                     ``axi_errors``, ``l2s
                                                                                                       ``kd_mshr_cover.fill_error``
 Store failed by a read error, then a load of its core      ``formal_failed_store_floor``,             Checked by the reference model
                                                            ``ref_model_atomics``
+Failed store, then a load of its core at the slice         ``formal_store_read_error``                ``LoadSeesStore_A`` of the slice
+                                                                                                      order checker
+Store failed by a read error, then a system release        ``formal_release_refused_store``           ``ReleaseWrites_A`` of the dirty
+                                                                                                      byte checker
+First beat of a read failed, second beat held back         ``formal_error_log_held_beat``             Checked against the 8-cycle bound
+                                                                                                      of the error log
+Read checked before its line's write-back is placed        ``formal_read_behind_drain``               Checked by the AXI memory of the
+                                                                                                      testbench
+System atomic after two stores of one value                ``formal_far_atomic_twin_stores``          Checked by the reference model
 Write error with each code                                 ``axi_errors``, ``l2s_bresp_errors``,      ``kd_axi_cover.write_*``,
                                                            ``top_release_bresp``                      ``kd_evict_cover.write_error``
 A release completing with ``err`` after a write error      ``top_release_bresp``,                     ``kd_journal_cover.release_error``
