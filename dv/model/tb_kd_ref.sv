@@ -8,7 +8,7 @@ module tb_kd_ref
   import kd_ref_pkg::*;
 ;
 
-  localparam line_addr_t Line  = line_addr_t'(34'h0_0001_2345);
+  localparam line_addr_t Line = line_addr_t'(34'h0_0001_2345);
   localparam line_addr_t Spare = line_addr_t'(34'h0_0001_2346);
   localparam int Other = (CORES > 1) ? 1 : 0;
 
@@ -61,8 +61,8 @@ module tb_kd_ref
 
     // A store answered with err after a load of its core on its line was
     // checked. A later load of the core may return the old bytes again.
-    stored  = ~memory.read(Spare);
-    failing = model.store_accept(0, Spare, byte_mask_t'(8'hff) << 24, stored, cycle, SCOPE_DEV);
+    stored   = ~memory.read(Spare);
+    failing  = model.store_accept(0, Spare, byte_mask_t'(8'hff) << 24, stored, cycle, SCOPE_DEV);
     cycle += 2;
     model.load_accept(0, cycle - 1);
     expect_verdict("other word while the store is open", model.load_check(
@@ -71,9 +71,10 @@ module tb_kd_ref
     model.store_drop(0, failing, Spare, failing.accepted);
     cycle += 2;
     model.load_accept(0, cycle - 1);
-    expect_verdict("old bytes after the own store failed", model.load_check(
-                   0, Spare, SCOPE_DEV, cycle - 1, cycle, memory.read(Spare),
-                   byte_mask_t'(8'hff) << 24), 1'b1);
+    expect_verdict(
+        "old bytes after the own store failed", model.load_check(
+        0, Spare, SCOPE_DEV, cycle - 1, cycle, memory.read(Spare), byte_mask_t'(8'hff) << 24),
+        1'b1);
     cycle += 2;
 
     // One unanswered add: the old word, its sum, and a carry above byte 0
@@ -154,14 +155,14 @@ module tb_kd_ref
     // write of that value may come from the other core, so the older store
     // can still follow it, while a store performed before both is settled.
     cycle += 2;
-    data    = memory.read(Line);
+    data          = memory.read(Line);
     data[199:192] = data[199:192] ^ 8'h22;
-    settled = model.store_accept(0, Line, byte_mask_t'(1) << 24, data, cycle, SCOPE_DEV);
+    settled       = model.store_accept(0, Line, byte_mask_t'(1) << 24, data, cycle, SCOPE_DEV);
     cycle += 2;
     model.store_performed(settled, cycle);
     cycle += 2;
     data[199:192] = data[199:192] ^ 8'h74;
-    older = model.store_accept(Other, Line, byte_mask_t'(1) << 24, data, cycle, SCOPE_SYS);
+    older         = model.store_accept(Other, Line, byte_mask_t'(1) << 24, data, cycle, SCOPE_SYS);
     cycle += 2;
     data[199:192] = data[199:192] ^ 8'hce;
     void'(model.store_accept(Other, Line, byte_mask_t'(1) << 24, data, cycle, SCOPE_SYS));

@@ -73,17 +73,17 @@ module kd_tb_axi_memory
   localparam logic [3:0] AxiCache = 4'b0011;
 
   kd_tb_random random;
-  kd_tb_beat   beats      [$];
-  kd_tb_read   reads      [$];
-  kd_tb_write  writes     [$];
+  kd_tb_beat   beats       [         $];
+  kd_tb_read   reads       [         $];
+  kd_tb_write  writes      [         $];
   kd_tb_read   read_sent;
   kd_tb_write  write_sent;
 
   // Slice events that decide the order of a read and a write of one line
-  int          read_checked [L2_MSHRS];
-  byte_mask_t  read_merge   [L2_MSHRS];
-  int          entry_placed [WB_ENTRIES];
-  byte_mask_t  entry_strb   [WB_ENTRIES];
+  int          read_checked[  L2_MSHRS];
+  byte_mask_t  read_merge  [  L2_MSHRS];
+  int          entry_placed[WB_ENTRIES];
+  byte_mask_t  entry_strb  [WB_ENTRIES];
 
   function automatic string where();
     return $sformatf("port %0d", PORT);
@@ -171,8 +171,9 @@ module kd_tb_axi_memory
                "%s AR addr 0x%010h belongs to slice %0d", where(), ar_i.addr, slice_of_line(line)));
     end
     foreach (writes[position]) begin
-      if (writes[position].line == line
-          && !read_before_write(mshr_id_t'(ar_i.id), wb_id_t'(writes[position].aw.id))) begin
+      if (writes[position].line == line && !read_before_write(
+              mshr_id_t'(ar_i.id), wb_id_t'(writes[position].aw.id)
+          )) begin
         env.fail($sformatf(
                  "%s AR of line 0x%09h while its write id %0d has no B response",
                  where(),
@@ -255,8 +256,9 @@ module kd_tb_axi_memory
       end
     end
     foreach (reads[position]) begin
-      if (reads[position].line == line
-          && !read_before_write(mshr_id_t'(reads[position].id), wb_id_t'(aw_i.id))) begin
+      if (reads[position].line == line && !read_before_write(
+              mshr_id_t'(reads[position].id), wb_id_t'(aw_i.id)
+          )) begin
         env.fail($sformatf(
                  "%s AW id %0d of line 0x%09h while read id %0d misses some of its bytes",
                  where(),

@@ -1225,7 +1225,7 @@ task automatic test_failed_store_floor(int unsigned rounds);
   kd_tb_random        random;
   kd_tb_record_stream record;
   kd_tb_trace_stream  trace;
-  kd_tb_op_t          ops          [$];
+  kd_tb_op_t          ops           [$];
   kd_tb_op_t          atomic;
   line_addr_t         line;
   line_data_t         current;
@@ -1256,7 +1256,9 @@ task automatic test_failed_store_floor(int unsigned rounds);
     end
     run_record(1, ops, record);
     loads = 0;
-    while (env.model.line_state(line).checks != PRUNE_LENGTH - 1 && loads < 2 * PRUNE_LENGTH) begin
+    while (env.model.line_state(
+        line
+    ).checks != PRUNE_LENGTH - 1 && loads < 2 * PRUNE_LENGTH) begin
       load_line(1, line, SCOPE_DEV, seen);
       loads++;
     end
@@ -1264,12 +1266,24 @@ task automatic test_failed_store_floor(int unsigned rounds);
                  int'(env.model.line_state(line).checks), int'(PRUNE_LENGTH - 1));
 
     // Atomic held at the far end while the store reaches the slice
-    atomic = atomic_op(line, SCOPE_SYS, kd_amo_e'(random.below(10)),
-                       kd_amo_size_e'(random.below(2)), random.below(8), random.next64(),
-                       random.next64());
-    mask   = random.store_mask() | byte_mask_t'(1);
-    data   = random.line_data();
-    trace  = new();
+    atomic = atomic_op(
+        line,
+        SCOPE_SYS,
+        kd_amo_e'(random.below(
+            10
+        )),
+        kd_amo_size_e'(random.below(
+            2
+        )),
+        random.below(
+            8
+        ),
+        random.next64(),
+        random.next64()
+    );
+    mask = random.store_mask() | byte_mask_t'(1);
+    data = random.line_data();
+    trace = new();
     trace.add(atomic);
     trace.add(store_op(line, SCOPE_DEV, mask, data));
     far_before          = env.far_requests;
@@ -1292,8 +1306,8 @@ task automatic test_failed_store_floor(int unsigned rounds);
                  int'(env.store_errors - errors_before), 1);
     expect_count($sformatf("checks of line 0x%09h since the prune at the atomic", line),
                  int'(env.model.line_state(line).checks), 0);
-    expect_word({op_name(atomic), ", old value"}, trace.old_of(0),
-                amo_extract(current, atomic.be, atomic.size));
+    expect_word({op_name(atomic), ", old value"}, trace.old_of(0), amo_extract(
+                current, atomic.be, atomic.size));
     current = with_word(current, atomic, result_for(atomic, trace.old_of(0)));
 
     load_line(0, line, SCOPE_DEV, seen);

@@ -922,8 +922,8 @@ task automatic test_read_behind_drain(int unsigned rounds);
     timeout               = env.cycle + 2000;
     do begin
       @(negedge clk_i);
-    end while (!(ar_valid[slice] && line_addr_t'(ar[slice].addr >> OFFSET_W) == line)
-               && env.cycle < timeout);
+    end while (!(ar_valid[slice] && line_addr_t'(ar[slice].addr >> OFFSET_W) == line) &&
+               env.cycle < timeout);
     expect_count("AR of the load waiting", ar_valid[slice], 1);
 
     // Release, and let the AR go once the write-back is on AXI
@@ -932,13 +932,17 @@ task automatic test_read_behind_drain(int unsigned rounds);
     env.streams[0] = releaser;
     do begin
       @(negedge clk_i);
-    end while (!env.byte_log.exists(line) && env.cycle < timeout);
+    end while (!env.byte_log.exists(
+        line
+    ) && env.cycle < timeout);
     expect_count("write-back of the line before the AR", env.byte_log.exists(line), 1);
     expect_count("reads of the line before the AR", directed_reads.exists(line), 0);
     env.hold_ar[slice] = 1'b0;
     do begin
       @(negedge clk_i);
-    end while (!directed_reads.exists(line) && env.cycle < timeout);
+    end while (!directed_reads.exists(
+        line
+    ) && env.cycle < timeout);
     expect_count("AR of the line with the write unanswered", directed_reads.exists(line), 1);
     env.hold_writes.delete(line);
     settle();
