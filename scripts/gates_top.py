@@ -37,6 +37,8 @@ BUILD_FLAGS = ["-Wno-SPECIFYIGN", "-Werror-USERFATAL", "--timescale", "1ps/1ps"]
 SLICE_CHECKERS = "formal/kd_l2slice_sva.sv"
 DROPPED_BIND = re.compile(r"^bind\s+kd_l2slice\s+kd_epoch_fresh_sva\b.*?^\);\s*$", re.S | re.M)
 
+FLOP_MODELS = "dv/cells"
+
 # Each netlist is synthesized with the default parameter values
 NETLIST_PARAMETERS = {"CORE_ID": "0"}
 
@@ -193,10 +195,14 @@ def main():
     netlists = out / "netlists"
     netlists.mkdir(parents=True, exist_ok=True)
 
+    # The flops come from dv/cells, because Verilator runs the sequential
+    # UDPs of the platform models without nonblocking updates
     cells = pathlib.Path(args.cells)
-    cell_models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
-    if len(cell_models) < 2 or not all(path.is_file() for path in cell_models):
-        fail(f"cell models missing in {cells}")
+    platform_models = [path for path in sorted(cells.glob("*RVT*.v")) if "_SEQ_" not in path.name]
+    flop_models = sorted((ROOT / FLOP_MODELS).glob("*.v"))
+    cell_models = platform_models + flop_models + [cells / "empty.v"]
+    if not platform_models or not flop_models or not all(path.is_file() for path in cell_models):
+        fail(f"cell models missing in {cells} or {FLOP_MODELS}")
 
     test = find_test(args.test)
     if test["build"] != "top_reduced":
