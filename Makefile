@@ -320,12 +320,14 @@ gates:
 # kd_core_group and kd_l2slice, kd_xbar, kd_csr and kd_top stay RTL.
 # kd_l2tag holds kd_l2action, kd_l2data holds kd_atomic, kd_mshr holds
 # kd_far and kd_l1d holds kd_l1_mshr. An empty GATES_TOP_RESYNTH keeps the
-# netlists that are already there.
+# netlists that are already there. GATES_TOP_COMPARE runs each unit's RTL
+# beside its netlist and prints the outputs where they differ.
 GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2tag kd_l2data kd_mshr kd_evict kd_journal kd_epoch kd_axi
 GATES_TOP_TEST    ?= reduced_allops_short
 GATES_TOP_WORK    ?= build/gates_top
 GATES_TOP_RESYNTH ?= 1
 GATES_TOP_TIMEOUT ?= 7200
+GATES_TOP_COMPARE ?=
 
 .PHONY: gates-top gates-top-synth gates-synth
 gates-top-synth:
@@ -345,7 +347,7 @@ gates-top-synth:
 gates-top: gates-top-synth
 	python3 scripts/gates_top.py --syn $(GATES_TOP_WORK)/syn --out $(GATES_TOP_WORK) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --test $(GATES_TOP_TEST) \
-	  --timeout $(GATES_TOP_TIMEOUT) $(GATES_TOP_UNITS)
+	  --timeout $(GATES_TOP_TIMEOUT) $(if $(GATES_TOP_COMPARE),--compare) $(GATES_TOP_UNITS)
 
 # Reset check of the same netlists before layout, as make gates does for the
 # routed blocks

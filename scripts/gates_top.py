@@ -94,7 +94,60 @@ def unpacked_ports(header):
     return found
 
 
-def write_wrapper(path, unit, header, ports):
+def rtl_outputs(header):
+    found = []
+    for line in header.splitlines():
+        code = line.split("//", 1)[0]
+        match = re.match(r"^\s*output\s+(.*?)\b(\w+)\s*(\[[^\]]+\])?\s*,?\s*$", code)
+        if match:
+            found.append(match.groups())
+    return found
+
+
+def rtl_inputs(header):
+    found = []
+    for line in header.splitlines():
+        code = line.split("//", 1)[0]
+        match = re.match(r"^\s*input\s+.*?\b(\w+)\s*(?:\[[^\]]+\])?\s*,?\s*$", code)
+        if match:
+            found.append(match.group(1))
+    return found
+
+
+def write_shadow(lines, unit, header, parameters):
+    outputs = rtl_outputs(header)
+    inputs = rtl_inputs(header)
+    lines += ["  // RTL beside the netlist", ""]
+    for kind, name, dimension in outputs:
+        lines.append(f"  {kind.strip()} {name}_rtl{' ' + dimension if dimension else ''};")
+    lines.append("")
+    overrides = ", ".join(f".{name}({name})" for name in parameters)
+    lines.append(f"  {unit}_rtl {'#(' + overrides + ') ' if overrides else ''}u_rtl (")
+    connections = [f"    .{name}({name})" for name in inputs]
+    connections += [f"    .{name}({name}_rtl)" for _, name, _ in outputs]
+    lines += [",\n".join(connections), "  );", ""]
+
+    # Outputs compared between the clock edges, where the testbench drives none
+    lines += ["  // Netlist against RTL", "", "  int unsigned compare_cycle = 0;", ""]
+    for _, name, _ in outputs:
+        lines.append(f"  int unsigned {name}_differs = 0;")
+    lines += ["", "  always @(negedge clk_i) begin", "    compare_cycle <= compare_cycle + 1;",
+              "    if (rst_ni) begin"]
+    for _, name, dimension in outputs:
+        shown = "%p" if dimension else "%h"
+        lines += [
+            f"      if ({name} != {name}_rtl) begin",
+            f"        if ({name}_differs < 8) begin",
+            f"          $display(\"%t gates_compare {unit}.{name} cycle %0d netlist {shown} rtl {shown}\",",
+            f"                   $time, compare_cycle, {name}, {name}_rtl);",
+            "        end",
+            f"        {name}_differs <= {name}_differs + 1;",
+            "      end",
+        ]
+    lines += ["    end", "  end", ""]
+
+
+def write_wrapper(path, unit, header, ports, compare=False):
     arrays = unpacked_ports(header)
     declared = set(re.findall(r"\b(\w+)\s*(?:\[[^\]]+\]\s*)?,?\s*(?://.*)?$", header, re.M))
     lines = [
@@ -144,7 +197,12 @@ def write_wrapper(path, unit, header, ports):
     for _, name, _ in ports:
         signal = f"{name}_bits" if name in arrays else name
         connections.append(f"    .{name:<{width}}({signal})")
-    lines += [",\n".join(connections), "  );", "", "endmodule", ""]
+    lines += [",\n".join(connections), "  );", ""]
+    if compare:
+        parameters = [name for name in NETLIST_PARAMETERS
+                      if re.search(rf"\bparameter\b[^;,)]*\b{name}\b", header)]
+        write_shadow(lines, unit, header, parameters)
+    lines += ["endmodule", ""]
     path.write_text("\n".join(lines))
 
 
@@ -187,6 +245,8 @@ def main():
     parser.add_argument("--test", required=True, help="reduced-build test of the test lists")
     parser.add_argument("--timeout", type=int, default=3600, help="test time limit in seconds")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--compare", action="store_true",
+                        help="run each unit's RTL beside its netlist and print differing outputs")
     parser.add_argument("units", nargs="+", help="units run as netlists")
     args = parser.parse_args()
 
@@ -222,8 +282,15 @@ def main():
         renamed = netlists / f"{unit}_netlist.v"
         count, macros = rename_netlist(source, renamed, unit)
         wrapper = netlists / f"{unit}_wrap.sv"
-        write_wrapper(wrapper, unit, rtl_header(ROOT / rtl[0], unit), top_ports(source, unit))
+        write_wrapper(wrapper, unit, rtl_header(ROOT / rtl[0], unit), top_ports(source, unit),
+                      args.compare)
         replaced[rtl[0]] = [renamed, wrapper]
+        if args.compare:
+            shadow = netlists / f"{unit}_rtl.sv"
+            text = (ROOT / rtl[0]).read_text()
+            shadow.write_text(re.sub(rf"^module\s+{unit}\b", f"module {unit}_rtl", text,
+                                     count=1, flags=re.M))
+            replaced[rtl[0]].append(shadow)
         print(f"{unit:<12} {count:>8} {macros:>7}  {os.path.relpath(source, ROOT)}")
 
     # The RAM wrappers and macro models of the ASAP7 build take the place of

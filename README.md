@@ -253,7 +253,10 @@ the check. The Icarus run of
 and runs one top-level test of the reduced build in Verilator with the unit
 netlists in place of their RTL. The shells of `kd_core_group` and
 `kd_l2slice`, `kd_xbar`, `kd_csr` and `kd_top` stay RTL, and the macros are
-simulated with the models of `dv/macros`. A generated wrapper gives each
+simulated with the models of `dv/macros`. The flops are simulated with the
+models of `dv/cells` in place of the platform models, whose sequential UDPs
+Verilator updates at once on the clock edge. With them a flop fed by
+another flop took the new value in the same cycle. A generated wrapper gives each
 netlist the ports of its RTL module and stops the build when a parameter or
 port width differs from the synthesized one. The netlists carry no
 assertions, so the testbench checks and the reference model decide the
@@ -262,7 +265,11 @@ result. The epoch freshness checker reads signals inside `kd_l2tag` and
 watch the slice ports and stay in. `GATES_TOP_UNITS` selects the units run
 as netlists and `GATES_TOP_TEST` the test, by default `reduced_allops_short`
 (one kernel of 400 requests of every kind, with system releases and
-acquires, host writes, commands and injected errors).
+acquires, host writes, commands and injected errors). `GATES_TOP_COMPARE=1`
+also runs the RTL of each unit beside its netlist on the same inputs and
+prints each output that differs at a falling clock edge, at most eight
+times per output. Payloads may differ where the RTL leaves them undefined,
+so the comparison guides a search and does not decide the result.
 
 The following table gives the steps of one `make ci` on the shared
 eight-core machine, with a layout run beside it. It ran on the tree that
