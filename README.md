@@ -327,18 +327,23 @@ Layout and synthesis targets not met, and blocks not laid out:
 - The full-size `kd_top`, synthesized and linked by `make synth-hier`,
   misses setup by 159.8 ps in every slice (see the results). The path is
   not yet fixed in the RTL.
-- `make gates-top` has not passed. Its one completed run had `kd_scope`,
+- `make gates-top` has not passed. Its first run hung with the platform
+  flop models, whose sequential UDPs Verilator updates at once, so a flop
+  fed by another flop takes the new value on the same edge (shown on a
+  two-flop shift register). The flops now come from `dv/cells`. The rerun with `kd_scope`,
   `kd_l2tag`, `kd_l2data`, `kd_journal`, `kd_epoch` and `kd_axi` as
-  netlists (87,000 cells, 757 s and 4.5 GiB to build) and the other units as
-  RTL. The invalidate-all command at the start of `reduced_allops_short`
-  never finished, though the RTL finishes it 224 cycles after the CTRL
-  write, and about 19,800 cycles later `TargetHeld_A` of the RTL `kd_mshr`
-  fired. That run read the cell models first, so their `timescale` rounded
-  the testbench's 1 ps reset delay to zero. Whether the hang comes from the
-  netlists or from this has not been settled. The cell models are now read
-  last, and the run has not been repeated. The build with every unit as a
-  netlist (431,000 cells) has not been run. `reduced_allops_short` runs with
-  `+wraps=0`, so it checks no epoch wrap.
+  netlists (88,523 cells, 558 s and 3.3 GiB to build) stopped in cycle 187
+  of `reduced_allops_short` on `TargetHeld_A` of the RTL `kd_mshr`, before
+  the invalidate-all command finished. `kd_mshr` shows a re-issued target
+  for as long as `kd_l2tag` stalls it but reads its payload row only once,
+  and the ASAP7 `kd_ram_1r1w` does not hold read data, as the Kaduna-L2
+  Specification, section 1, states. The behavioral model holds it, so the
+  RTL tests miss this. `kd_l2tag` uses its set row in P2 through a stall in
+  the same way. Compared with their RTL after reset, the units differed in no
+  valid or ready output, only in payloads, among them `scan_ways_o` of
+  `kd_l2tag` in cycle 181. Neither RTL fix has been made. The build
+  with every unit as a netlist (431,000 cells) has not been run.
+  `reduced_allops_short` runs with `+wraps=0`, so it checks no epoch wrap.
 
 Proofs short of the case they must cover:
 
