@@ -135,10 +135,11 @@ def write_shadow(lines, unit, header, parameters):
               "    if (rst_ni) begin"]
     for _, name, dimension in outputs:
         shown = "%p" if dimension else "%h"
+        message = f"%t gates_compare {unit}.{name} cycle %0d netlist {shown} rtl {shown}"
         lines += [
             f"      if ({name} != {name}_rtl) begin",
             f"        if ({name}_differs < 8) begin",
-            f"          $display(\"%t gates_compare {unit}.{name} cycle %0d netlist {shown} rtl {shown}\",",
+            f"          $display(\"{message}\",",
             f"                   $time, compare_cycle, {name}, {name}_rtl);",
             "        end",
             f"        {name}_differs <= {name}_differs + 1;",
