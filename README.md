@@ -338,7 +338,8 @@ Layout and synthesis targets not met, and blocks not laid out:
   for as long as `kd_l2tag` stalls it but reads its payload row only once,
   and the ASAP7 `kd_ram_1r1w` does not hold read data, as the Kaduna-L2
   Specification, section 1, states. The behavioral model holds it, so the
-  RTL tests miss this. `kd_l2tag` uses its set row in P2 through a stall in
+  RTL tests miss this. The RTL with the ASAP7 RAM wrappers and no netlist
+  stops at the same time on the same assertion. `kd_l2tag` uses its set row in P2 through a stall in
   the same way. Compared with their RTL after reset, the units differed in no
   valid or ready output, only in payloads, among them `scan_ways_o` of
   `kd_l2tag` in cycle 181. Neither RTL fix has been made. The build
