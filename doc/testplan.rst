@@ -102,6 +102,12 @@ Read error reaching the L1                                                  ``to
 Device and system loads, stores and atomics sent through, fences sequenced  ``l1d_directed``, ``top_message``,         Checked by the reference model
                                                                             ``top_litmus_*``
 Reset with L1 misses outstanding                                            ``l1d_reset``, ``top_reset``               ``kd_l1d_cover.reset_with_misses``
+L1 response buffer full, crossbar credit held                               ``l1d_formal_random``, ``top_mix``         ``kd_l1_rspbuf_cover.buffer_full``
+Response payload passed straight to the core                                ``l1d_directed``, ``top_uc1``              ``kd_l1_rspbuf_cover.payload_bypass``
+Target drain of a fill held by a hit response                               ``l1d_formal_random``, ``top_mix``         ``kd_l1_rspbuf_cover.drain_held_by_hit``
+Fill answering a full L1 target list                                        ``l1d_formal_random``, ``top_conflict``    ``kd_l1_rspbuf_cover.full_target_list``
+Fence acknowledgement with err                                              ``top_release_bresp``,                     ``kd_l1_rspbuf_cover.fence_ack_error``
+                                                                            ``top_release_error_rule``
 ==========================================================================  =========================================  ==========================================
 
 3 Crossbar

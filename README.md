@@ -119,8 +119,43 @@ the backpressure `+ready=70 +far_ready=60` when N is even and `+ready=50
 A `seeds` line of a test list gives the same seeds as named tests, so that
 `seeds formal_allops_s top_formal 1000 60 +test=allops +requests=600` adds
 `formal_allops_s1000` to `formal_allops_s1059`, each with 600 requests per
-kernel. The seed lines of `dv/tb/tests_seeds.list` run in `make test` once
-their include line in `dv/tb/tests.list` is enabled.
+kernel. The seed lines of `dv/tb/tests_seeds.list` run in `make test`: 60
+seeds of the formal build, 60 of the reduced build and 20 of the full build,
+so that a fault met by one seed in twenty on the formal or reduced build is
+caught with a probability of 95 %.
+
+### Random test of every operation
+
+The random test of every operation (`+test=allops`) runs every kind of
+request together under AXI and far-channel backpressure with injected read,
+write and far errors, host writes between kernels, system fences, commands
+and threshold changes. The reference model gives the legal values of every
+load and atomic and of every byte written to memory, and the slice checkers
+of `formal/` run bound into every slice. The following table gives the
+sweeps over generated seeds of the tree of this release, measured with
+`make sweep`.
+
+| Build | Seeds | Requests per kernel | Failed | Make target |
+|-------|-------|---------------------|--------|-------------|
+| `top_formal` | sweep0 to sweep199 | 1,500 | 0 | `make sweep` |
+| `top_reduced` | sweep0 to sweep49 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=50` |
+| `top_full` | sweep0 to sweep23 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=24` |
+
+Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
+seeds failed. Each fault found is listed below with its directed test, and
+each traced seed is a named test in `dv/tb/tests_allops.list`.
+
+| Fault | Where | Seeds | Directed test |
+|-------|-------|-------|---------------|
+| A read error was logged with the fill at the last beat, so a held second beat delayed `ERR_STATUS` and `ERR_ADDR` past their 8-cycle bound. It is now logged one cycle after the first failing R beat | RTL (`kd_axi`, `kd_mshr`, `kd_l2slice`) | formal sweep104 | `formal_error_log_held_beat` |
+| The reference model settled a store's own-core entry before the store was answered, so a store answered with `err` still hid the older bytes from its core's later loads (empty legal sets) | Reference model | formal sweep40, 57, 77, 82, 103, 120; reduced sweep7 | `formal_failed_store_floor`, `ref_model_atomics` |
+| The slice order checker expected a load to see its core's earlier store even when that store was answered with `err` | Checker (`kd_slice_order_sva`) | formal sweep2, 3, 14, 21, 25, 44 | `formal_store_read_error` |
+| The dirty byte checker counted an acknowledgement with `err` as a store that a release owes memory | Checker (`kd_dirty_once_sva`) | formal sweep92 | `formal_release_refused_store` |
+| The AXI memory of the testbench failed every read of a line with a write still unanswered, though a read checked before the write-back was placed, with a merge mask covering its strobes, may pass it (Interface Specification, section 11). The memory now takes each read's check and each placement from the slice, and also checks a write that passes a read being answered | Testbench | formal sweep41, 55, 127, 161, 195; full sweep5 | `formal_read_behind_drain` |
+| The reference model kept a store dirty after a later system atomic of its word had written the word back, so a flush check found no write to explain memory | Reference model | reduced sweep37 | `formal_far_atomic_twin_stores` (passes before the fix too, see the known issues) |
+| The reference model's write log took a value matching several stores as the earliest of them and settled every store before it, though another core's store could be written later | Reference model | formal sweep69 and sweep78 of the tree with the registered `kd_l1d` boundary | `ref_model_atomics` |
+
+No fault was found in the RTL apart from the error log.
 
 Tests that are expected to fail are listed in `dv/known_failures.txt`. They
 run in every `make test` and are counted apart from the passing and failing
@@ -134,7 +169,7 @@ The following figures were measured on the full build.
 |-------------|--------|--------|-------------|
 | Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.84 | `make test` (`top_uc1`) |
 | Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 100.0 % on every port | `make test` (`top_uc2`) |
-| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 90.3 % on the slowest port | `make test` (`top_uc2_aligned`) |
+| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 89.8 % on the slowest port, missed (see the known issues) | `make test` (`top_uc2_aligned`) |
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 281 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
@@ -168,7 +203,7 @@ afterwards, gave 8 killed. Nine rows of `kd_l2action`, `kd_l2tag`, `kd_mshr`
 and `kd_atomic` were then moved from the bring-up bench to the slice
 testbench of the formal build (`l2s_formal_random_b` and
 `l2s_formal_atomic_stress`), whose build needs 0.5 GiB instead of about
-10 GiB, and each was killed there by a failing check or the watchdog. m024
+4 GiB, and each was killed there by a failing check or the watchdog. m024
 survives those tests and stays on the bring-up bench.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in
@@ -296,26 +331,37 @@ prints each output that differs at a falling clock edge, at most eight
 times per output. Payloads may differ where the RTL leaves them undefined,
 so the comparison guides a search and does not decide the result.
 
-The following table gives the steps of one `make ci` on the shared
-eight-core machine, with a layout run beside it. It ran on the tree that
-differed from this release in `kd_axi` and `kd_evict` and left out the four
-`kd_journal` mutant rows, whose own run took 1,035 CPU seconds more.
+The following table gives the steps of one `bash .ci/run` on a clean clone
+of this release with an empty HOME and compiler cache, on the shared
+eight-core machine while other builds and simulations ran beside it at a
+lower priority. It ran before the last changes, which only format five
+testbench files, name five cover points in the test plan, list
+`top_uc2_aligned` as a known failure and edit documents, so its lint,
+test and coverage steps failed on exactly those points.
 
 | Step | Wall | CPU |
 |------|------|-----|
-| `lint` | 36 s | 37 s |
-| `elab` | 164 s | 163 s |
-| `mutants` | 1,744 s | 3,898 s |
-| `test` | 891 s | 3,275 s |
-| `coverage` | 5 s | 5 s |
-| `formal`, beside the steps above | 307 s | 722 s |
-| Total | 2,840 s | 8,100 s |
-
-With the `kd_journal` rows the CPU time comes to about 152 minutes, just
-above the 150 minutes aimed at, so a two-core machine would need about 80
-minutes of wall time.
+| `lint` | 173 s | 64 s |
+| `elab` | 695 s | 336 s |
+| `mutants` | 1,659 s | 4,063 s |
+| `test` (478 tests) | 949 s | 6,063 s |
+| `coverage` | 10 s | 10 s |
+| `formal`, beside the steps above | 1,447 s | 1,844 s |
+| Total | 3,486 s | 12,380 s |
 
 ## Known issues
+
+Design faults found and not yet fixed:
+
+- The ASAP7 build of `kd_ram_1r1w` holds its read data only in the cycle
+  after the read, as the Kaduna-L2 Specification, section 1, states, but
+  `kd_mshr` reads a re-issued target's payload row once and shows it for as
+  long as `kd_l2tag` stalls it, and `kd_l2tag` uses its set row in P2
+  through a stall in the same way. With the ASAP7 RAM wrappers, and no
+  netlist, the RTL stops in cycle 187 of `reduced_allops_short` on
+  `TargetHeld_A` of `kd_mshr`. The behavioral RAM model holds its read data,
+  so every RTL test misses the fault. Until it is fixed, the design is not
+  correct on the macros it is laid out with, so it is not fit for release.
 
 Layout and synthesis targets not met, and blocks not laid out:
 
@@ -326,7 +372,8 @@ Layout and synthesis targets not met, and blocks not laid out:
   repair ran, and was stopped there. Before placement the same design has
   at least +64.9 ps. The first layout, of the earlier design (89,731 cells,
   cut into four parts), failed by 246.7 ps at the same step on
-  `req_ready_o`, which the rework takes from registers.
+  `req_ready_o`. The crossbar request and the core ready of `kd_l1d` now
+  leave from flops, and the block has not been laid out again since.
 - `kd_axi` misses setup at clock-tree synthesis. Its layout failed by about
   158 ps at that step and was stopped. The outputs lost about 280 ps between
   placement and clock-tree synthesis, which points to a clock insertion delay
@@ -340,7 +387,8 @@ Layout and synthesis targets not met, and blocks not laid out:
   `clear_current_o` and 99.1 ps to `advance_o` in its second layout (see the
   table). Both outputs are now taken from flops, which moves the clear in
   `kd_mshr` and `kd_evict` one cycle later (Kaduna-L2 Specification, section
-  5.9.2). The block has not been laid out again since.
+  5.9.2). The block has not been laid out again since. `acquire_park_o` and
+  `wb_hold_o` still reach the action logic of `kd_l2action` through logic.
 - `kd_evict` is cut into three parts. The first failed setup by about 146
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
@@ -356,21 +404,16 @@ Layout and synthesis targets not met, and blocks not laid out:
 - `make gates-top` has not passed. Its first run hung with the platform
   flop models, whose sequential UDPs Verilator updates at once, so a flop
   fed by another flop takes the new value on the same edge (shown on a
-  two-flop shift register). The flops now come from `dv/cells`. The rerun with `kd_scope`,
-  `kd_l2tag`, `kd_l2data`, `kd_journal`, `kd_epoch` and `kd_axi` as
-  netlists (88,523 cells, 558 s and 3.3 GiB to build) stopped in cycle 187
-  of `reduced_allops_short` on `TargetHeld_A` of the RTL `kd_mshr`, before
-  the invalidate-all command finished. `kd_mshr` shows a re-issued target
-  for as long as `kd_l2tag` stalls it but reads its payload row only once,
-  and the ASAP7 `kd_ram_1r1w` does not hold read data, as the Kaduna-L2
-  Specification, section 1, states. The behavioral model holds it, so the
-  RTL tests miss this. The RTL with the ASAP7 RAM wrappers and no netlist
-  stops at the same time on the same assertion. `kd_l2tag` uses its set row in P2 through a stall in
-  the same way. Compared with their RTL after reset, the units differed in no
-  valid or ready output, only in payloads, among them `scan_ways_o` of
-  `kd_l2tag` in cycle 181. Neither RTL fix has been made. The build
-  with every unit as a netlist (431,000 cells) has not been run.
-  `reduced_allops_short` runs with `+wraps=0`, so it checks no epoch wrap.
+  two-flop shift register). The flops now come from `dv/cells`. The rerun
+  with `kd_scope`, `kd_l2tag`, `kd_l2data`, `kd_journal`, `kd_epoch` and
+  `kd_axi` as netlists (88,523 cells, 558 s and 3.3 GiB to build) stops in
+  cycle 187 of `reduced_allops_short` on `TargetHeld_A` of the RTL
+  `kd_mshr`, because of the RAM read fault listed first below. Compared
+  with their RTL after reset, the units differed in no valid or ready
+  output, only in payloads, among them `scan_ways_o` of `kd_l2tag` in cycle
+  181. The build with every unit as a netlist (431,000 cells) has not been
+  run. `reduced_allops_short` runs with `+wraps=0`, so it checks no epoch
+  wrap.
 
 Proofs short of the case they must cover:
 
@@ -407,27 +450,31 @@ Tests that fail or no longer reach their case:
 
 Weaknesses found and not yet covered:
 
-- CI takes about 152 CPU minutes with every mutant row, just above the 150
-  aimed at. The mutant step is more than half of it.
-
-- Two fixed-seed random tests fail on a tree that combines the `kd_l1d`
-  register files of this release with a revision of `kd_axi` and `kd_evict`
-  that is not part of it. `formal_allops_tramontane` and
-  `formal_allops_sirocco` stop on `LoadSeesStore_A` of the slice order
-  checker, and `reduced_allops_khamsin` finds a device atomic's old value
-  outside the legal set. Each change alone passes all three, and a revision
-  of the slice pipeline's timing, also not part of this release, fails two
-  other seeds in the same two ways. The cause has not been found. It may be
-  a fault that only some schedules reach, in the design or in the checker
-  and the reference model, so these tests passing on this release does not
-  show that it is absent.
+- CI takes about 206 CPU minutes (12,380 s in the table above), against
+  the 150 aimed at, so a two-core machine would need well over its
+  120-minute limit. The generated seeds added about 19 CPU minutes, and the
+  proofs took 1,844 CPU seconds against 722 before. Moving nine mutant rows
+  to the slice testbench, rolling the long loops of the bring-up builds and
+  compiling the testbench files without optimization were not enough.
+- The slice pipeline still stalls P0 to P4 and D0 through one net from the
+  data stage, and P0 still decides the ready of every source in one cycle,
+  so the paths through `kd_l2tag`, `kd_l2data` and `kd_journal` named in the
+  synthesis results remain. A pipeline that never stalls, with response
+  credits taken at P0, has been designed but is not part of this release.
+- The timing revision of `kd_axi` and `kd_evict` (AXI outputs from flops) is
+  still not part of this release, and has not been rerun on the current
+  checkers.
+- `formal_far_atomic_twin_stores` passes with and without the reference
+  model fix for a system atomic after two stores of one value, so only
+  `reduced_allops_sweep37` shows that fix.
+- The write-log fault of the reference model (a written value matching
+  several stores) has no directed top-level test, because no cheap stimulus
+  makes a slice write one core's store ahead of another core's earlier one.
+  `ref_model_atomics` and two named seeds cover it.
 - A fill in `kd_l1d` takes two cycles (a read of its set, then the write of
   the row), so a fill with one target holds the head of the response buffer
   for 3 cycles instead of 2 and holds the core off in its read cycle. No
   measured figure exercises L1 fills at full rate.
-- `kd_l1d.sv` has about 780 lines of logic, above the 600 lines at which a
-  module is split. The response buffer is the natural part to split out,
-  but the fill proof names it inside `kd_l1d`.
 - `kd_evict` gained about 1,800 flops (a third write-queue place and a second
   allocation stage) in its timing changes. Its area has not been measured
   since.
@@ -441,8 +488,13 @@ Weaknesses found and not yet covered:
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
   specification does not bound.
-- `top_uc2_aligned` passes with little margin (90.3 % against 90 %).
-  What still holds the ingress head in that test has not been analysed.
+- `top_uc2_aligned` misses use case 2 with the streams aligned: 89.8 %
+  of read-data beats busy on the slowest port against the 90 % target
+  (90.3 % before this release). It was measured after the registered
+  `kd_l1d` request, which sends every miss to the crossbar one cycle
+  later, and the registered `kd_epoch` clear were merged. Which change
+  costs the margin, and what holds the ingress head in that test, have not
+  been analysed. The test is listed in `dv/known_failures.txt`.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
   three cycles per slice. No measured target depends on it.
 - Some top-level tests hold a line's read or write response by raising the
