@@ -137,8 +137,8 @@ sweeps over generated seeds of the tree of this release, measured with
 
 | Build | Seeds | Requests per kernel | Failed | Make target |
 |-------|-------|---------------------|--------|-------------|
-| `top_formal` | sweep0 to sweep199 | 1,500 | 0 | `make sweep` |
-| `top_reduced` | sweep0 to sweep49 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=50` |
+| `top_formal` | sweep0 to sweep499 | 1,500 | 0 | `make sweep SWEEP_COUNT=500` |
+| `top_reduced` | sweep0 to sweep99 | 3,000 | 1, sweep79 (see the known issues) | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
 | `top_full` | sweep0 to sweep23 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=24` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
@@ -173,7 +173,7 @@ The following figures were measured on the full build.
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 281 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
-| Use case 4: system acquire latency at the core port, mean and longest of 303 | none set | 412 and 1,581 cycles (394 and 1,210 before the `kd_l1d` register files, 649 and 1,937 with the design in which an acquire replayed at the ingress head) | `make test` (`top_uc4_host_rewrite`) |
+| Use case 4: system acquire latency at the core port, mean and longest of 303 | none set | 389 and 1,343 cycles (412 and 1,581 before the registered `kd_l1d` boundary and `kd_epoch` clear, 394 and 1,210 before the `kd_l1d` register files, 649 and 1,937 with the design in which an acquire replayed at the ingress head) | `make test` (`top_uc4_host_rewrite`) |
 | Eight system acquires at one kernel boundary under read traffic | one advance per slice | one advance per slice | `make test` (`top_acq_burst`) |
 | Use case 5: forbidden outcomes of the MP, SB and IRIW litmus tests, 300 iterations each | none | none | `make test` (`top_litmus_*`) |
 | Use case 6: release through the tag walk after the journal overflows, byte-exact | passes | passes at a limit of 16 and of 1,024 | `make test` (`top_uc6_overflow_low`, `top_uc6_overflow_full`) |
@@ -464,6 +464,13 @@ Weaknesses found and not yet covered:
 - The timing revision of `kd_axi` and `kd_evict` (AXI outputs from flops) is
   still not part of this release, and has not been rerun on the current
   checkers.
+- Reduced seed sweep79 of the random test of every operation fails: in
+  kernel 1, at cycle 23,653, `ERR_ADDR` names a far error (kind 2) that
+  the testbench does not count among the first errors since its clear. It
+  has not been traced, so a fault of the error log, or of the testbench's
+  view of far errors, is not ruled out. It is the named test
+  `reduced_allops_sweep79`, listed in `dv/known_failures.txt`. The other 99
+  reduced seeds and all 500 formal and 24 full seeds of the sweeps pass.
 - `formal_far_atomic_twin_stores` passes with and without the reference
   model fix for a system atomic after two stores of one value, so only
   `reduced_allops_sweep37` shows that fix.
