@@ -73,7 +73,7 @@ ci:
 	cpu() { awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
 	                       printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $$1; }; \
 	ci_start=$$(date +%s); \
-	( ( start=$$(date +%s); $(MAKE) --no-print-directory formal > build/ci_formal.log 2>&1; rc=$$?; \
+	( ( start=$$(date +%s); $(MAKE) --no-print-directory formal $(if $(MUTANT_UNITS),FORMAL_EQUIV=) > build/ci_formal.log 2>&1; rc=$$?; \
 	    times > build/ci_formal_times; echo "$$rc $$(( $$(date +%s) - start ))" > build/ci_formal.done ) & ); \
 	status=0; failed=""; report=""; \
 	for step in $(CI_STEPS); do \
@@ -105,14 +105,37 @@ format:
 	verible-verilog-format --flagfile=.verible-format --inplace $(SV_SOURCES)
 
 # ----------------------------------------------------------------------------
+# Seed sweep (outside CI)
+# ----------------------------------------------------------------------------
+
+# SWEEP_ARGS holds plusargs that replace or add to those of each seed. The
+# build is compiled without coverage when it is missing.
+SWEEP_BUILD ?= top_formal
+SWEEP_TEST  ?= allops
+SWEEP_COUNT ?= 200
+SWEEP_FIRST ?= 0
+SWEEP_JOBS  ?= $(shell nproc)
+SWEEP_ARGS  ?=
+
+.PHONY: sweep
+sweep:
+	python3 scripts/sweep.py --build $(SWEEP_BUILD) --test $(SWEEP_TEST) --count $(SWEEP_COUNT) \
+	  --first $(SWEEP_FIRST) --jobs $(SWEEP_JOBS) $(SWEEP_ARGS)
+
+# ----------------------------------------------------------------------------
 # Formal
 # ----------------------------------------------------------------------------
 
-# One line per proof and per mutant proved equivalent
+# One line per proof and per mutant proved equivalent. An empty FORMAL_EQUIV
+# leaves out the equivalence proofs, which make ci does when the mutant step
+# runs, because that step proves its equivalent rows itself and both would
+# share one work folder.
+FORMAL_EQUIV ?= 1
+
 formal:
 	@status=0; \
 	formal/run_formal.sh || status=1; \
-	formal/run_equiv.sh || status=1; \
+	$(if $(FORMAL_EQUIV),formal/run_equiv.sh || status=1;) \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -238,11 +261,11 @@ synth-hier:
 
 # One block per unit, smallest first, and the parts of kd_evict, which is
 # cut in three. kd_l2tag holds kd_l2action, kd_l2data holds kd_atomic,
-# kd_mshr holds kd_far and kd_l1d holds kd_l1_mshr. The units of PNR_NOT_RUN
-# are each far above the 25,000 cells that one run may hold (kd_mshr has
-# 205,171), have no cut set up yet, and make the report fail as not run. The
-# slice top's ingress and response queues (kd_l2slice without its units) are
-# among them.
+# kd_mshr holds kd_far and kd_l1d holds kd_l1_mshr and kd_l1_rspbuf. The
+# units of PNR_NOT_RUN are each far above the 25,000 cells that one run may
+# hold (kd_mshr has 205,171), have no cut set up yet, and make the report
+# fail as not run. The slice top's ingress and response queues (kd_l2slice
+# without its units) are among them.
 PNR_BLOCKS  ?= kd_epoch kd_scope kd_journal kd_axi kd_evict_p0 kd_evict_p1 kd_evict_p2
 PNR_NOT_RUN ?= kd_l2tag kd_l2data kd_mshr kd_l1d kd_l2slice
 PNR_WORK   ?= build/pnr
@@ -319,13 +342,16 @@ gates:
 # core group and slice units in place of their RTL. The shells of
 # kd_core_group and kd_l2slice, kd_xbar, kd_csr and kd_top stay RTL.
 # kd_l2tag holds kd_l2action, kd_l2data holds kd_atomic, kd_mshr holds
-# kd_far and kd_l1d holds kd_l1_mshr. An empty GATES_TOP_RESYNTH keeps the
-# netlists that are already there.
+# kd_far and kd_l1d holds kd_l1_mshr and kd_l1_rspbuf. An empty
+# GATES_TOP_RESYNTH keeps the netlists that are already there.
+# GATES_TOP_COMPARE runs each unit's RTL beside its netlist and prints the
+# outputs where they differ.
 GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2tag kd_l2data kd_mshr kd_evict kd_journal kd_epoch kd_axi
 GATES_TOP_TEST    ?= reduced_allops_short
 GATES_TOP_WORK    ?= build/gates_top
 GATES_TOP_RESYNTH ?= 1
 GATES_TOP_TIMEOUT ?= 7200
+GATES_TOP_COMPARE ?=
 
 .PHONY: gates-top gates-top-synth gates-synth
 gates-top-synth:
@@ -345,7 +371,7 @@ gates-top-synth:
 gates-top: gates-top-synth
 	python3 scripts/gates_top.py --syn $(GATES_TOP_WORK)/syn --out $(GATES_TOP_WORK) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --test $(GATES_TOP_TEST) \
-	  --timeout $(GATES_TOP_TIMEOUT) $(GATES_TOP_UNITS)
+	  --timeout $(GATES_TOP_TIMEOUT) $(if $(GATES_TOP_COMPARE),--compare) $(GATES_TOP_UNITS)
 
 # Reset check of the same netlists before layout, as make gates does for the
 # routed blocks

@@ -38,7 +38,13 @@ other primitive benches  ``kd_credit``, ``kd_prio_enc``,
 =======================  ===============================  ================================================
 
 The tests and their arguments are listed in the test lists under ``dv``, and
-``make test`` runs every one of them on fixed seeds.
+``make test`` runs every one of them on fixed seeds. A ``seeds`` line of a
+list stands for one test per generated seed of the random test of every
+operation, named by its prefix and the seed number, with the plusargs that
+``make sweep`` gives the same seed. A fault that one seed in twenty meets is
+caught with a probability of 95 % by the sixty seeds of the formal or the
+reduced build, and of 64 % by the twenty of the full build, whose runs cost
+about five times as much.
 
 1.2 Coverage
 ------------
@@ -96,6 +102,12 @@ Read error reaching the L1                                                  ``to
 Device and system loads, stores and atomics sent through, fences sequenced  ``l1d_directed``, ``top_message``,         Checked by the reference model
                                                                             ``top_litmus_*``
 Reset with L1 misses outstanding                                            ``l1d_reset``, ``top_reset``               ``kd_l1d_cover.reset_with_misses``
+L1 response buffer full, crossbar credit held                               ``l1d_formal_random``, ``top_mix``         ``kd_l1_rspbuf_cover.buffer_full``
+Response payload passed straight to the core                                ``l1d_directed``, ``top_uc1``              ``kd_l1_rspbuf_cover.payload_bypass``
+Target drain of a fill held by a hit response                               ``l1d_formal_random``, ``top_mix``         ``kd_l1_rspbuf_cover.drain_held_by_hit``
+Fill answering a full L1 target list                                        ``l1d_formal_random``, ``top_conflict``    ``kd_l1_rspbuf_cover.full_target_list``
+Fence acknowledgement with err                                              ``top_release_bresp``,                     ``kd_l1_rspbuf_cover.fence_ack_error``
+                                                                            ``top_release_error_rule``
 ==========================================================================  =========================================  ==========================================
 
 3 Crossbar
@@ -223,8 +235,8 @@ A scrub op on a locked way                       ``l2slice_scrub``,             
 A scrub op held by a busy set                    ``l2slice_scrub``                          ``kd_l2tag_cover.scrub_held_by_set``
 A fill returning after an acquire at the slice   ``top_fill_after_acquire``,                ``kd_mshr_cover.fill_after_acquire``,
                                                  ``l2slice_acquire_fill_sweep``             ``kd_mshr_cover.acquire_beside_fill``
-A fill, a forward and an MSHR read from one     ``l2slice_clear_window_sweep_formal``      Counted by distance in the test, which
-cycle before to two cycles after a clear at P3                                              fails on any distance not reached
+Fill, forward and MSHR read around a clear       ``l2slice_clear_window_sweep_formal``      Counted by distance in the test, which
+                                                                                            fails on any distance not reached
 Reset in a scrub pass or with acquires parked    ``top_reset_mid_scrub``,                   ``kd_epoch_cover.reset_in_scrub``,
                                                  ``top_reset_mid_acquire``                  ``kd_epoch_cover.reset_with_parked``
 ===============================================  =========================================  ==========================================
@@ -298,6 +310,15 @@ Read error on each beat with each code                     ``axi_errors``, ``l2s
                                                                                                       ``kd_mshr_cover.fill_error``
 Store failed by a read error, then a load of its core      ``formal_failed_store_floor``,             Checked by the reference model
                                                            ``ref_model_atomics``
+Failed store, then a load of its core at the slice         ``formal_store_read_error``                ``LoadSeesStore_A`` of the slice
+                                                                                                      order checker
+Store failed by a read error, then a system release        ``formal_release_refused_store``           ``ReleaseWrites_A`` of the dirty
+                                                                                                      byte checker
+First beat of a read failed, second beat held back         ``formal_error_log_held_beat``             Checked against the 8-cycle bound
+                                                                                                      of the error log
+Read checked before its line's write-back is placed        ``formal_read_behind_drain``               Checked by the AXI memory of the
+                                                                                                      testbench
+System atomic after two stores of one value                ``formal_far_atomic_twin_stores``          Checked by the reference model
 Write error with each code                                 ``axi_errors``, ``l2s_bresp_errors``,      ``kd_axi_cover.write_*``,
                                                            ``top_release_bresp``                      ``kd_evict_cover.write_error``
 A release completing with ``err`` after a write error      ``top_release_bresp``,                     ``kd_journal_cover.release_error``

@@ -178,11 +178,12 @@ module kd_l1d_fv
   // --------------------------------------------------------------------------
 
   // A request is stale once an acquire has fired after its acceptance. The
-  // mark follows it through the request queue, the slot and the response
-  // buffer. A flash clear never shares a cycle with a lookup, so no request
-  // is accepted and aged in the same step.
+  // mark follows it through the request queue, the request register, the
+  // slot and the response buffer. A flash clear never shares a cycle with a
+  // lookup, so no request is accepted and aged in the same step.
   logic inval_fire;
   logic queue_head_stale;
+  logic xreq_stale_q;
   logic buffer_head_stale;
   logic rsp_stale;
 
@@ -201,13 +202,24 @@ module kd_l1d_fv
     .head_stale_o(queue_head_stale)
   );
 
+  // Messages are idle, so the register holds only requests from the queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xreq_stale_q <= 1'b0;
+    end else if (inval_fire) begin
+      xreq_stale_q <= 1'b1;
+    end else if (u_l1d.xq_pop) begin
+      xreq_stale_q <= queue_head_stale;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_stale_q <= '0;
     end else if (inval_fire) begin
       slot_stale_q <= '1;
     end else if (xreq_fire) begin
-      slot_stale_q[free_slot] <= queue_head_stale;
+      slot_stale_q[free_slot] <= xreq_stale_q;
     end
   end
 
@@ -216,9 +228,9 @@ module kd_l1d_fv
   ) u_buffer_stale (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_i      (u_l1d.u_rsp_buffer.push),
+    .push_i      (u_l1d.u_rspbuf.u_rsp_buffer.push),
     .push_stale_i(rsp_stale),
-    .pop_i       (u_l1d.u_rsp_buffer.pop),
+    .pop_i       (u_l1d.u_rspbuf.u_rsp_buffer.pop),
     .mark_all_i  (inval_fire),
     .head_stale_o(buffer_head_stale)
   );
@@ -254,15 +266,6 @@ module kd_l1d_fv
 
   typedef logic [L1_MSHR_W-1:0] mshr_idx_t;
 
-  // Low bits of the L1 source tag
-  typedef struct packed {
-    logic         fill;
-    l1_epoch_t    epoch;
-    kd_rsp_kind_e kind;
-    mshr_idx_t    mshr;
-    req_id_t      id;
-  } fv_tag_t;
-
   logic [L1_MSHRS-1:0] mshr_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -275,29 +278,32 @@ module kd_l1d_fv
     end
   end
 
-  // Live entries of the request queue, the slots and the response buffer
-  logic                    queue_live  [  QueueDepth];
-  fv_tag_t                 queue_tag   [  QueueDepth];
-  logic                    buffer_live [L1_RSP_DEPTH];
-  fv_tag_t                 buffer_tag  [L1_RSP_DEPTH];
-  fv_tag_t                 slot_fv_tag [       SLOTS];
-  logic    [RefCountW-1:0] mshr_refs   [    L1_MSHRS];
-  logic                    marks_agree;
+  // Live entries of the request queue, the request register, the slots and
+  // the response buffer
+  logic                       queue_live  [  QueueDepth];
+  kd_l1_tag_t                 queue_tag   [  QueueDepth];
+  logic                       buffer_live [L1_RSP_DEPTH];
+  kd_l1_tag_t                 buffer_tag  [L1_RSP_DEPTH];
+  kd_l1_tag_t                 slot_fv_tag [       SLOTS];
+  kd_l1_tag_t                 xreq_tag;
+  logic       [RefCountW-1:0] mshr_refs   [    L1_MSHRS];
+  logic                       marks_agree;
 
   always_comb begin
     for (int unsigned i = 0; i < QueueDepth; i++) begin
       queue_live[i] = (32'(QueuePtrW'(QueuePtrW'(i) - u_l1d.u_xreq_queue.read_ptr_q))
           < 32'(u_l1d.u_xreq_queue.count_q));
-      queue_tag[i] = fv_tag_t'(u_l1d.u_xreq_queue.storage_q[i].tag);
+      queue_tag[i] = kd_l1_tag_t'(u_l1d.u_xreq_queue.storage_q[i].tag);
     end
     for (int unsigned i = 0; i < L1_RSP_DEPTH; i++) begin
-      buffer_live[i] = (32'(BufferPtrW'(BufferPtrW'(i) - u_l1d.u_rsp_buffer.read_ptr_q))
-          < 32'(u_l1d.u_rsp_buffer.count_q));
-      buffer_tag[i] = fv_tag_t'(u_l1d.u_rsp_buffer.storage_q[i].tag);
+      buffer_live[i] = (32'(BufferPtrW'(BufferPtrW'(i) - u_l1d.u_rspbuf.u_rsp_buffer.read_ptr_q))
+          < 32'(u_l1d.u_rspbuf.u_rsp_buffer.count_q));
+      buffer_tag[i] = kd_l1_tag_t'(u_l1d.u_rspbuf.u_rsp_buffer.storage_q[i].tag);
     end
     for (int unsigned i = 0; i < SLOTS; i++) begin
-      slot_fv_tag[i] = fv_tag_t'(slot_tag_q[i]);
+      slot_fv_tag[i] = kd_l1_tag_t'(slot_tag_q[i]);
     end
+    xreq_tag    = kd_l1_tag_t'(u_l1d.xreq_q.tag);
 
     // The head being drained has already freed its MSHR
     marks_agree = 1'b1;
@@ -311,6 +317,11 @@ module kd_l1d_fv
               && (u_l1d.u_xreq_queue.storage_q[i].op == XOP_READ);
         end
       end
+      if (u_l1d.xreq_valid_q && xreq_tag.fill && (xreq_tag.mshr == mshr_idx_t'(m))) begin
+        mshr_refs[m] += 1'b1;
+        marks_agree &= (xreq_tag.epoch == u_l1d.u_mshr.epoch_q[m])
+            && (xreq_stale_q == mshr_stale_q[m]) && (u_l1d.xreq_q.op == XOP_READ);
+      end
       for (int unsigned i = 0; i < SLOTS; i++) begin
         if (slot_busy_q[i] && slot_fv_tag[i].fill && (slot_fv_tag[i].mshr == mshr_idx_t'(m))) begin
           mshr_refs[m] += 1'b1;
@@ -320,11 +331,11 @@ module kd_l1d_fv
       end
       for (int unsigned i = 0; i < L1_RSP_DEPTH; i++) begin
         if (buffer_live[i] && buffer_tag[i].fill && (buffer_tag[i].mshr == mshr_idx_t'(m))
-            && !(u_l1d.drain_active_q && (BufferPtrW'(i) == u_l1d.u_rsp_buffer.read_ptr_q))) begin
+            && !(u_l1d.u_rspbuf.drain_active_q && (BufferPtrW'(i) == u_l1d.u_rspbuf.u_rsp_buffer.read_ptr_q))) begin
           mshr_refs[m] += 1'b1;
           marks_agree &= (buffer_tag[i].epoch == u_l1d.u_mshr.epoch_q[m])
               && (u_buffer_stale.stale_q[i] == mshr_stale_q[m])
-              && (u_l1d.u_rsp_buffer.storage_q[i].kind == XRSP_DATA);
+              && (u_l1d.u_rspbuf.u_rsp_buffer.storage_q[i].kind == XRSP_DATA);
         end
       end
     end
@@ -343,22 +354,22 @@ module kd_l1d_fv
       (u_queue_stale.read_ptr_q == u_l1d.u_xreq_queue.read_ptr_q) && (u_queue_stale.write_ptr_q == u_l1d.u_xreq_queue.write_ptr_q))
   `KD_PROVE(
       BufferPointers_A,
-      (u_buffer_stale.read_ptr_q == u_l1d.u_rsp_buffer.read_ptr_q) && (u_buffer_stale.write_ptr_q == u_l1d.u_rsp_buffer.write_ptr_q))
+      (u_buffer_stale.read_ptr_q == u_l1d.u_rspbuf.u_rsp_buffer.read_ptr_q) && (u_buffer_stale.write_ptr_q == u_l1d.u_rspbuf.u_rsp_buffer.write_ptr_q))
   `KD_PROVE(
       QueueShape_A,
       (u_l1d.u_xreq_queue.write_ptr_q == QueuePtrW'(u_l1d.u_xreq_queue.read_ptr_q + u_l1d.u_xreq_queue.count_q)) && (32'(u_l1d.u_xreq_queue.count_q) <= QueueDepth))
   `KD_PROVE(
       BufferShape_A,
-      (u_l1d.u_rsp_buffer.write_ptr_q == BufferPtrW'(u_l1d.u_rsp_buffer.read_ptr_q + u_l1d.u_rsp_buffer.count_q)) && (32'(u_l1d.u_rsp_buffer.count_q) <= L1_RSP_DEPTH))
+      (u_l1d.u_rspbuf.u_rsp_buffer.write_ptr_q == BufferPtrW'(u_l1d.u_rspbuf.u_rsp_buffer.read_ptr_q + u_l1d.u_rspbuf.u_rsp_buffer.count_q)) && (32'(u_l1d.u_rspbuf.u_rsp_buffer.count_q) <= L1_RSP_DEPTH))
   `KD_PROVE(QueueRoom_A, 32'(u_l1d.u_xreq_queue.count_q) + 32'(u_l1d.s1_valid_q) <= QueueDepth)
   `KD_PROVE(
       CreditsAdd_A,
-      32'(credits_q) + 32'(u_l1d.credit_q) + 32'(u_l1d.credit_owed_q) + 32'(u_l1d.u_rsp_buffer.count_q) == L1_RSP_DEPTH)
+      32'(credits_q) + 32'(u_l1d.u_rspbuf.credit_q) + 32'(u_l1d.u_rspbuf.credit_owed_q) + 32'(u_l1d.u_rspbuf.u_rsp_buffer.count_q) == L1_RSP_DEPTH)
   for (genvar set = 0; set < L1_SETS; set++) begin : g_line_inv
     `KD_PROVE(LineFresh_A, (u_l1d.valid_q[set] & line_stale_q[set]) == '0)
   end
 
-  `KD_PROVE(DrainHead_A, !u_l1d.drain_active_q || u_l1d.head_fill)
+  `KD_PROVE(DrainHead_A, !u_l1d.u_rspbuf.drain_active_q || u_l1d.u_rspbuf.head_fill)
 
   // --------------------------------------------------------------------------
   // Properties

@@ -40,8 +40,8 @@ PASS_LINE = "TEST PASSED"
 BUILD_ORDER = {"tb_kd_top": 0, "tb_l2slice": 1, "tb_l2slice_bringup": 2, "tb_l1d": 3, "tb_kd_csr": 4}
 # Peak memory of one build in GiB by top module, with two compile jobs, as
 # measured with margin. The testbench coroutine of the slice bring-up bench
-# takes 9.2 GiB alone in the formal and reduced builds.
-BUILD_MEMORY = {"tb_kd_top": 4, "tb_l2slice_bringup": 10}
+# takes 4.1 GiB alone.
+BUILD_MEMORY = {"tb_kd_top": 4, "tb_l2slice_bringup": 5}
 BUILD_MEMORY_DEFAULT = 2
 ERROR_MARKS = ("%Error", "$error")
 
@@ -71,6 +71,11 @@ def read_list(path, builds=None, tests=None):
             elif words[0] == "test" and len(words) >= 3:
                 tests.append({"name": words[1], "build": words[2], "args": words[3:],
                               "where": where})
+            elif words[0] == "seeds" and len(words) >= 5 and words[3].isdigit() and words[4].isdigit():
+                first, count = int(words[3]), int(words[4])
+                for number in range(first, first + count):
+                    tests.append({"name": f"{words[1]}{number}", "build": words[2],
+                                  "args": seed_args(number, words[5:]), "where": where})
             else:
                 sys.exit(f"{where}: cannot parse '{line.strip()}'")
     if not top:
@@ -79,6 +84,28 @@ def read_list(path, builds=None, tests=None):
         if test["build"] not in builds:
             sys.exit(f"{test['where']}: unknown build '{test['build']}'")
     return builds, tests
+
+
+# A plusarg is named by the text before its value, so a later one of the same
+# name replaces it
+def plusarg_name(arg):
+    if arg.startswith("+verilator+"):
+        return arg.rsplit("+", 1)[0]
+    return arg.split("=", 1)[0]
+
+
+def merge_args(defaults, extra):
+    given = {plusarg_name(arg) for arg in extra}
+    return [arg for arg in defaults if plusarg_name(arg) not in given] + list(extra)
+
+
+# Generated seed N of a seeds line and of scripts/sweep.py. Even seeds take
+# the lighter backpressure and odd ones the heavier, and each seed has its
+# own random initial state.
+def seed_args(number, extra=()):
+    ready, far_ready = (70, 60) if number % 2 == 0 else (50, 40)
+    return merge_args([f"+seed=sweep{number}", f"+ready={ready}", f"+far_ready={far_ready}",
+                       f"+verilator+seed+{7919 * number + 13}", "+verilator+rand+reset+2"], extra)
 
 
 def read_known(path):
@@ -141,35 +168,60 @@ def compile_build(name, build, build_jobs, coverage):
     folder = os.path.join(BUILD_ROOT, name)
     os.makedirs(folder, exist_ok=True)
     make_vars, cache_env = cache_settings()
-    # Verilator inlines the testbench tasks into one timing coroutine of
-    # several megabytes, which takes many minutes at -O1, so the testbench
-    # files alone are compiled without optimization and without the
-    # precompiled header, which holds only for the level it was built with.
-    # Pattern-specific values are used because a value on the make command
-    # line would override them.
     top = build["top"]
-    make_vars += [f"--eval=%.o:OPT_FAST={build['cxx']}", f"--eval=%.o:OPT_SLOW={build['cxx']}"]
-    for pattern in (f"V{top}_{top}__%.o", f"V{top}___024root__0.o"):
-        make_vars += [f"--eval={pattern}:OPT_FAST=-O0", f"--eval={pattern}:OPT_SLOW=-O0",
-                      f"--eval={pattern}:VK_PCH_I_FAST=", f"--eval={pattern}:VK_PCH_I_SLOW="]
-    command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(build_jobs)]
+    command = ["verilator"] + [flag for flag in VERILATOR_FLAGS if flag != "--binary"]
+    command += ["--main", "--exe", "-j", str(build_jobs)]
     for item in build["files"]:
         command += ["-f", item] if item.endswith(".f") else [item]
     if coverage:
         command += COVERAGE_FLAGS + cover_files(build)
-    command += build["flags"] + ["-MAKEFLAGS", " ".join(make_vars)]
-    command += ["--top-module", build["top"], "--Mdir", folder, "-o", "sim"]
+    command += build["flags"]
+    command += ["--top-module", top, "--Mdir", folder, "-o", "sim"]
     started = time.time()
+    cpu = 0.0
+    peak = 0
     with open(os.path.join(folder, "build.log"), "w") as log:
-        log.write(" ".join(command) + "\n")
-        log.flush()
-        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                   env=dict(os.environ, **cache_env))
-        _, status, usage = os.wait4(process.pid, 0)
-    cpu = usage.ru_utime + usage.ru_stime
-    # ru_maxrss is the peak of the largest single process, the compiler of
-    # the largest file, in KiB
-    return os.waitstatus_to_exitcode(status) == 0, time.time() - started, cpu, usage.ru_maxrss
+        for step in ("generate", "compile"):
+            if step == "compile":
+                command = ["make", "-C", folder, "-f", f"V{top}.mk", "-j", str(build_jobs)]
+                command += make_vars + testbench_levels(folder, top, build["cxx"])
+            log.write(" ".join(command) + "\n")
+            log.flush()
+            process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                       env=dict(os.environ, **cache_env))
+            _, status, usage = os.wait4(process.pid, 0)
+            cpu += usage.ru_utime + usage.ru_stime
+            # ru_maxrss is the peak of the largest single process, the
+            # compiler of the largest file, in KiB
+            peak = max(peak, usage.ru_maxrss)
+            if os.waitstatus_to_exitcode(status) != 0:
+                return False, time.time() - started, cpu, peak
+    return True, time.time() - started, cpu, peak
+
+
+# Verilator inlines the testbench tasks into one timing coroutine of several
+# megabytes, which takes many minutes at -O1, so the testbench files alone are
+# compiled without optimization and without the precompiled header, which
+# holds only for the level it was built with. The coroutine usually lands in
+# the first root file, but a design inlined ahead of it can push it into a
+# later one, which is found by its count of co_await. Pattern-specific values
+# are used because a value on the make command line would override them.
+def testbench_levels(folder, top, level):
+    with open(os.path.join(folder, f"V{top}_classes.mk")) as handle:
+        words = handle.read().split()
+    roots = [word for word in words if word.startswith(f"V{top}___024root__") and "Slow" not in word]
+    awaits = {}
+    for root in roots:
+        with open(os.path.join(folder, root + ".cpp"), errors="replace") as handle:
+            awaits[root] = handle.read().count("co_await")
+    patterns = [f"V{top}_{top}__%.o", f"V{top}___024root__0.o"]
+    if awaits and max(awaits.values()) > 0:
+        patterns.append(max(sorted(awaits), key=awaits.get) + ".o")
+    flags = [f"--eval=%.o:OPT_FAST={level}", f"--eval=%.o:OPT_SLOW={level}"]
+    for pattern in dict.fromkeys(patterns):
+        flags += [f"--eval={pattern}:OPT_FAST=-O0", f"--eval={pattern}:OPT_SLOW=-O0",
+                  f"--eval={pattern}:VK_PCH_I_FAST=", f"--eval={pattern}:VK_PCH_I_SLOW="]
+    return flags
 
 
 def run_test(test, timeout, coverage):
@@ -238,9 +290,14 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--no-coverage", dest="coverage", action="store_false",
                         help="build without coverage counters")
+    parser.add_argument("--cxx", help="C++ optimization of the design code of every build,"
+                                      " in place of the level of its line")
     options = parser.parse_args()
 
     builds, tests = read_list(options.list)
+    if options.cxx:
+        for build in builds.values():
+            build["cxx"] = options.cxx
     known = read_known(options.known)
     if options.patterns:
         tests = [test for test in tests
