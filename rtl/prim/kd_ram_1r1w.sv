@@ -22,11 +22,14 @@ module kd_ram_1r1w #(
   logic [WIDTH-1:0] memory_q[DEPTH];
   logic [WIDTH-1:0] rdata_q;
 
-  // A read of the row written in the same cycle returns the old contents here.
-  // The macros leave it undefined, so callers must bypass.
+  // Read data is driven to X after an idle cycle or a read of the row being
+  // written, as the register-file macros do, so that no caller comes to rely
+  // on held or old data.
   always_ff @(posedge clk_i) begin
-    if (re_i) begin
+    if (re_i && !(we_i && waddr_i == raddr_i)) begin
       rdata_q <= memory_q[raddr_i];
+    end else begin
+      rdata_q <= 'x;
     end
     if (we_i) begin
       memory_q[waddr_i] <= wdata_i;
