@@ -39,6 +39,7 @@ module tb_l2slice_bringup;
   int unsigned    release_pct;
   int unsigned    command_pct;
   int unsigned    max_release;
+  int unsigned    stall_cycles;
 
   // --------------------------------------------------------------------------
   // Design under test
@@ -205,6 +206,9 @@ module tb_l2slice_bringup;
   int unsigned forwards;
   int unsigned joins;
   int unsigned reissues;
+  int unsigned target_wait;
+  int unsigned longest_stall;
+  logic        rsp_hold;
   int unsigned conflicts;
   int unsigned refetches;
 
@@ -680,7 +684,7 @@ module tb_l2slice_bringup;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      rsp_ready <= ($urandom_range(99) < rsp_ready_pct);
+      rsp_ready <= !rsp_hold && ($urandom_range(99) < rsp_ready_pct);
     end else begin
       rsp_ready <= 1'b0;
     end
@@ -744,6 +748,12 @@ module tb_l2slice_bringup;
       forwards += 32'(dut.fwd_rsp_valid && dut.fwd_rsp_ok);
       joins += 32'(dut.mshr_cmd_valid && dut.mshr_cmd.cmd == kd_l2_pkg::MSHR_JOIN);
       reissues += 32'(dut.target_valid && dut.target_ready);
+      if (dut.target_valid && !dut.target_ready) begin
+        target_wait++;
+        if (target_wait > longest_stall) longest_stall = target_wait;
+      end else begin
+        target_wait = 0;
+      end
       conflicts += 32'(dut.u_data.d2_hold);
       refetches += 32'(dut.mshr_cmd_valid && dut.mshr_cmd.cmd == kd_l2_pkg::MSHR_REFETCH);
       walks += 32'(dut.u_journal.start_walk);
@@ -1333,6 +1343,52 @@ module tb_l2slice_bringup;
       store(line, random_be());
       load(line);
       wait_idle();
+    end
+  endtask
+
+  // A store and a load join a load miss, so the fill leaves both to be
+  // re-issued. Hits behind a stopped response port take every credit but
+  // the one of the fill, so the re-issued store waits at P0 with its payload
+  // until the port opens again.
+  task automatic test_target_stall();
+    for (int unsigned round = 0; round < op_count; round++) begin
+      line_addr_t  line;
+      line_addr_t  hit_line;
+      int unsigned waited;
+
+      line     = line_in_set(round % L2_SETS, 300 + round);
+      hit_line = line_in_set((round + 1) % L2_SETS, 400 + round);
+      load(hit_line);
+      wait_idle();
+
+      // Miss with two joined targets, fill held back
+      rsp_hold  = 1'b1;
+      read_hold = 1'b1;
+      load(line);
+      store(line, random_be());
+      load(line);
+      while (pending.size() != 0) @(posedge clk);
+      repeat (8) @(posedge clk);
+
+      // Hits until one credit is left for the fill
+      while (dut.u_tag.credits_q > 1) begin
+        load(hit_line);
+        while (pending.size() != 0) @(posedge clk);
+        repeat (8) @(posedge clk);
+      end
+      read_hold = 1'b0;
+
+      waited    = 0;
+      while (!(dut.target_valid && !dut.target_ready) && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (stall_cycles) @(posedge clk);
+      rsp_hold = 1'b0;
+      wait_idle();
+    end
+    if (longest_stall < stall_cycles) begin
+      fail($sformatf("longest target stall %0d cycles, %0d needed", longest_stall, stall_cycles));
     end
   endtask
 
@@ -2132,6 +2188,7 @@ module tb_l2slice_bringup;
     if (!$value$plusargs("release_pct=%d", release_pct)) release_pct = 0;
     if (!$value$plusargs("command_pct=%d", command_pct)) command_pct = 0;
     if (!$value$plusargs("max_release=%d", max_release)) max_release = 0;
+    if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 20;
     if (!$value$plusargs("limit=%d", journal_limit))
       journal_limit = journal_count_t'(JOURNAL_DEPTH);
     if (!$value$plusargs("watermark=%d", journal_watermark)) journal_watermark = '0;
@@ -2153,6 +2210,9 @@ module tb_l2slice_bringup;
     forwards         = 0;
     joins            = 0;
     reissues         = 0;
+    target_wait      = 0;
+    longest_stall    = 0;
+    rsp_hold         = 1'b0;
     conflicts        = 0;
     refetches        = 0;
     read_errors      = 0;
@@ -2205,6 +2265,7 @@ module tb_l2slice_bringup;
       "evict":                  test_evict();
       "read_behind_write":      test_read_behind_write();
       "mshr_full":              test_mshr_full();
+      "target_stall":           test_target_stall();
       "random":                 test_random();
       "stream":                 test_stream();
       "read_error":             test_read_error();
@@ -2235,7 +2296,8 @@ module tb_l2slice_bringup;
              sent, received, hits, misses, write_backs);
     $display("%0d replays, %0d reads, %0d forwards, %0d joins", replays, reads_issued, forwards,
              joins);
-    $display("%0d re-issued, %0d refetches, %0d fill hold cycles", reissues, refetches, conflicts);
+    $display("%0d re-issued, longest stall %0d, %0d refetches, %0d fill hold cycles", reissues,
+             longest_stall, refetches, conflicts);
     $display("%0d releases (%0d with err), %0d walks, %0d walk writes, %0d write errors",
              releases_done, releases_err, walks, walk_writes, bresp_errors);
     if (hits + misses != counted) begin
