@@ -356,6 +356,8 @@ module kd_l2slice
   logic       queue_empty;
   logic       queue_pop;
   logic       queue_read;
+  logic       queue_reread;
+  rsp_ptr_t   queue_raddr;
   kd_xrsp_t   queue_head;
   rsp_ptr_t   queue_wptr_q;
   rsp_ptr_t   queue_rptr_q;
@@ -387,9 +389,13 @@ module kd_l2slice
   assign rsp_credit    = out_load && !take_answer && side_valid;
 
   // Queue in a register file. Its read register is the queue head, so the
-  // next entry is read in the cycle of a pop. An entry written in this cycle
-  // is not counted yet, so a row is never read and written together.
+  // next entry is read in the cycle of a pop. The RAM keeps its read data for
+  // one cycle only, so the head row is read again in every cycle that the
+  // head stays. An entry written in this cycle is not counted yet, so a row
+  // is never read and written together.
   assign queue_read    = (queue_stored_q != '0) && (!queue_head_valid_q || queue_pop);
+  assign queue_reread  = queue_head_valid_q && !queue_pop;
+  assign queue_raddr   = queue_reread ? queue_rptr_q - 1'b1 : queue_rptr_q;
   assign rsp_count     = queue_stored_q + rsp_count_t'(queue_head_valid_q);
 
   kd_ram_1r1w #(
@@ -398,8 +404,8 @@ module kd_l2slice
   ) u_rsp_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .re_i   (queue_read),
-    .raddr_i(queue_rptr_q),
+    .re_i   (queue_read || queue_reread),
+    .raddr_i(queue_raddr),
     .rdata_o(queue_head),
     .we_i   (queue_push),
     .waddr_i(queue_wptr_q),
@@ -801,7 +807,8 @@ module kd_l2slice
   `KD_ASSERT(CreditsBounded_A, owed_q <= InitCredits)
   `KD_ASSERT(ResponseHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `KD_ASSERT(ResponseQueueRoom_A, queue_push |-> 32'(rsp_count) < RSP_DEPTH)
-  `KD_ASSERT(QueueRowApart_A, queue_push && queue_read |-> queue_wptr_q != queue_rptr_q)
+  `KD_ASSERT(QueueRowApart_A,
+             queue_push && (queue_read || queue_reread) |-> queue_wptr_q != queue_raddr)
   `KD_ASSERT(ResponseCreditsFree_A, 32'(rsp_credits) + 32'(rsp_count) <= RSP_DEPTH)
   `KD_ASSERT(AnswerTurn_A,
              answer_valid && !take_answer && out_load |=> take_answer || !answer_valid || !out_load)

@@ -757,5 +757,6 @@ module kd_l2tag
   `KD_ASSERT(
       DelayedAlone_A,
       p3_valid_q && p3_op_q.source == SOURCE_EPOCH |-> !action.tag_write && !action.cmd_valid && !action.dop_valid && !action.take_wb)
+  `KD_ASSERT(TagRowApart_A, p1_busy && tag_we |-> tag_waddr != p1_set)
 
 endmodule

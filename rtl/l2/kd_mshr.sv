@@ -807,6 +807,7 @@ module kd_mshr
       FillCountLeads_A,
       fill_valid_o |-> 32'(entry_q[fill_op_o.mshr].head) + 32'(fill_op_o.credits) <= 32'(entry_q[fill_op_o.mshr].tail))
   `KD_ASSERT(TargetHeld_A, target_stall |=> target_valid_o && $stable(target_op_o))
+  `KD_ASSERT(PayloadRowApart_A, payload_re && payload_we |-> payload_raddr != payload_waddr)
   `KD_ASSERT(FarSendState_A, !far_free |-> entry_q[far_id].state == ENTRY_FAR_SEND)
   `KD_ASSERT(FarAnswerAwaited_A, far_valid_o |-> entry_q[far_op_o.mshr].state == ENTRY_FAR)
   `KD_ASSERT(FarDoneAwaited_A, cmd_valid_i && cmd_i.cmd == MSHR_FAR_DONE |-> cmd_state == ENTRY_FAR)
