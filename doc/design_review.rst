@@ -258,6 +258,18 @@ each.
      - Credits are taken at P0 only, and an op waiting for several reserves
        them against lower sources.
      - ``top_flow_fill_reserve``
+   * - 26
+     - The behavioral ``kd_ram_1r1w`` held its last read data, but the
+       register-file macros do not. The head of the slice response queue is
+       the read register of its RAM, so a response that waits behind a
+       stalled response port is sent with undefined data. A re-issued target
+       whose op is formed from the payload read shows undefined data in the
+       same way while P0 does not take it.
+     - Data corruption
+     - The behavioral model drives undefined read data to X. The slice reads
+       the queue head row again in every cycle that the head waits, and the
+       MSHR registers the target op in the cycle after the payload read.
+     - ``l2slice_target_stall``, ``l2slice_target_stall_full``
 
 2 Budgets Checked
 =================

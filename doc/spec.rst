@@ -80,10 +80,16 @@ Wrapper            Read data                              Read and write of one 
                    ``re_i``
 =================  =====================================  =========================================
 
-The ASAP7 tiling of ``kd_ram_1r1w`` does not hold its read data, although the
-behavioral model does. A unit that needs the data later must register it.
-Neither wrapper resets its contents, and read data is undefined until the
-first read.
+The register-file macros behind ``kd_ram_1r1w`` leave their output undefined
+after a cycle without a read and after a read of the row written in the same
+cycle. The behavioral model drives its read data to X in both cases, which
+Verilator turns into random values and the proofs into a free value in every
+cycle. A unit that needs the data in a later cycle must register it or read
+the row again. The SRAM macros behind ``kd_ram_sp`` also leave their output
+undefined after a write or an idle cycle, but the ASAP7 ``kd_ram_sp`` keeps
+the last read data in a register of its own, so that wrapper holds in both
+builds. Neither wrapper resets its contents, and read data is undefined until
+the first read.
 
 2 Address Map
 =============

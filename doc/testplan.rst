@@ -144,6 +144,8 @@ A join after the epoch advanced under an issued read  ``top_store_join_refetch``
 Store to an absent line allocated without a read      ``l2s_store_no_fetch``                     Checked by the reference model
 Reset with misses outstanding                         ``l2s_reset_mid_traffic``,                 ``kd_mshr_cover.reset_with_misses``
                                                       ``top_reset``
+Re-issued store and queued responses held for 24      ``l2slice_target_stall``,                  Checked by the slice bench
+cycles behind a stopped response port                 ``l2slice_target_stall_full``
 ====================================================  =========================================  ==========================================
 
 4.2 Write-Back Buffer
