@@ -197,12 +197,15 @@ endclass
 // Error and request monitor
 // --------------------------------------------------------------------------
 
-// One error reported on an AXI or far-atomic port
+// One error reported on an AXI or far-atomic port. The last beat of a failed
+// read is kept as an end mark for the error answers, which the error log
+// never sees, because the read was logged at its first failing beat.
 typedef struct {
   int          cycle;
   int unsigned slice;
   line_addr_t  line;
   kd_err_e     kind;
+  bit          read_end;
 } kd_tb_port_error_t;
 
 typedef struct {
@@ -298,15 +301,18 @@ always @(posedge clk_i) begin
   end
 end
 
-function automatic void note_port_error(int unsigned slice, line_addr_t line, kd_err_e kind);
+function automatic void note_port_error(int unsigned slice, line_addr_t line, kd_err_e kind,
+                                        bit read_end = 1'b0);
   kd_tb_port_error_t event_record;
   if (allops_trace) begin
-    $display("[%0d] trace: slice %0d %s of line 0x%09h", env.cycle, slice, kind.name(), line);
+    $display("[%0d] trace: slice %0d %s of line 0x%09h%s", env.cycle, slice, kind.name(), line,
+             read_end ? ", last beat" : "");
   end
-  event_record.cycle = env.cycle;
-  event_record.slice = slice;
-  event_record.line  = line;
-  event_record.kind  = kind;
+  event_record.cycle    = env.cycle;
+  event_record.slice    = slice;
+  event_record.line     = line;
+  event_record.kind     = kind;
+  event_record.read_end = read_end;
   allops_errors.push_back(event_record);
 endfunction
 
@@ -452,13 +458,13 @@ always @(posedge clk_i or negedge rst_ni) begin
         allops_read_line[slice][ar[slice].id]   = line_addr_t'(ar[slice].addr >> OFFSET_W);
         allops_read_failed[slice][ar[slice].id] = 1'b0;
       end
-      // The first failing beat may be logged, and the last one ends the read
+      // The first failing beat is logged, and the last one ends the read
       if (r_valid[slice] && r_ready[slice]) begin
         if (r[slice].resp != AXI_RESP_OKAY && !allops_read_failed[slice][r[slice].id]) begin
           allops_read_failed[slice][r[slice].id] = 1'b1;
           note_port_error(slice, allops_read_line[slice][r[slice].id], ERR_RRESP);
         end else if (r[slice].last && allops_read_failed[slice][r[slice].id]) begin
-          note_port_error(slice, allops_read_line[slice][r[slice].id], ERR_RRESP);
+          note_port_error(slice, allops_read_line[slice][r[slice].id], ERR_RRESP, 1'b1);
         end
       end
       if (aw_valid[slice] && aw_ready[slice]) begin
@@ -566,7 +572,9 @@ end
 // kind k more than the logging latency after the clear and before the read
 // needs bit k. The address names one of the errors that may have arrived
 // first after the clear. The clear is taken a cycle after its APB edge, and
-// an error logged at that edge still counts.
+// an error logged at that edge still counts. The last beat of a failed read
+// is no error of its own, so a read that failed before the clear and ended
+// after it leaves the log clear.
 task automatic check_error_log(string what, bit clear);
   logic   [APB_DATA_W-1:0] status;
   logic   [APB_DATA_W-1:0] low;
@@ -591,6 +599,7 @@ task automatic check_error_log(string what, bit clear);
   foreach (allops_errors[position]) begin
     kd_tb_port_error_t failure;
     failure = allops_errors[position];
+    if (failure.read_end) continue;
     if (failure.cycle >= allops_clear_cycle - int'(ErrorLatency) - 2) begin
       seen[failure.kind] = 1'b1;
     end
@@ -625,7 +634,7 @@ task automatic check_error_log(string what, bit clear);
     foreach (allops_errors[position]) begin
       kd_tb_port_error_t failure;
       failure = allops_errors[position];
-      if (failure.cycle >= allops_clear_cycle - int'(ErrorLatency) - 2
+      if (!failure.read_end && failure.cycle >= allops_clear_cycle - int'(ErrorLatency) - 2
           && (first_after == NEVER || failure.cycle <= first_after + int'(ErrorLatency))
           && paddr_t'({failure.line, OFFSET_W'(0)}) == logged
           && int'(high[10:8]) == int'(failure.kind)) begin
@@ -1211,6 +1220,82 @@ task automatic test_error_log_held_beat();
   check_error_log("after the held beat", 1'b1);
 endtask
 
+// First port error of a kind and line since first_event
+task automatic wait_port_error(int first_event, kd_err_e kind, line_addr_t line, bit read_end,
+                               output int cycle);
+  cycle = NEVER;
+  for (int unsigned wait_cycle = 0; wait_cycle < 4000 && cycle == NEVER; wait_cycle++) begin
+    @(negedge clk_i);
+    for (int position = first_event; position < allops_errors.size(); position++) begin
+      if (allops_errors[position].kind == kind && allops_errors[position].line == line
+          && allops_errors[position].read_end == read_end) begin
+        cycle = allops_errors[position].cycle;
+      end
+    end
+  end
+endtask
+
+// A load's read fails on its first beat, and the log is read and cleared
+// while the second beat is held back. A far atomic then fails well after
+// that beat, which is no error of its own, so the far error is the first
+// one after the clear and must be the one logged.
+task automatic test_error_log_beat_after_clear();
+  kd_tb_random random;
+  line_addr_t  line;
+  line_addr_t  atomic_line;
+  int          first_event;
+  int          failed;
+  int          cleared;
+  int          ended;
+  int          far_failed;
+
+  random      = random_for(65);
+  line        = fresh_line(3200);
+  atomic_line = fresh_line(3201);
+  csr_write(CSR_ERR_STATUS, ErrAllBits);
+  allops_clear_cycle = env.cycle;
+  first_event        = allops_errors.size();
+
+  // First beat fails, second held
+  env.errors_expected         = 1'b1;
+  env.read_error_percent      = 100;
+  env.hold_second_beats[line] = 1'b1;
+  set_queue(0, '{load_op(line, SCOPE_DEV)});
+  wait_port_error(first_event, ERR_RRESP, line, 1'b0, failed);
+  env.read_error_percent = 0;
+  expect_count("failing first beats", failed != NEVER, 1);
+
+  // Log read and cleared under the held beat
+  repeat (ErrorLatency + 2) @(negedge clk_i);
+  check_error_log("first beat failed", 1'b1);
+  cleared = allops_clear_cycle;
+
+  // Second beat after the clear
+  env.hold_second_beats.delete();
+  wait_port_error(first_event, ERR_RRESP, line, 1'b1, ended);
+  settle();
+  env.errors_expected = 1'b0;
+  repeat (4 * ErrorLatency) @(negedge clk_i);
+
+  // Far atomic fails
+  env.far_error_percent = 100;
+  set_queue(0, '{atomic_op(atomic_line, SCOPE_SYS, AMO_ADD, AMO_SIZE_64, 0, random.next64())});
+  wait_port_error(first_event, ERR_FAR, atomic_line, 1'b0, far_failed);
+  settle();
+  env.far_error_percent = 0;
+  repeat (ErrorLatency + 2) @(negedge clk_i);
+
+  $display("[%0d] first beat at %0d, clear at %0d, last beat at %0d, far error at %0d", env.cycle,
+           failed, cleared, ended, far_failed);
+  expect_count("last beats after the clear", ended != NEVER && ended > cleared, 1);
+  expect_count("far errors after the last beat", far_failed != NEVER
+                                                     && far_failed > ended + int'(ErrorLatency), 1);
+  csr_expect("ERR_ADDR_LO", CSR_ERR_ADDR_LO, APB_DATA_W'(64'(atomic_line) << OFFSET_W));
+  csr_expect("ERR_ADDR_HI", CSR_ERR_ADDR_HI, APB_DATA_W'({
+             3'(ERR_FAR), 8'(64'(atomic_line) >> (32 - OFFSET_W))}));
+  check_error_log("far atomic failed", 1'b1);
+endtask
+
 // --------------------------------------------------------------------------
 // Failed store behind a system atomic
 // --------------------------------------------------------------------------
@@ -1324,11 +1409,12 @@ endtask
 task automatic run_allops_test(string name, int unsigned requests, output bit found);
   found = 1'b1;
   case (name)
-    "allops":              test_allops(requests);
-    "release_error_rule":  test_release_error_rule();
-    "error_log_latency":   test_error_log_latency();
-    "error_log_held_beat": test_error_log_held_beat();
-    "failed_store_floor":  test_failed_store_floor(4);
-    default:               found = 1'b0;
+    "allops":                     test_allops(requests);
+    "release_error_rule":         test_release_error_rule();
+    "error_log_latency":          test_error_log_latency();
+    "error_log_held_beat":        test_error_log_held_beat();
+    "error_log_beat_after_clear": test_error_log_beat_after_clear();
+    "failed_store_floor":         test_failed_store_floor(4);
+    default:                      found = 1'b0;
   endcase
 endtask
