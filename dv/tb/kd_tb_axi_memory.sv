@@ -204,6 +204,15 @@ module kd_tb_axi_memory
     foreach (read.resp[beat]) begin
       read.resp[beat] = error_resp(env.read_error_percent);
     end
+
+    // Draw first and then force a due error, so that later transfers keep
+    // their draws
+    if (env.read_error_due && env.read_error_percent != 0) begin
+      if (read.resp[0] == AXI_RESP_OKAY && read.resp[AXI_BEATS-1] == AXI_RESP_OKAY) begin
+        read.resp[0] = AXI_RESP_SLVERR;
+      end
+      env.read_error_due = 1'b0;
+    end
     reads.push_back(read);
     env.read_bursts++;
   endfunction
@@ -281,6 +290,12 @@ module kd_tb_axi_memory
       write.resp = AXI_RESP_SLVERR;
     end else if (env.write_error_percent != 0) begin
       write.resp = error_resp(env.write_error_percent);
+      if (env.write_error_due) begin
+        if (write.resp == AXI_RESP_OKAY) begin
+          write.resp = AXI_RESP_SLVERR;
+        end
+        env.write_error_due = 1'b0;
+      end
     end
     writes.push_back(write);
   endfunction

@@ -161,6 +161,10 @@ module kd_tb_far_atomic
     record.operand = req_i.operand;
     record.compare = req_i.compare;
     record.err = random.chance(env.far_error_percent);
+    if (env.far_error_due && env.far_error_percent != 0) begin
+      record.err        = 1'b1;
+      env.far_error_due = 1'b0;
+    end
     record.accepted = env.cycle;
     contents = env.memory.read(line);
     record.old = amo_extract(contents, be, req_i.size);

@@ -676,8 +676,10 @@ package kd_tb_pkg;
     int unsigned        write_delay;
     int unsigned        ready_percent;
     int unsigned        read_error_percent;
+    bit                 read_error_due;
     bit                 errors_expected;
     int unsigned        write_error_percent;
+    bit                 write_error_due;
     bit                 write_error_lines       [line_addr_t];
     bit                 hold_writes             [line_addr_t];
     bit                 hold_reads              [line_addr_t];
@@ -691,6 +693,7 @@ package kd_tb_pkg;
     int unsigned        far_jitter;
     int unsigned        far_ready_percent;
     int unsigned        far_error_percent;
+    bit                 far_error_due;
     bit                 far_hold                [     SLICES];
     kd_tb_far_record    far_done                [          $];
 
@@ -743,8 +746,10 @@ package kd_tb_pkg;
       write_delay             = 0;
       ready_percent           = 100;
       read_error_percent      = 0;
+      read_error_due          = 1'b0;
       errors_expected         = 1'b0;
       write_error_percent     = 0;
+      write_error_due         = 1'b0;
       release_errors_expected = 1'b0;
       hold_in_reset           = 1'b0;
       measuring               = 1'b0;
@@ -753,6 +758,7 @@ package kd_tb_pkg;
       far_jitter              = 40;
       far_ready_percent       = 100;
       far_error_percent       = 0;
+      far_error_due           = 1'b0;
     endfunction
 
     // A far atomic whose request matches the core's, returning the old value

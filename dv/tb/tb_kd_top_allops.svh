@@ -822,9 +822,11 @@ endfunction
 // runs host writes, commands, threshold changes and error log checks
 // while the cores run. Between kernels every core releases, a flush-all
 // runs, the host rewrites lines that the GPU wrote, and every core
-// acquires before the next kernel. A short run must lower +wraps, because
-// one kernel of 600 requests advances the epoch of the reduced slice only
-// three times.
+// acquires before the next kernel. The first read, write and far atomic of
+// each kernel fail whatever their draw, so that every error minimum holds
+// however short the kernel. A short run must lower +wraps, because one
+// kernel of 600 requests advances the epoch of the reduced slice only three
+// times.
 task automatic test_allops(int unsigned requests);
   kd_tb_random                        random;
   line_addr_t                         shared        [$];
@@ -865,6 +867,9 @@ task automatic test_allops(int unsigned requests);
     env.read_error_percent  = rresp_percent;
     env.write_error_percent = bresp_percent;
     env.far_error_percent   = far_percent;
+    env.read_error_due      = 1'b1;
+    env.write_error_due     = 1'b1;
+    env.far_error_due       = 1'b1;
     start_allops(random, shared, buffers, words, requests, 6000 + kernel * 16);
     kernel_done = 1'b0;
     fork
@@ -930,6 +935,9 @@ task automatic test_allops(int unsigned requests);
   env.read_error_percent  = 0;
   env.write_error_percent = 0;
   env.far_error_percent   = 0;
+  env.read_error_due      = 1'b0;
+  env.write_error_due     = 1'b0;
+  env.far_error_due       = 1'b0;
   repeat (ErrorReach) @(negedge clk_i);
   for (int unsigned core = 0; core < CORES; core++) begin
     release_from(core);
