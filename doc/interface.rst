@@ -652,7 +652,10 @@ any ``STATUS`` bit is set is ignored.
 
 Every error that section 10 gives an ``ERR_STATUS`` bit sets that bit no later
 than 8 cycles after the AXI response, far-atomic response or core response that
-reports it. An error that arrives while every ``ERR_STATUS`` bit is clear, after
+reports it. A read error is reported by the first beat of the read that fails.
+Its later beat is not a new error, even when it also fails or arrives after a
+clear, so it neither sets a bit nor loads ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``.
+An error that arrives while every ``ERR_STATUS`` bit is clear, after
 any clear written in the same cycle, also loads ``ERR_ADDR_LO``, ``ERR_ADDR_HI``
 with the byte address of its line (bits 5:0 zero) and its kind. When several
 slices report an error in the same cycle, the lowest-numbered slice's error is

@@ -316,6 +316,8 @@ Store failed by a read error, then a system release        ``formal_release_refu
                                                                                                       byte checker
 First beat of a read failed, second beat held back         ``formal_error_log_held_beat``             Checked against the 8-cycle bound
                                                                                                       of the error log
+Failed read ending after a clear, then a far-atomic error  ``formal_error_log_beat_after_clear``      Checked against the first error after
+                                                                                                      the clear
 Read checked before its line's write-back is placed        ``formal_read_behind_drain``               Checked by the AXI memory of the
                                                                                                       testbench
 System atomic after two stores of one value                ``formal_far_atomic_twin_stores``          Checked by the reference model
