@@ -161,14 +161,14 @@ module kd_tb_far_atomic
     record.operand = req_i.operand;
     record.compare = req_i.compare;
     record.err = random.chance(env.far_error_percent);
-    if (env.far_error_due && env.far_error_percent != 0) begin
-      record.err        = 1'b1;
-      env.far_error_due = 1'b0;
-    end
     record.accepted = env.cycle;
     contents = env.memory.read(line);
     record.old = amo_extract(contents, be, req_i.size);
     record.result = amo_result(req_i.amo, req_i.size, record.old, req_i.operand, req_i.compare);
+    if (env.far_error_due && env.far_error_percent != 0) begin
+      record.err        = 1'b1;
+      env.far_error_due = 1'b0;
+    end
     if (!record.err) begin
       env.memory.write(line, amo_place(record.result, be, req_i.size), be);
     end

@@ -1261,8 +1261,8 @@ task automatic test_error_log_beat_after_clear();
   line        = fresh_line(3200);
   atomic_line = fresh_line(3201);
   csr_write(CSR_ERR_STATUS, ErrAllBits);
-  allops_clear_cycle = env.cycle;
-  first_event        = allops_errors.size();
+  allops_clear_cycle          = env.cycle;
+  first_event                 = allops_errors.size();
 
   // First beat fails, second held
   env.errors_expected         = 1'b1;
@@ -1296,8 +1296,8 @@ task automatic test_error_log_beat_after_clear();
   $display("[%0d] first beat at %0d, clear at %0d, last beat at %0d, far error at %0d", env.cycle,
            failed, cleared, ended, far_failed);
   expect_count("last beats after the clear", ended != NEVER && ended > cleared, 1);
-  expect_count("far errors after the last beat", far_failed != NEVER
-                                                     && far_failed > ended + int'(ErrorLatency), 1);
+  expect_count("far errors after the last beat",
+               far_failed != NEVER && far_failed > ended + int'(ErrorLatency), 1);
   csr_expect("ERR_ADDR_LO", CSR_ERR_ADDR_LO, APB_DATA_W'(64'(atomic_line) << OFFSET_W));
   csr_expect("ERR_ADDR_HI", CSR_ERR_ADDR_HI, APB_DATA_W'({
              3'(ERR_FAR), 8'(64'(atomic_line) >> (32 - OFFSET_W))}));
