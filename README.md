@@ -138,7 +138,7 @@ sweeps over generated seeds of the tree of this release, measured with
 | Build | Seeds | Requests per kernel | Failed | Make target |
 |-------|-------|---------------------|--------|-------------|
 | `top_formal` | sweep0 to sweep499 | 1,500 | 0 | `make sweep SWEEP_COUNT=500` |
-| `top_reduced` | sweep0 to sweep99 | 3,000 | 1, sweep79 (see the known issues) | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
+| `top_reduced` | sweep0 to sweep99 | 3,000 | 1, sweep79 (a testbench fault, listed below) | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
 | `top_full` | sweep0 to sweep23 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=24` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
@@ -153,6 +153,7 @@ each traced seed is a named test in `dv/tb/tests_allops.list`.
 | The dirty byte checker counted an acknowledgement with `err` as a store that a release owes memory | Checker (`kd_dirty_once_sva`) | formal sweep92 | `formal_release_refused_store` |
 | The AXI memory of the testbench failed every read of a line with a write still unanswered, though a read checked before the write-back was placed, with a merge mask covering its strobes, may pass it (Interface Specification, section 11). The memory now takes each read's check and each placement from the slice, and also checks a write that passes a read being answered | Testbench | formal sweep41, 55, 127, 161, 195; full sweep5 | `formal_read_behind_drain` |
 | The reference model kept a store dirty after a later system atomic of its word had written the word back, so a flush check found no write to explain memory | Reference model | reduced sweep37 | `formal_far_atomic_twin_stores` (passes before the fix too, see the known issues) |
+| The error log check counted the last beat of a failed read as a new error. A read whose first beat failed before a clear and whose last beat came after it made the testbench expect that beat to be logged, so the far error that the slice rightly logged next was taken as wrong | Testbench | reduced sweep79 | `formal_error_log_beat_after_clear` |
 | The reference model's write log took a value matching several stores as the earliest of them and settled every store before it, though another core's store could be written later | Reference model | formal sweep69 and sweep78 of the tree with the registered `kd_l1d` boundary | `ref_model_atomics` |
 
 No fault was found in the RTL apart from the error log.
@@ -467,13 +468,6 @@ Weaknesses found and not yet covered:
 - The timing revision of `kd_axi` and `kd_evict` (AXI outputs from flops) is
   still not part of this release, and has not been rerun on the current
   checkers.
-- Reduced seed sweep79 of the random test of every operation fails: in
-  kernel 1, at cycle 23,653, `ERR_ADDR` names a far error (kind 2) that
-  the testbench does not count among the first errors since its clear. It
-  has not been traced, so a fault of the error log, or of the testbench's
-  view of far errors, is not ruled out. It is the named test
-  `reduced_allops_sweep79`, listed in `dv/known_failures.txt`. The other 99
-  reduced seeds and all 500 formal and 24 full seeds of the sweeps pass.
 - `formal_far_atomic_twin_stores` passes with and without the reference
   model fix for a system atomic after two stores of one value, so only
   `reduced_allops_sweep37` shows that fix.
