@@ -292,6 +292,36 @@ Reset with a far request in flight                        ``top_atomic_reset``, 
                                                           ``l2s_formal_atomic_reset``
 ========================================================  =========================================  ==========================================
 
+4.6 Response Room and Fills Beside Hits
+---------------------------------------
+
+A fill answers the leading loads of its list one per cycle, and a release or
+acquire answer must find a slot at the slice output while hits stream through
+it. These cases run at the top level with the memory latency fixed at 80
+cycles. The bound of a fill with a full list beside the hit stream is the
+memory latency plus ``CORES`` x ``L2_TARGETS`` cycles of ingress share plus
+256 cycles of pipeline, crossbar and fence margin (400 cycles in the full
+build). The following table lists the cases.
+
+==================================================  =========================================  ==========================================
+Case                                                Tests                                      Checks
+==================================================  =========================================  ==========================================
+A load of a line issued at each cycle from 24       ``top_flow_late_join`` (formal build),     Exactly one answer per load with the
+before to 24 after the first R beat of a fill       ``top_flow_late_join_full``                memory value, one read of the line, slice
+whose list is one short of full or full                                                        assertions on the ingress and response
+                                                                                               queue
+A system release after 64 sparse lines per slice,   ``top_flow_answer_slot``                   Release answered within 400 cycles,
+then acquires until one is parked, while seven                                                 every acquire within the bound of the
+cores stream device hits to one slice                                                          Interface Specification, section 5.6
+A full list of leading loads and a device fence     ``top_flow_fill_reserve``                  Every load answered with the memory value
+of one core while seven cores stream hits to the                                               and the fence answered within 400
+same slice, half of them served by their L1                                                    cycles, one read of the line
+==================================================  =========================================  ==========================================
+
+The core port has no ready, so the testbench cannot hold responses back. The
+L1 hits of ``top_flow_fill_reserve`` share each core port with the slice
+responses instead, which delays the response credits that the L1s return.
+
 5 Errors
 ========
 

@@ -842,6 +842,7 @@ module tb_kd_top
   `include "tb_kd_top_acquire.svh"
   `include "tb_kd_top_atomic.svh"
   `include "tb_kd_top_allops.svh"
+  `include "tb_kd_top_flow.svh"
 
   // --------------------------------------------------------------------------
   // Main
@@ -911,6 +912,9 @@ module tb_kd_top
         end
         if (!found) begin
           run_allops_test(env.test_name, requests, found);
+        end
+        if (!found) begin
+          run_flow_test(env.test_name, found);
         end
         if (!found) begin
           env.fail($sformatf("unknown test %s", env.test_name));

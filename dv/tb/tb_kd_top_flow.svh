@@ -1,0 +1,406 @@
+// ============================================================================
+// tb_kd_top_flow.svh
+// Top-level tests of slice flow control and response room
+// ============================================================================
+
+// --------------------------------------------------------------------------
+// Constants
+// --------------------------------------------------------------------------
+
+localparam int unsigned FlowLatency = 80;
+localparam int unsigned FlowPoolSets = (L2_SETS < 64) ? L2_SETS : 64;
+localparam longint unsigned FlowPoolTag = 64'h6_8000;
+localparam int unsigned FlowNearLines = 8;
+localparam int unsigned FlowStreamSlice = 0;
+localparam int unsigned JoinMargin = 4;
+
+// The loads of the list enter the slice at one in CORES of its slots while
+// the other cores stream, so they are all taken within CORES x L2_TARGETS
+// cycles. The fill then needs the memory latency, and every answer and the
+// fence another pipeline and crossbar pass, which the margin covers.
+localparam int unsigned FillReserveMargin = 256;
+
+function automatic int fill_reserve_bound();
+  return int'(FlowLatency) + int'(CORES * L2_TARGETS) + int'(FillReserveMargin);
+endfunction
+
+// --------------------------------------------------------------------------
+// Streams
+// --------------------------------------------------------------------------
+
+// Device loads over lines of one slice that stay resident, mixed with
+// workgroup loads of a few lines that hit in the core's own L1. The L1 hits
+// share the core port with the slice responses, so they slow the return of
+// response credits to the crossbar.
+class kd_tb_hit_stream extends kd_tb_stream;
+
+  kd_tb_random random;
+  line_addr_t  far_lines [$];
+  line_addr_t  near_lines[$];
+  int unsigned near_percent;
+  bit          stop;
+
+  function new(kd_tb_random random, line_addr_t far_lines[$], line_addr_t near_lines[$],
+               int unsigned near_percent);
+    this.random       = random;
+    this.far_lines    = far_lines;
+    this.near_lines   = near_lines;
+    this.near_percent = near_percent;
+    this.stop         = 1'b0;
+  endfunction
+
+  virtual function bit next(output kd_tb_op_t op);
+    if (queue.size() != 0) begin
+      return super.next(op);
+    end
+    if (stop) begin
+      return 1'b0;
+    end
+    if (near_lines.size() != 0 && random.chance(near_percent)) begin
+      op = load_op(near_lines[random.below(near_lines.size())], SCOPE_WG);
+    end else begin
+      op = load_op(far_lines[random.below(far_lines.size())], SCOPE_DEV);
+    end
+    return 1'b1;
+  endfunction
+
+  virtual function bit done();
+    return stop && queue.size() == 0;
+  endfunction
+
+endclass
+
+// --------------------------------------------------------------------------
+// Helpers
+// --------------------------------------------------------------------------
+
+function automatic line_addr_t flow_line(int unsigned number);
+  return fresh_line(6000 + number);
+endfunction
+
+// A fresh line of the streamed slice
+function automatic line_addr_t flow_slice_line(int unsigned number);
+  return line_in_set(FlowStreamSlice, (number * 5) % L2_SETS, 64'h7_8000 + 64'(number));
+endfunction
+
+function automatic void flow_pool(ref line_addr_t lines[$]);
+  for (int unsigned set = 0; set < FlowPoolSets; set++) begin
+    lines.push_back(line_in_set(FlowStreamSlice, set, FlowPoolTag));
+  end
+endfunction
+
+function automatic void flow_near(int unsigned core, ref line_addr_t lines[$]);
+  for (int unsigned line = 0; line < FlowNearLines; line++) begin
+    lines.push_back(HostBase + line_addr_t'(core * 64 + line));
+  end
+endfunction
+
+// Loads every pool line once and every near line at workgroup scope, then
+// streams from the given cores until stopped
+task automatic start_hit_streams(int unsigned first_core, int unsigned near_percent,
+                                 ref kd_tb_hit_stream streams[CORES]);
+  line_addr_t pool[$];
+  line_addr_t near[$];
+  kd_tb_op_t  ops [CORES][$];
+  flow_pool(pool);
+  foreach (pool[position]) begin
+    ops[first_core+position%(CORES-first_core)].push_back(load_op(pool[position], SCOPE_DEV));
+  end
+  for (int unsigned core = first_core; core < CORES; core++) begin
+    near.delete();
+    flow_near(core, near);
+    foreach (near[position]) begin
+      ops[core].push_back(load_op(near[position], SCOPE_WG));
+    end
+    set_queue(core, ops[core]);
+  end
+  wait_idle("hit stream warm-up");
+
+  for (int unsigned core = first_core; core < CORES; core++) begin
+    near.delete();
+    flow_near(core, near);
+    streams[core]     = new(random_for(6100 + core), pool, near, near_percent);
+    env.streams[core] = streams[core];
+  end
+  repeat (200) @(negedge clk_i);
+endtask
+
+task automatic stop_hit_streams(int unsigned first_core, ref kd_tb_hit_stream streams[CORES]);
+  for (int unsigned core = first_core; core < CORES; core++) begin
+    streams[core].stop = 1'b1;
+  end
+  wait_idle("hit streams drained");
+endtask
+
+// --------------------------------------------------------------------------
+// Late join of a fill's list
+// --------------------------------------------------------------------------
+
+// Core 0 fills a line's list with leading loads, and one more load of the
+// line from the last core is issued at every cycle of a window around the
+// fill's first R beat. Lists one short of full and full are both swept, so
+// the load becomes the last leading load or waits for room. Every load
+// must be answered once with the memory's value.
+task automatic test_flow_late_join(int unsigned span);
+  kd_tb_timed_stream leaders;
+  kd_tb_timed_stream joiner;
+  line_addr_t        line;
+  int                start;
+  int                arrival   [2];
+  int                offset;
+  int                earliest;
+  int                latest;
+  int unsigned       number;
+  int unsigned       leading;
+  int unsigned       rounds;
+
+  if (CORES < 2) begin
+    env.fail("flow_late_join needs two cores");
+  end
+  memory_latency(FlowLatency);
+  number = 0;
+
+  // Fill arrival after the first leading load, for each list length
+  for (int unsigned full = 0; full < 2; full++) begin
+    leading = L2_TARGETS - 1 + full;
+    line    = flow_line(number++);
+    leaders = new();
+    start   = env.cycle + 4;
+    for (int unsigned load = 0; load < leading; load++) begin
+      leaders.add(load_op(line, SCOPE_DEV), start);
+    end
+    env.streams[0] = leaders;
+    settle();
+    if (!directed_first_beat.exists(line)) begin
+      env.fail($sformatf("no R beat for line 0x%09h", line));
+    end
+    arrival[full] = directed_first_beat[line] - start;
+    $display("[%0d] %0d leading loads: first R beat %0d cycles after their issue", env.cycle,
+             leading, arrival[full]);
+    expect_count("answers to the leading loads", leaders.answers.size(), leading);
+  end
+
+  earliest = 1 << 30;
+  latest   = -(1 << 30);
+  rounds   = 0;
+  for (int delay = -int'(span); delay <= int'(span); delay++) begin
+    for (int unsigned full = 0; full < 2; full++) begin
+      leading = L2_TARGETS - 1 + full;
+      line    = flow_line(number++);
+      leaders = new();
+      joiner  = new();
+      start   = env.cycle + 4;
+      for (int unsigned load = 0; load < leading; load++) begin
+        leaders.add(load_op(line, SCOPE_DEV), start);
+      end
+      joiner.add(load_op(line, SCOPE_DEV), start + arrival[full] + delay);
+      env.streams[0]       = leaders;
+      env.streams[CORES-1] = joiner;
+      settle();
+
+      expect_count($sformatf("answers to %0d leading loads of 0x%09h", leading, line),
+                   leaders.answers.size(), leading);
+      expect_count($sformatf("answers to the load of 0x%09h at %0d", line, delay),
+                   joiner.answers.size(), 1);
+      foreach (leaders.answers[position]) begin
+        expect_line("leading load", line, leaders.answers[position], kd_ref_memory::pattern(line));
+      end
+      if (joiner.answers.size() == 1) begin
+        expect_line("late load", line, joiner.answers[0], kd_ref_memory::pattern(line));
+      end
+      expect_count($sformatf("reads of line 0x%09h", line), int'(reads_of(line)), 1);
+
+      offset   = directed_load_taken[line] - directed_first_beat[line];
+      earliest = (offset < earliest) ? offset : earliest;
+      latest   = (offset > latest) ? offset : latest;
+      rounds++;
+    end
+  end
+
+  $display("late loads taken from %0d to %0d cycles around the first R beat, %0d rounds",
+           earliest, latest, rounds);
+  if (earliest > -int'(JoinMargin) || latest < int'(JoinMargin)) begin
+    env.fail($sformatf("late loads taken %0d to %0d cycles around the fill, window missed it",
+                       earliest, latest));
+  end
+  require("loads checked", env.loads_checked, rounds * L2_TARGETS);
+  require("directed checks", longint'(directed_checks), longint'(rounds * (L2_TARGETS + 3)));
+endtask
+
+// --------------------------------------------------------------------------
+// Release and acquire answers beside a hit stream
+// --------------------------------------------------------------------------
+
+// Every other core streams device hits to one slice, so its response queue
+// is written in nearly every cycle. Core 0 releases after sparse system
+// stores, then stamps every slice and acquires until the wrap guard parks
+// an acquire. Every answer must come within its bound.
+task automatic test_flow_answer_slot(int unsigned rounds);
+  kd_tb_random        random;
+  kd_tb_hit_stream    streams  [CORES];
+  kd_tb_record_stream record;
+  kd_tb_acquire_t     entry;
+  line_addr_t         lines    [     $];
+  kd_tb_op_t          ops      [     $];
+  longint             hits_at_start;
+  int                 cycles;
+  int                 longest_release;
+  int                 longest_acquire;
+  int unsigned        answered;
+  int unsigned        parked;
+
+  if (CORES < 2) begin
+    env.fail("flow_answer_slot needs two cores");
+  end
+  random = random_for(6200);
+  memory_latency(FlowLatency);
+  spread_lines(plusarg_or("lines", 64), 64'h5_8000, lines);
+  store_lines(random, lines, SCOPE_SYS, "sparse system stores");
+  start_hit_streams(1, 0, streams);
+
+  longest_release = 0;
+  longest_acquire = 0;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    if (round != 0) begin
+      lines.delete();
+      spread_lines(4, 64'h5_9000 + 64'(round), lines);
+      ops.delete();
+      foreach (lines[position]) begin
+        ops.push_back(store_op(lines[position], SCOPE_SYS, sparse_mask(random), random.line_data()
+                      ));
+      end
+      run_on(0, ops, record);
+    end
+
+    hits_at_start = responses_except(0);
+    run_on(0, '{fence_op(FENCE_REL, SCOPE_SYS)}, record);
+    cycles = last_release_cycles();
+    $display("[%0d] round %0d: release of %0d lines answered in %0d cycles, %0d hits meanwhile",
+             env.cycle, round, lines.size(), cycles, responses_except(0) - hits_at_start);
+    longest_release = (cycles > longest_release) ? cycles : longest_release;
+    if (cycles > int'(Uc3Target)) begin
+      env.fail($sformatf("round %0d: release answered after %0d cycles, above %0d", round, cycles,
+                         Uc3Target));
+    end
+    if (responses_except(0) - hits_at_start < longint'(cycles / 4)) begin
+      env.fail($sformatf("round %0d: only %0d hits answered during the release", round,
+                         responses_except(0) - hits_at_start));
+    end
+
+    // Stamp and acquire until the wrap guard parks an acquire, since the
+    // scrubber of the streamed slice rarely finds a free slot
+    answered = acquire_log.size();
+    park_an_acquire(6300 + round * ParkRoundLimit);
+    settle_core(0);
+    parked = 0;
+    for (int unsigned position = answered; position < acquire_log.size(); position++) begin
+      entry = acquire_log[position];
+      parked += entry.latency > int'(ParkedLatency);
+      longest_acquire = (entry.latency > longest_acquire) ? entry.latency : longest_acquire;
+      if (entry.latency > acquire_bound(entry)) begin
+        env.fail($sformatf("round %0d: acquire answered after %0d cycles, above %0d", round,
+                           entry.latency, acquire_bound(entry)));
+      end
+    end
+    entry = last_acquire_of(0);
+    $display("[%0d] round %0d: %0d acquires, the parked one answered in %0d cycles (bound %0d), %0d hits meanwhile",
+             env.cycle, round, acquire_log.size() - answered, entry.latency, acquire_bound(entry),
+             entry.others);
+    if (parked == 0) begin
+      env.fail($sformatf("round %0d: no acquire stayed open past %0d cycles", round, ParkedLatency));
+    end
+  end
+  stop_hit_streams(1, streams);
+  check_writes("releases beside the hit stream");
+
+  $display("answers beside hits: %0d rounds, longest release %0d, longest acquire %0d cycles",
+           rounds, longest_release, longest_acquire);
+  require("releases answered", env.releases.size(), rounds);
+  require("bytes confirmed by releases", env.model.release_bytes, lines.size());
+endtask
+
+// --------------------------------------------------------------------------
+// Fill with a full list under a hit stream
+// --------------------------------------------------------------------------
+
+// Every other core streams hits to one slice, half of them served by its
+// own L1. Core 0 fills a miss's list with leading loads of that slice and
+// fences. The loads and the fence must be answered within the bound.
+task automatic test_flow_fill_reserve(int unsigned rounds);
+  kd_tb_hit_stream    streams [CORES];
+  kd_tb_record_stream record;
+  kd_tb_op_t          ops     [$];
+  line_addr_t         line;
+  int                 started;
+  int                 cycles;
+  int                 longest;
+  longint             hits_at_start;
+  int unsigned        fences;
+
+  if (CORES < 2) begin
+    env.fail("flow_fill_reserve needs two cores");
+  end
+  memory_latency(FlowLatency);
+  start_hit_streams(1, plusarg_or("near", 50), streams);
+
+  longest = 0;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    line = flow_slice_line(round);
+    ops.delete();
+    for (int unsigned load = 0; load < L2_TARGETS; load++) begin
+      ops.push_back(load_op(line, SCOPE_DEV));
+    end
+    ops.push_back(fence_op(FENCE_ACQREL, SCOPE_DEV));
+    fences  = env.fences_answered;
+    hits_at_start  = responses_except(0);
+    started = env.cycle;
+    record  = new();
+    record.queue = ops;
+    env.streams[0] = record;
+    do begin
+      @(negedge clk_i);
+      if (env.cycle - started > fill_reserve_bound()) begin
+        env.fail($sformatf("round %0d: %0d of %0d loads and %0d fences answered after %0d cycles",
+                           round, record.answers.size(), L2_TARGETS,
+                           env.fences_answered - fences, fill_reserve_bound()));
+      end
+    end while (!core_quiet(
+        0
+    ));
+    cycles = env.cycle - started;
+    $display("[%0d] round %0d: %0d loads of 0x%09h and the fence answered in %0d cycles, %0d hits meanwhile",
+             env.cycle, round, L2_TARGETS, line, cycles, responses_except(0) - hits_at_start);
+    longest = (cycles > longest) ? cycles : longest;
+
+    expect_count($sformatf("answers to the loads of 0x%09h", line), record.answers.size(),
+                 L2_TARGETS);
+    expect_count("fences answered", int'(env.fences_answered - fences), 1);
+    expect_count($sformatf("reads of line 0x%09h", line), int'(reads_of(line)), 1);
+    foreach (record.answers[position]) begin
+      expect_line("leading load", line, record.answers[position], kd_ref_memory::pattern(line));
+    end
+    if (responses_except(0) - hits_at_start < longint'(cycles / 2)) begin
+      env.fail($sformatf("round %0d: only %0d hits answered in %0d cycles", round,
+                         responses_except(0) - hits_at_start, cycles));
+    end
+  end
+  stop_hit_streams(1, streams);
+
+  $display("fills beside hits: %0d rounds, longest %0d cycles (bound %0d)", rounds, longest,
+           fill_reserve_bound());
+  require("directed checks", longint'(directed_checks), longint'(rounds * (L2_TARGETS + 3)));
+endtask
+
+// --------------------------------------------------------------------------
+// Dispatch
+// --------------------------------------------------------------------------
+
+task automatic run_flow_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "flow_late_join":    test_flow_late_join(plusarg_or("span", 24));
+    "flow_answer_slot":  test_flow_answer_slot(plusarg_or("rounds", 3));
+    "flow_fill_reserve": test_flow_fill_reserve(plusarg_or("rounds", 24));
+    default:             found = 1'b0;
+  endcase
+endtask
