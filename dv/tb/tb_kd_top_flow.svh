@@ -13,6 +13,7 @@ localparam longint unsigned FlowPoolTag = 64'h6_8000;
 localparam int unsigned FlowNearLines = 8;
 localparam int unsigned FlowStreamSlice = 0;
 localparam int unsigned JoinMargin = 4;
+localparam int unsigned VictimLatency = 600;
 
 // The loads of the list enter the slice at one in CORES of its slots while
 // the other cores stream, so they are all taken within CORES x L2_TARGETS
@@ -233,8 +234,8 @@ endtask
 
 // Every other core streams device hits to one slice, so its response queue
 // is written in nearly every cycle. Core 0 releases after sparse system
-// stores, then stamps every slice and acquires until the wrap guard parks
-// an acquire. Every answer must come within its bound.
+// stores, then acquires while a fill stamp and a victim in flight park the
+// acquire at the streamed slice. Every answer must come within its bound.
 task automatic test_flow_answer_slot(int unsigned rounds);
   kd_tb_random        random;
   kd_tb_hit_stream    streams  [CORES];
@@ -247,7 +248,8 @@ task automatic test_flow_answer_slot(int unsigned rounds);
   int                 longest_release;
   int                 longest_acquire;
   int unsigned        answered;
-  int unsigned        parked;
+  line_addr_t         line;
+  line_data_t         seen;
 
   if (CORES < 2) begin
     env.fail("flow_answer_slot needs two cores");
@@ -278,6 +280,9 @@ task automatic test_flow_answer_slot(int unsigned rounds);
     $display("[%0d] round %0d: release of %0d lines answered in %0d cycles, %0d hits meanwhile",
              env.cycle, round, lines.size(), cycles, responses_except(0) - hits_at_start);
     longest_release = (cycles > longest_release) ? cycles : longest_release;
+    if (round == 0) begin
+      check_writes("release beside the hit stream");
+    end
     if (cycles > int'(Uc3Target)) begin
       env.fail($sformatf("round %0d: release answered after %0d cycles, above %0d", round, cycles,
                          Uc3Target));
@@ -287,31 +292,34 @@ task automatic test_flow_answer_slot(int unsigned rounds);
                          responses_except(0) - hits_at_start));
     end
 
-    // Stamp and acquire until the wrap guard parks an acquire, since the
-    // scrubber of the streamed slice rarely finds a free slot
+    // A system load's fill stamps the streamed slice, and a write-back of
+    // the line with a slow B response keeps a victim in flight there, so
+    // the acquire is parked until the delayed advance
+    line = flow_slice_line(200 + round);
+    system_load(0, line, seen);
+    expect_line("system load", line, seen, kd_ref_memory::pattern(line));
+    run_on(0, '{store_op(line, SCOPE_DEV, '1, random.line_data())}, record);
+    memory_latency(VictimLatency);
+    evict_line(0, line, 7000 + round);
+    memory_latency(FlowLatency);
+
     answered = acquire_log.size();
-    park_an_acquire(6300 + round * ParkRoundLimit);
-    settle_core(0);
-    parked = 0;
-    for (int unsigned position = answered; position < acquire_log.size(); position++) begin
-      entry = acquire_log[position];
-      parked += entry.latency > int'(ParkedLatency);
-      longest_acquire = (entry.latency > longest_acquire) ? entry.latency : longest_acquire;
-      if (entry.latency > acquire_bound(entry)) begin
-        env.fail($sformatf("round %0d: acquire answered after %0d cycles, above %0d", round,
-                           entry.latency, acquire_bound(entry)));
-      end
-    end
+    system_acquire(0);
+    expect_count("acquire answers", acquire_log.size() - answered, 1);
     entry = last_acquire_of(0);
-    $display("[%0d] round %0d: %0d acquires, the parked one answered in %0d cycles (bound %0d), %0d hits meanwhile",
-             env.cycle, round, acquire_log.size() - answered, entry.latency, acquire_bound(entry),
-             entry.others);
-    if (parked == 0) begin
-      env.fail($sformatf("round %0d: no acquire stayed open past %0d cycles", round, ParkedLatency));
+    $display("[%0d] round %0d: acquire answered in %0d cycles (bound %0d), %0d hits meanwhile",
+             env.cycle, round, entry.latency, acquire_bound(entry), entry.others);
+    longest_acquire = (entry.latency > longest_acquire) ? entry.latency : longest_acquire;
+    if (entry.latency <= int'(ParkedLatency)) begin
+      env.fail($sformatf("round %0d: acquire answered in %0d cycles, not parked behind the victim",
+                         round, entry.latency));
+    end
+    if (entry.latency > acquire_bound(entry)) begin
+      env.fail($sformatf("round %0d: acquire answered after %0d cycles, above %0d", round,
+                         entry.latency, acquire_bound(entry)));
     end
   end
   stop_hit_streams(1, streams);
-  check_writes("releases beside the hit stream");
 
   $display("answers beside hits: %0d rounds, longest release %0d, longest acquire %0d cycles",
            rounds, longest_release, longest_acquire);
