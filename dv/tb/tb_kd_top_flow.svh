@@ -8,7 +8,8 @@
 // --------------------------------------------------------------------------
 
 localparam int unsigned FlowLatency = 80;
-localparam int unsigned FlowPoolSets = (L2_SETS < 64) ? L2_SETS : 64;
+localparam int unsigned FlowPoolSets = L2_SETS;
+localparam real HitFloor = 0.5;
 localparam longint unsigned FlowPoolTag = 64'h6_8000;
 localparam int unsigned FlowNearLines = 8;
 localparam int unsigned FlowStreamSlice = 0;
@@ -277,8 +278,9 @@ task automatic test_flow_answer_slot(int unsigned rounds);
     hits_at_start = responses_except(0);
     run_on(0, '{fence_op(FENCE_REL, SCOPE_SYS)}, record);
     cycles = last_release_cycles();
-    $display("[%0d] round %0d: release of %0d lines answered in %0d cycles, %0d hits meanwhile",
-             env.cycle, round, lines.size(), cycles, responses_except(0) - hits_at_start);
+    $display("[%0d] round %0d: release of %0d lines answered in %0d cycles, %0d hits meanwhile (%0.2f per cycle)",
+             env.cycle, round, lines.size(), cycles, responses_except(0) - hits_at_start,
+             real'(responses_except(0) - hits_at_start) / real'(cycles));
     longest_release = (cycles > longest_release) ? cycles : longest_release;
     if (round == 0) begin
       check_writes("release beside the hit stream");
@@ -307,8 +309,9 @@ task automatic test_flow_answer_slot(int unsigned rounds);
     system_acquire(0);
     expect_count("acquire answers", acquire_log.size() - answered, 1);
     entry = last_acquire_of(0);
-    $display("[%0d] round %0d: acquire answered in %0d cycles (bound %0d), %0d hits meanwhile",
-             env.cycle, round, entry.latency, acquire_bound(entry), entry.others);
+    $display("[%0d] round %0d: acquire answered in %0d cycles (bound %0d), %0d hits meanwhile (%0.2f per cycle)",
+             env.cycle, round, entry.latency, acquire_bound(entry), entry.others,
+             real'(entry.others) / real'(entry.latency));
     longest_acquire = (entry.latency > longest_acquire) ? entry.latency : longest_acquire;
     if (entry.latency <= int'(ParkedLatency)) begin
       env.fail($sformatf("round %0d: acquire answered in %0d cycles, not parked behind the victim",
@@ -317,6 +320,11 @@ task automatic test_flow_answer_slot(int unsigned rounds);
     if (entry.latency > acquire_bound(entry)) begin
       env.fail($sformatf("round %0d: acquire answered after %0d cycles, above %0d", round,
                          entry.latency, acquire_bound(entry)));
+    end
+    // Other cores keep at least every other slot of the slice meanwhile
+    if (real'(entry.others) < HitFloor * real'(entry.latency)) begin
+      env.fail($sformatf("round %0d: %0d hits answered in %0d cycles of a parked acquire", round,
+                         entry.others, entry.latency));
     end
   end
   stop_hit_streams(1, streams);
