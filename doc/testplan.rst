@@ -310,9 +310,11 @@ A load of a line issued at each cycle from 24       ``top_flow_late_join`` (form
 before to 24 after the first R beat of a fill       ``top_flow_late_join_full``                memory value, one read of the line, slice
 whose list is one short of full or full                                                        assertions on the ingress and response
                                                                                                queue
-A system release after 64 sparse lines per slice,   ``top_flow_answer_slot``                   Release answered within 400 cycles,
-then acquires until one is parked, while seven                                                 every acquire within the bound of the
-cores stream device hits to one slice                                                          Interface Specification, section 5.6
+A system release after 64 sparse lines per slice,   ``top_flow_answer_slot``                   Release answered within 400 cycles and
+then an acquire parked behind a fill stamp and a                                               the slice release bound, the acquire
+victim with a 600-cycle B response, while seven                                                within the bound of the Interface
+cores stream device hits over every set of one                                                 Specification, section 5.6, and at least
+slice                                                                                          one hit per two cycles meanwhile
 A full list of leading loads and a device fence     ``top_flow_fill_reserve``                  Every load answered with the memory value
 of one core while seven cores stream hits to the                                               and the fence answered within 400
 same slice, half of them served by their L1                                                    cycles, one read of the line
