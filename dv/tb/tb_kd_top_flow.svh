@@ -9,12 +9,10 @@
 
 localparam int unsigned FlowLatency = 80;
 localparam int unsigned FlowPoolSets = L2_SETS;
-localparam real HitFloor = 0.5;
 localparam longint unsigned FlowPoolTag = 64'h6_8000;
 localparam int unsigned FlowNearLines = 8;
 localparam int unsigned FlowStreamSlice = 0;
 localparam int unsigned JoinMargin = 4;
-localparam int unsigned VictimLatency = 600;
 
 // The loads of the list enter the slice at one in CORES of its slots while
 // the other cores stream, so they are all taken within CORES x L2_TARGETS
@@ -233,24 +231,122 @@ endtask
 // Release and acquire answers beside a hit stream
 // --------------------------------------------------------------------------
 
+// Stamping reads are made fast, so that the stamped acquires of one core
+// advance faster than a pressed scrub pass of the streamed slice ends
+localparam int unsigned FlowStampLatency = 8;
+
+logic     flow_park;
+core_id_t flow_park_core;
+logic     flow_wb_hold;
+logic     flow_urgent;
+logic     flow_epoch_valid;
+logic     flow_epoch_ready;
+kd_xrsp_t flow_epoch_answer;
+logic     flow_journal_valid;
+logic     flow_journal_ready;
+kd_xrsp_t flow_journal_answer;
+logic     flow_output_held;
+
+assign flow_park           = u_dut.g_slice[FlowStreamSlice].u_slice.u_epoch.acquire_valid_i
+                             && u_dut.g_slice[FlowStreamSlice].u_slice.u_epoch.acquire_park_o;
+assign flow_park_core      = u_dut.g_slice[FlowStreamSlice].u_slice.u_epoch.acquire_src_i;
+assign flow_wb_hold        = u_dut.g_slice[FlowStreamSlice].u_slice.u_epoch.wb_hold_o;
+assign flow_urgent         = u_dut.g_slice[FlowStreamSlice].u_slice.u_epoch.scrub_urgent_o;
+assign flow_epoch_valid    = u_dut.g_slice[FlowStreamSlice].u_slice.u_epoch.ack_valid_o;
+assign flow_epoch_ready    = u_dut.g_slice[FlowStreamSlice].u_slice.u_epoch.ack_ready_i;
+assign flow_epoch_answer   = u_dut.g_slice[FlowStreamSlice].u_slice.u_epoch.ack_o;
+assign flow_journal_valid  = u_dut.g_slice[FlowStreamSlice].u_slice.u_journal.ack_valid_o;
+assign flow_journal_ready  = u_dut.g_slice[FlowStreamSlice].u_slice.u_journal.ack_ready_i;
+assign flow_journal_answer = u_dut.g_slice[FlowStreamSlice].u_slice.u_journal.ack_o;
+assign flow_output_held    = u_dut.g_slice[FlowStreamSlice].u_slice.rsp_valid_o
+                             && !u_dut.g_slice[FlowStreamSlice].u_slice.rsp_ready_i;
+
+// Answers to core 0 at the streamed slice
+typedef struct {
+  int unsigned answers;
+  int unsigned late;
+  int          longest;
+  int          waited;
+  int          held;
+} kd_tb_answer_port_t;
+
+int unsigned        flow_parks       [CORES];
+bit                 flow_parked;
+int unsigned        flow_guard_cycles;
+kd_tb_answer_port_t flow_epoch_port;
+kd_tb_answer_port_t flow_journal_port;
+
+// An answer offered to the output register is taken within one cycle of
+// the queue side's turn, plus every cycle the crossbar holds the register
+function automatic void flow_answer_cycle(ref kd_tb_answer_port_t port, input logic valid,
+                                          input logic ready, input kd_xrsp_t answer);
+  if (!valid || answer.dst != '0) begin
+    return;
+  end
+  if (ready) begin
+    port.answers++;
+    if (port.waited > 1 + port.held) begin
+      port.late++;
+    end
+    port.longest = (port.waited - port.held > port.longest) ? port.waited - port.held :
+        port.longest;
+    port.waited = 0;
+    port.held   = 0;
+  end else begin
+    port.waited++;
+    port.held += int'(flow_output_held);
+  end
+endfunction
+
+always @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) begin
+    flow_parked               = 1'b0;
+    flow_epoch_port.waited    = 0;
+    flow_epoch_port.held      = 0;
+    flow_journal_port.waited  = 0;
+    flow_journal_port.held    = 0;
+  end else begin
+    if (flow_park) begin
+      flow_parks[flow_park_core]++;
+      flow_parked = flow_parked || flow_park_core == '0;
+    end
+    if (flow_parked && flow_urgent && !flow_wb_hold) begin
+      flow_guard_cycles++;
+    end
+    if (flow_epoch_valid && flow_epoch_ready && flow_epoch_answer.dst == '0) begin
+      flow_parked = 1'b0;
+    end
+    flow_answer_cycle(flow_epoch_port, flow_epoch_valid, flow_epoch_ready, flow_epoch_answer);
+    flow_answer_cycle(flow_journal_port, flow_journal_valid, flow_journal_ready,
+                      flow_journal_answer);
+  end
+end
+
 // Every other core streams device hits to one slice, so its response queue
 // is written in nearly every cycle. Core 0 releases after sparse system
-// stores, then acquires while a fill stamp and a victim in flight park the
-// acquire at the streamed slice. Every answer must come within its bound.
+// stores, then makes stamped acquires until one is parked at the streamed
+// slice behind the wrap guard. The release, the parked acquire and the
+// other cores' hits must all keep their bounds.
 task automatic test_flow_answer_slot(int unsigned rounds);
   kd_tb_random        random;
-  kd_tb_hit_stream    streams  [CORES];
+  kd_tb_hit_stream    streams         [CORES];
   kd_tb_record_stream record;
   kd_tb_acquire_t     entry;
-  line_addr_t         lines    [     $];
-  kd_tb_op_t          ops      [     $];
+  line_addr_t         lines           [     $];
+  kd_tb_op_t          ops             [     $];
+  line_addr_t         line;
   longint             hits_at_start;
+  real                baseline;
+  real                floor;
   int                 cycles;
   int                 longest_release;
   int                 longest_acquire;
+  int unsigned        stamped;
+  int unsigned        attempts;
+  int unsigned        parks;
   int unsigned        answered;
-  line_addr_t         line;
-  line_data_t         seen;
+  int unsigned        guard_cycles;
+  int unsigned        epoch_answers;
 
   if (CORES < 2) begin
     env.fail("flow_answer_slot needs two cores");
@@ -261,9 +357,19 @@ task automatic test_flow_answer_slot(int unsigned rounds);
   store_lines(random, lines, SCOPE_SYS, "sparse system stores");
   start_hit_streams(1, 0, streams);
 
+  // Stream rate with no fence open
+  hits_at_start = responses_except(0);
+  repeat (1000) @(negedge clk_i);
+  baseline = real'(responses_except(0) - hits_at_start) / 1000.0;
+  $display("[%0d] other cores complete %0.2f hits per cycle with no fence open", env.cycle,
+           baseline);
+
   longest_release = 0;
   longest_acquire = 0;
+  stamped         = 0;
   for (int unsigned round = 0; round < rounds; round++) begin
+
+    // Release
     if (round != 0) begin
       lines.delete();
       spread_lines(4, 64'h5_9000 + 64'(round), lines);
@@ -274,7 +380,6 @@ task automatic test_flow_answer_slot(int unsigned rounds);
       end
       run_on(0, ops, record);
     end
-
     hits_at_start = responses_except(0);
     run_on(0, '{fence_op(FENCE_REL, SCOPE_SYS)}, record);
     cycles = last_release_cycles();
@@ -294,50 +399,89 @@ task automatic test_flow_answer_slot(int unsigned rounds);
                          responses_except(0) - hits_at_start));
     end
 
-    // A system load's fill stamps the streamed slice, and a write-back of
-    // the line with a slow B response keeps a victim in flight there, so
-    // the acquire is parked until the delayed advance
-    line = flow_slice_line(200 + round);
-    system_load(0, line, seen);
-    expect_line("system load", line, seen, kd_ref_memory::pattern(line));
-    run_on(0, '{store_op(line, SCOPE_DEV, '1, random.line_data())}, record);
-    memory_latency(VictimLatency);
-    evict_line(0, line, 7000 + round);
+    // Stamped acquires until one parks
+    memory_latency(FlowStampLatency);
+    parks        = flow_parks[0];
+    guard_cycles = flow_guard_cycles;
+    attempts     = 0;
+    while (flow_parks[0] == parks) begin
+      if (attempts++ == ParkRoundLimit) begin
+        env.fail($sformatf("round %0d: no acquire parked at slice %0d in %0d stamped acquires",
+                           round, FlowStreamSlice, ParkRoundLimit));
+      end
+      line     = flow_slice_line(300 + stamped++);
+      answered = acquire_log.size();
+      epoch_answers = flow_epoch_port.answers;
+      run_on(0, '{load_op(line, SCOPE_SYS), fence_op(FENCE_ACQ, SCOPE_SYS)}, record);
+      expect_count("stamping load answers", record.answers.size(), 1);
+      expect_line("stamping load", line, record.answers[0], kd_ref_memory::pattern(line));
+      expect_count("acquire answers", acquire_log.size() - answered, 1);
+      entry = last_acquire_of(0);
+      if (entry.latency > acquire_bound(entry)) begin
+        env.fail($sformatf("round %0d: acquire answered after %0d cycles, above %0d", round,
+                           entry.latency, acquire_bound(entry)));
+      end
+    end
     memory_latency(FlowLatency);
 
-    answered = acquire_log.size();
-    system_acquire(0);
-    expect_count("acquire answers", acquire_log.size() - answered, 1);
-    entry = last_acquire_of(0);
-    $display("[%0d] round %0d: acquire answered in %0d cycles (bound %0d), %0d hits meanwhile (%0.2f per cycle)",
-             env.cycle, round, entry.latency, acquire_bound(entry), entry.others,
-             real'(entry.others) / real'(entry.latency));
+    // The parked acquire
+    $display("[%0d] round %0d: acquire parked after %0d stamped acquires, %0d cycles on the closed guard, answered in %0d cycles (bound %0d), %0d hits meanwhile (%0.2f per cycle), longest gap %0d",
+             env.cycle, round, attempts, flow_guard_cycles - guard_cycles, entry.latency,
+             acquire_bound(entry), entry.others, real'(entry.others) / real'(entry.latency),
+             entry.gap);
     longest_acquire = (entry.latency > longest_acquire) ? entry.latency : longest_acquire;
-    if (entry.latency <= int'(ParkedLatency)) begin
-      env.fail($sformatf("round %0d: acquire answered in %0d cycles, not parked behind the victim",
-                         round, entry.latency));
+    expect_count("parks of core 0", int'(flow_parks[0] - parks), 1);
+    expect_count("parked acquire answers from the epoch", int'(flow_epoch_port.answers -
+                 epoch_answers), 1);
+    floor = ParkedShare * baseline * real'(entry.latency);
+    if (real'(entry.others) < floor) begin
+      env.fail($sformatf("round %0d: %0d hits answered in %0d cycles of a parked acquire, below %0.0f",
+                         round, entry.others, entry.latency, floor));
     end
-    if (entry.latency > acquire_bound(entry)) begin
-      env.fail($sformatf("round %0d: acquire answered after %0d cycles, above %0d", round,
-                         entry.latency, acquire_bound(entry)));
-    end
-    // Other cores keep at least every other slot of the slice meanwhile
-    if (real'(entry.others) < HitFloor * real'(entry.latency)) begin
-      env.fail($sformatf("round %0d: %0d hits answered in %0d cycles of a parked acquire", round,
-                         entry.others, entry.latency));
+    if (entry.gap > quiet_bound(entry)) begin
+      env.fail($sformatf("round %0d: no hit answered for %0d cycles of a parked acquire, above %0d",
+                         round, entry.gap, quiet_bound(entry)));
     end
   end
   stop_hit_streams(1, streams);
 
-  $display("answers beside hits: %0d rounds, longest release %0d, longest acquire %0d cycles",
-           rounds, longest_release, longest_acquire);
+  $display("answers beside hits: %0d rounds, longest release %0d, longest parked acquire %0d cycles, %0d stamped acquires",
+           rounds, longest_release, longest_acquire, stamped);
+  $display("answers at slice %0d: %0d release, %0d acquire, longest wait beyond held cycles %0d and %0d",
+           FlowStreamSlice, flow_journal_port.answers, flow_epoch_port.answers,
+           flow_journal_port.longest, flow_epoch_port.longest);
   require("releases answered", env.releases.size(), rounds);
   require("bytes confirmed by releases", env.model.release_bytes, lines.size());
+  require("parked acquires", flow_parks[0], rounds);
+  require("cycles on the closed guard", flow_guard_cycles, 1);
+  require("release answers at the streamed slice", flow_journal_port.answers, rounds);
+  expect_count("answers kept waiting behind the queue", int'(flow_journal_port.late +
+               flow_epoch_port.late), 0);
 endtask
 
 // --------------------------------------------------------------------------
 // Fill with a full list under a hit stream
 // --------------------------------------------------------------------------
+
+// Cycles in which the streamed slice's fill offer waits for response
+// credits, and those in which a core request is held although a credit is
+// left
+int unsigned flow_fill_short;
+int unsigned flow_core_behind_fill;
+
+always @(posedge clk_i) begin
+  if (rst_ni && u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.fill_valid_i
+      && !u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.fill_ready_o
+      && 32'(u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.rsp_credits_o)
+         < 32'(u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.fill_op_i.credits)) begin
+    flow_fill_short++;
+    if (u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.core_valid_i
+        && !u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.core_ready_o
+        && u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.rsp_credits_o != '0) begin
+      flow_core_behind_fill++;
+    end
+  end
+end
 
 // Every other core streams hits to one slice, half of them served by its
 // own L1. Core 0 fills a miss's list with leading loads of that slice and
@@ -404,6 +548,10 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
 
   $display("fills beside hits: %0d rounds, longest %0d cycles (bound %0d)", rounds, longest,
            fill_reserve_bound());
+  $display("fill offers short of credits for %0d cycles, %0d of them with a core request held",
+           flow_fill_short, flow_core_behind_fill);
+  require("cycles of a fill short of credits", flow_fill_short, 1);
+  require("core requests held behind a reserving fill", flow_core_behind_fill, 1);
   require("directed checks", longint'(directed_checks), longint'(rounds * (L2_TARGETS + 3)));
 endtask
 
