@@ -297,32 +297,59 @@ Reset with a far request in flight                        ``top_atomic_reset``, 
 
 A fill answers the leading loads of its list one per cycle, and a release or
 acquire answer must find a slot at the slice output while hits stream through
-it. These cases run at the top level with the memory latency fixed at 80
-cycles. The bound of a fill with a full list beside the hit stream is the
-memory latency plus ``CORES`` x ``L2_TARGETS`` cycles of ingress share plus
-256 cycles of pipeline, crossbar and fence margin (400 cycles in the full
-build). The following table lists the cases.
+it. These cases run at the top level with seven cores streaming device loads
+that hit in one slice and the memory latency at 80 cycles. The following table
+lists the cases.
 
 ==================================================  =========================================  ==========================================
-Case                                                Tests                                      Checks
+Case                                                Tests                                      Cover points
 ==================================================  =========================================  ==========================================
-A load of a line issued at each cycle from 24       ``top_flow_late_join`` (formal build),     Exactly one answer per load with the
-before to 24 after the first R beat of a fill       ``top_flow_late_join_full``                memory value, one read of the line, slice
-whose list is one short of full or full                                                        assertions on the ingress and response
-                                                                                               queue
-A system release after 64 sparse lines per slice,   ``top_flow_answer_slot``                   Release answered within 400 cycles and
-then an acquire parked behind a fill stamp and a                                               the slice release bound, the acquire
-victim with a 600-cycle B response, while seven                                                within the bound of the Interface
-cores stream device hits over every set of one                                                 Specification, section 5.6, and at least
-slice                                                                                          one hit per two cycles meanwhile
-A full list of leading loads and a device fence     ``top_flow_fill_reserve``                  Every load answered with the memory value
-of one core while seven cores stream hits to the                                               and the fence answered within 400
-same slice, half of them served by their L1                                                    cycles, one read of the line
+A load of a line issued at each cycle from 24       ``top_flow_late_join`` (formal build),     ``kd_mshr_cover.join_depth_4``,
+before to 24 after the first R beat of a fill       ``top_flow_late_join_full``                ``kd_mshr_cover.join_depth_8``, and the
+whose list is one short of full or full                                                        loads taken on each side of the first R
+                                                                                               beat, counted in the test
+A system release after sparse system stores, then   ``top_flow_answer_slot``                   ``kd_epoch_cover.acquire_parked``,
+stamped system acquires of the same core until                                                 ``kd_epoch_cover.held_by_wrap_guard``,
+one is parked at the streamed slice                                                            ``kd_epoch_cover.urgent_scrub``,
+                                                                                               ``kd_epoch_cover.delayed_advance``, and
+                                                                                               the parks and answers of core 0 at the
+                                                                                               streamed slice, counted in the test
+A full list of leading loads and a device fence     ``top_flow_fill_reserve``                  ``kd_l2tag_cover.fill_short_of_credits``,
+of one core while half of the streamed loads are                                               ``kd_l2tag_cover.core_behind_reserved_fill``,
+served by the L1 of their core                                                                 also counted in the test
 ==================================================  =========================================  ==========================================
 
-The core port has no ready, so the testbench cannot hold responses back. The
-L1 hits of ``top_flow_fill_reserve`` share each core port with the slice
-responses instead, which delays the response credits that the L1s return.
+The following table gives the checks of each test and the design fault that
+each is meant to catch.
+
+===============================  ==========================================  ==========================================
+Test                             Checks                                      Fails when
+===============================  ==========================================  ==========================================
+``top_flow_late_join``           Exactly one answer per load with the        A fill answers the loads that joined
+                                 memory value, one read of the line, and     after its count, or a late load is lost
+                                 the slice assertions on the ingress and     or answered twice
+                                 response queue
+``top_flow_answer_slot``         Release within 400 cycles, parked acquire   An answer waits for a free queue write,
+                                 within the acquire bound, each answer       the queue side always wins the output
+                                 taken at the output register within one     register, or the pressed scrub pass or
+                                 cycle plus the cycles the crossbar held     the parked acquire starves the hits
+                                 it, hits at 0.4 of their free rate and no
+                                 gap above 64 cycles while parked
+``top_flow_fill_reserve``        Every load answered with the memory value   A fill short of credits is passed by
+                                 and the fence answered within 400 cycles,   single-credit hits without end, or
+                                 one read of the line, hits at one per two   credits are overdrawn
+                                 cycles
+===============================  ==========================================  ==========================================
+
+The bound of a fill with a full list is the memory latency plus ``CORES`` x
+``L2_TARGETS`` cycles of ingress share plus 256 cycles of pipeline, crossbar
+and fence margin (400 cycles in the full build). The stamping reads of
+``top_flow_answer_slot`` are served in 8 cycles, so the acquires of one core
+advance the epoch faster than a pressed pass of the streamed slice ends and
+the wrap guard closes. The core port has no ready, so the testbench cannot
+hold responses back. The L1 hits of ``top_flow_fill_reserve`` share each core
+port with the slice responses instead, which delays the response credits that
+the L1s return.
 
 5 Errors
 ========
