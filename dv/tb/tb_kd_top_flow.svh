@@ -468,8 +468,16 @@ endtask
 // left
 int unsigned flow_fill_short;
 int unsigned flow_core_behind_fill;
+int unsigned flow_fill_offers;
+int unsigned flow_fewest_credits = kd_l2_pkg::RSP_DEPTH;
 
 always @(posedge clk_i) begin
+  if (rst_ni && u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.fill_valid_i) begin
+    flow_fill_offers++;
+    if (32'(u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.rsp_credits_o) < flow_fewest_credits) begin
+      flow_fewest_credits = 32'(u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.rsp_credits_o);
+    end
+  end
   if (rst_ni && u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.fill_valid_i
       && !u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.fill_ready_o
       && 32'(u_dut.g_slice[FlowStreamSlice].u_slice.u_tag.rsp_credits_o)
@@ -548,8 +556,8 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
 
   $display("fills beside hits: %0d rounds, longest %0d cycles (bound %0d)", rounds, longest,
            fill_reserve_bound());
-  $display("fill offers short of credits for %0d cycles, %0d of them with a core request held",
-           flow_fill_short, flow_core_behind_fill);
+  $display("fill offered for %0d cycles with at least %0d credits left, short of credits for %0d cycles, %0d of them with a core request held",
+           flow_fill_offers, flow_fewest_credits, flow_fill_short, flow_core_behind_fill);
   require("cycles of a fill short of credits", flow_fill_short, 1);
   require("core requests held behind a reserving fill", flow_core_behind_fill, 1);
   require("directed checks", longint'(directed_checks), longint'(rounds * (L2_TARGETS + 3)));
