@@ -504,12 +504,17 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
   int                 longest;
   longint             hits_at_start;
   int unsigned        fences;
+  int unsigned        first;
 
   if (CORES < 2) begin
     env.fail("flow_fill_reserve needs two cores");
   end
+  first = CORES - plusarg_or("streams", CORES - 1);
+  if (first < 1 || first >= CORES) begin
+    env.fail($sformatf("flow_fill_reserve streams from 1 to %0d cores", CORES - 1));
+  end
   memory_latency(FlowLatency);
-  start_hit_streams(1, plusarg_or("near", 50), streams);
+  start_hit_streams(first, plusarg_or("near", 50), streams);
 
   longest = 0;
   for (int unsigned round = 0; round < rounds; round++) begin
@@ -552,7 +557,7 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
                          responses_except(0) - hits_at_start, cycles));
     end
   end
-  stop_hit_streams(1, streams);
+  stop_hit_streams(first, streams);
 
   $display("fills beside hits: %0d rounds, longest %0d cycles (bound %0d)", rounds, longest,
            fill_reserve_bound());
