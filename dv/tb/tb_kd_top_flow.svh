@@ -136,6 +136,23 @@ endtask
 // Late join of a fill's list
 // --------------------------------------------------------------------------
 
+// Loads of the last core that reach a slice as re-issued targets. A late
+// load becomes one only when it joins a list after its fill was counted.
+logic [SLICES-1:0] flow_late_target;
+int unsigned       flow_late_targets;
+
+for (genvar slice = 0; slice < SLICES; slice++) begin : gen_flow_target
+  assign flow_late_target[slice] = u_dut.g_slice[slice].u_slice.u_tag.target_valid_i
+      && u_dut.g_slice[slice].u_slice.u_tag.target_ready_o
+      && u_dut.g_slice[slice].u_slice.u_tag.target_op_i.src == core_id_t'(CORES - 1);
+end
+
+always @(posedge clk_i) begin
+  if (rst_ni) begin
+    flow_late_targets += $countones(flow_late_target);
+  end
+end
+
 // Core 0 fills a line's list with leading loads, and one more load of the
 // line from the last core is issued at every cycle of a window around the
 // fill's first R beat. Lists one short of full and full are both swept, so
@@ -217,12 +234,13 @@ task automatic test_flow_late_join(int unsigned span);
     end
   end
 
-  $display("late loads taken from %0d to %0d cycles around the first R beat, %0d rounds",
-           earliest, latest, rounds);
+  $display("late loads taken from %0d to %0d cycles around the first R beat, %0d rounds, %0d served behind the fill",
+           earliest, latest, rounds, flow_late_targets);
   if (earliest > -int'(JoinMargin) || latest < int'(JoinMargin)) begin
     env.fail($sformatf("late loads taken %0d to %0d cycles around the fill, window missed it",
                        earliest, latest));
   end
+  require("late loads served behind the fill", flow_late_targets, 1);
   require("loads checked", env.loads_checked, rounds * L2_TARGETS);
   require("directed checks", longint'(directed_checks), longint'(rounds * (L2_TARGETS + 3)));
 endtask
