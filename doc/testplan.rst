@@ -307,7 +307,8 @@ Case                                                Tests                       
 A load of a line issued at each cycle from 24       ``top_flow_late_join`` (formal build),     ``kd_mshr_cover.join_depth_4``,
 before to 24 after the first R beat of a fill       ``top_flow_late_join_full``                ``kd_mshr_cover.join_depth_8``, and the
 whose list is one short of full or full                                                        loads taken on each side of the first R
-                                                                                               beat, counted in the test
+                                                                                               beat and those served behind the fill
+                                                                                               as re-issued targets, counted in the test
 A system release after sparse system stores, then   ``top_flow_answer_slot``                   ``kd_epoch_cover.acquire_parked``,
 stamped system acquires of the same core until                                                 ``kd_epoch_cover.held_by_wrap_guard``,
 one is parked at the streamed slice                                                            ``kd_epoch_cover.urgent_scrub``,
