@@ -350,7 +350,9 @@ advance the epoch faster than a pressed pass of the streamed slice ends and
 the wrap guard closes. The core port has no ready, so the testbench cannot
 hold responses back. The L1 hits of ``top_flow_fill_reserve`` share each core
 port with the slice responses instead, which delays the response credits that
-the L1s return.
+the L1s return. This has not yet left a fill short of credits at the top
+level, so ``top_flow_fill_reserve`` fails on its reach count and is listed as a
+known failure.
 
 5 Errors
 ========
