@@ -253,6 +253,7 @@ endtask
 // advance faster than a pressed scrub pass of the streamed slice ends
 localparam int unsigned FlowStampLatency = 8;
 
+// Streamed slice probes
 logic     flow_park;
 core_id_t flow_park_core;
 logic     flow_wb_hold;
