@@ -294,6 +294,68 @@ Reset with a far request in flight                        ``top_atomic_reset``, 
                                                           ``l2s_formal_atomic_reset``
 ========================================================  =========================================  ==========================================
 
+4.6 Response Room and Fills Beside Hits
+---------------------------------------
+
+A fill answers the leading loads of its list one per cycle, and a release or
+acquire answer must find a slot at the slice output while hits stream through
+it. These cases run at the top level with seven cores streaming device loads
+that hit in one slice and the memory latency at 80 cycles. The following table
+lists the cases.
+
+==================================================  =========================================  ==========================================
+Case                                                Tests                                      Cover points
+==================================================  =========================================  ==========================================
+A load of a line issued at each cycle from 24       ``top_flow_late_join`` (formal build),     ``kd_mshr_cover.join_depth_4``,
+before to 24 after the first R beat of a fill       ``top_flow_late_join_full``                ``kd_mshr_cover.join_depth_8``, and the
+whose list is one short of full or full                                                        loads taken on each side of the first R
+                                                                                               beat and those served behind the fill
+                                                                                               as re-issued targets, counted in the test
+A system release after sparse system stores, then   ``top_flow_answer_slot``                   ``kd_epoch_cover.acquire_parked``,
+stamped system acquires of the same core until                                                 ``kd_epoch_cover.held_by_wrap_guard``,
+one is parked at the streamed slice                                                            ``kd_epoch_cover.urgent_scrub``,
+                                                                                               ``kd_epoch_cover.delayed_advance``, and
+                                                                                               the parks and answers of core 0 at the
+                                                                                               streamed slice, counted in the test
+A full list of leading loads and a device fence     ``top_flow_fill_reserve``                  ``kd_l2tag_cover.fill_short_of_credits``,
+of one core while half of the streamed loads are                                               ``kd_l2tag_cover.core_behind_reserved_fill``,
+served by the L1 of their core                                                                 also counted in the test
+==================================================  =========================================  ==========================================
+
+The following table gives the checks of each test and the design fault that
+each is meant to catch.
+
+===============================  ==========================================  ==========================================
+Test                             Checks                                      Fails when
+===============================  ==========================================  ==========================================
+``top_flow_late_join``           Exactly one answer per load with the        A fill answers the loads that joined
+                                 memory value, one read of the line, and     after its count, or a late load is lost
+                                 the slice assertions on the ingress and     or answered twice
+                                 response queue
+``top_flow_answer_slot``         Release within 400 cycles, parked acquire   An answer waits for a free queue write,
+                                 within the acquire bound, each answer       the queue side always wins the output
+                                 taken at the output register within one     register, or the pressed scrub pass or
+                                 cycle plus the cycles the crossbar held     the parked acquire starves the hits
+                                 it, hits at 0.4 of their free rate and no
+                                 gap above 64 cycles while parked
+``top_flow_fill_reserve``        Every load answered with the memory value   A fill short of credits is passed by
+                                 and the fence answered within 400 cycles,   single-credit hits without end, or
+                                 one read of the line, hits at one per two   credits are overdrawn
+                                 cycles
+===============================  ==========================================  ==========================================
+
+The bound of a fill with a full list is the memory latency plus ``CORES`` x
+``L2_TARGETS`` cycles of ingress share plus 256 cycles of pipeline, crossbar
+and fence margin (400 cycles in the full build). The stamping reads of
+``top_flow_answer_slot`` are served in 8 cycles, so the acquires of one core
+advance the epoch faster than a pressed pass of the streamed slice ends and
+the wrap guard closes. The core port has no ready, so the testbench cannot
+hold responses back. The L1 hits of ``top_flow_fill_reserve`` share each core
+port with the slice responses instead, which delays the response credits that
+the L1s return. This has not yet left a fill short of credits at the top
+level, so ``top_flow_fill_reserve`` fails on its reach count and is listed as a
+known failure.
+
 5 Errors
 ========
 
