@@ -12,12 +12,26 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
 
-# Requests per kernel mix by build, as in the named seeds of each build
-REQUESTS = {"top_full": 600, "top_formal": 1500, "top_reduced": 3000}
+# Requests per kernel by test and build, as in the named seeds of each build
+REQUESTS = {
+    "allops":            {"top_full": 600,  "top_formal": 1500, "top_reduced": 3000},
+    "mix":               {"top_full": 2000, "top_formal": 1500, "top_reduced": 2000},
+    "release_bresp_mix": {"top_full": 1500, "top_formal": 800,  "top_reduced": 1000},
+}
+
+
+# Seed N of the mix test also varies atomics and far latency by N % 4:
+# none, none, 15 %, 15 % behind a 300-cycle far memory. Backpressure comes
+# from the parity of N as for every test.
+def variant_args(test, number):
+    if test != "mix" or number % 4 < 2:
+        return []
+    return ["+atomics=15"] + (["+far_latency=300"] if number % 4 == 3 else [])
 
 
 def seed_args(test, build, number, extra):
-    defaults = [f"+test={test}", f"+requests={REQUESTS.get(build, 1000)}"]
+    requests = REQUESTS.get(test, REQUESTS["allops"]).get(build, 1000)
+    defaults = [f"+test={test}", f"+requests={requests}"] + variant_args(test, number)
     return run_tests.seed_args(number, run_tests.merge_args(defaults, extra))
 
 
