@@ -108,13 +108,21 @@ equivalent row of its units in place of a test.
 `make sweep` runs the random test of every operation on `SWEEP_COUNT`
 generated seeds from `SWEEP_FIRST` (200 from 0 by default) on the build
 `SWEEP_BUILD` (`top_formal`), `SWEEP_JOBS` at a time (one per core by
-default), and prints each failing seed with its first error. `SWEEP_TEST`
-selects another test of the top-level bench and `SWEEP_ARGS` gives plusargs
+default), and prints each failing seed with its first error and its full
+plusargs. `SWEEP_TEST` selects another test of the top-level bench (`mix`
+and `release_bresp_mix` are swept as well) and `SWEEP_ARGS` gives plusargs
 that replace or add to those of each seed. Seed N runs with `+seed=sweepN`,
 the backpressure `+ready=70 +far_ready=60` when N is even and `+ready=50
 +far_ready=40` when it is odd, `+verilator+seed+` 7919 N + 13 and
-`+verilator+rand+reset+2`, with 1,500 requests per kernel on `top_formal`,
-3,000 on `top_reduced` and 600 on `top_full`.
+`+verilator+rand+reset+2`. Seeds of the mix test with N mod 4 equal to 2
+or 3 also take `+atomics=15`, and those equal to 3 take `+far_latency=300`.
+The following table gives the requests per kernel of each test and build.
+
+| Test | `top_formal` | `top_reduced` | `top_full` |
+|------|--------------|---------------|------------|
+| `allops` | 1,500 | 3,000 | 600 |
+| `mix` | 1,500 | 2,000 | 2,000 |
+| `release_bresp_mix` | 800 | 1,000 | 1,500 |
 
 A `seeds` line of a test list gives the same seeds as named tests, so that
 `seeds formal_allops_s top_formal 1000 60 +test=allops +requests=600` adds
