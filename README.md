@@ -165,6 +165,24 @@ each traced seed is a named test in `dv/tb/tests_allops.list`.
 
 No fault was found in the RTL apart from the error log.
 
+### Mix tests
+
+The mix test (`+test=mix`) runs two kernels of random loads, stores and
+fences, with atomics and a slow far memory on some seeds, and
+`release_bresp_mix` runs release traffic with failed writes followed by a
+clean flush. Both are checked by the reference model and the slice
+checkers as above. The following table gives their sweeps on the tree with
+the slice pipeline that never stalls, together with the sweep of the random
+test of every operation on the full build.
+
+| Test | Build | Seeds | Requests per kernel | Failed | Make target |
+|------|-------|-------|---------------------|--------|-------------|
+| `mix` | `top_formal` | sweep0 to sweep499 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_COUNT=500` |
+| `mix` | `top_reduced` | sweep0 to sweep99 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
+| `mix` | `top_full` | sweep0 to sweep49 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_full SWEEP_COUNT=50` |
+| `release_bresp_mix` | `top_formal` | sweep0 to sweep199 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=200` |
+| `allops` | `top_full` | sweep0 to sweep49 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=50` |
+
 Tests that are expected to fail are listed in `dv/known_failures.txt`. They
 run in every `make test` and are counted apart from the passing and failing
 ones.
