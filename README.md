@@ -108,13 +108,21 @@ equivalent row of its units in place of a test.
 `make sweep` runs the random test of every operation on `SWEEP_COUNT`
 generated seeds from `SWEEP_FIRST` (200 from 0 by default) on the build
 `SWEEP_BUILD` (`top_formal`), `SWEEP_JOBS` at a time (one per core by
-default), and prints each failing seed with its first error. `SWEEP_TEST`
-selects another test of the top-level bench and `SWEEP_ARGS` gives plusargs
+default), and prints each failing seed with its first error and its full
+plusargs. `SWEEP_TEST` selects another test of the top-level bench (`mix`
+and `release_bresp_mix` are swept as well) and `SWEEP_ARGS` gives plusargs
 that replace or add to those of each seed. Seed N runs with `+seed=sweepN`,
 the backpressure `+ready=70 +far_ready=60` when N is even and `+ready=50
 +far_ready=40` when it is odd, `+verilator+seed+` 7919 N + 13 and
-`+verilator+rand+reset+2`, with 1,500 requests per kernel on `top_formal`,
-3,000 on `top_reduced` and 600 on `top_full`.
+`+verilator+rand+reset+2`. Seeds of the mix test with N mod 4 equal to 2
+or 3 also take `+atomics=15`, and those equal to 3 take `+far_latency=300`.
+The following table gives the requests per kernel of each test and build.
+
+| Test | `top_formal` | `top_reduced` | `top_full` |
+|------|--------------|---------------|------------|
+| `allops` | 1,500 | 3,000 | 600 |
+| `mix` | 1,500 | 2,000 | 2,000 |
+| `release_bresp_mix` | 800 | 1,000 | 1,500 |
 
 A `seeds` line of a test list gives the same seeds as named tests, so that
 `seeds formal_allops_s top_formal 1000 60 +test=allops +requests=600` adds
@@ -157,6 +165,24 @@ each traced seed is a named test in `dv/tb/tests_allops.list`.
 | The reference model's write log took a value matching several stores as the earliest of them and settled every store before it, though another core's store could be written later | Reference model | formal sweep69 and sweep78 of the tree with the registered `kd_l1d` boundary | `ref_model_atomics` |
 
 No fault was found in the RTL apart from the error log.
+
+### Mix tests
+
+The mix test (`+test=mix`) runs two kernels of random loads, stores and
+fences, with atomics and a slow far memory on some seeds, and
+`release_bresp_mix` runs release traffic with failed writes followed by a
+clean flush. Both are checked by the reference model and the slice
+checkers as above. The following table gives their sweeps on the tree with
+the slice pipeline that never stalls, together with the sweep of the random
+test of every operation on the full build.
+
+| Test | Build | Seeds | Requests per kernel | Failed | Make target |
+|------|-------|-------|---------------------|--------|-------------|
+| `mix` | `top_formal` | sweep0 to sweep499 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_COUNT=500` |
+| `mix` | `top_reduced` | sweep0 to sweep99 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
+| `mix` | `top_full` | sweep0 to sweep49 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_full SWEEP_COUNT=50` |
+| `release_bresp_mix` | `top_formal` | sweep0 to sweep199 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=200` |
+| `allops` | `top_full` | sweep0 to sweep49 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=50` |
 
 Tests that are expected to fail are listed in `dv/known_failures.txt`. They
 run in every `make test` and are counted apart from the passing and failing
