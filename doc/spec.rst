@@ -813,6 +813,17 @@ between different ids.
    correct, because it merges under the merge mask, which covers every byte the
    write-back carries.
 
+An allocation passes three stages. A combining write-back reads the entry's
+old line in the second and merges the new bytes in the third, which writes
+the line. The data RAM has one read port, taken by the combining write-back
+first, then by a forward, then by the oldest entry that may be sent. The
+winner is picked one cycle before its read, so the RAM address comes from
+flops. A forward is answered two cycles after it is accepted, and an entry
+reaches the write queue to ``kd_axi`` two cycles after it is picked. A forward
+or a send is not picked for an entry that the first or second stage will
+still write. Back-to-back combines into one entry merge with the previous
+result, because the second read misses the first write.
+
 Allocations are never refused, because the slice takes a credit first.
 ``alloc_credit_o`` pulses once per freed entry and once per allocation that
 combined into an existing entry, and ``WB_ENTRIES`` times after reset.
@@ -827,9 +838,12 @@ arrives. The fill carries ``err`` if either beat had a response other than
 ``OKAY``. The first failing beat of a read is also reported with its id in
 the next cycle, and ``kd_mshr`` names the line of that entry for the error
 log, so the log does not wait for a second beat that memory may hold back.
-Fills leave through a three-entry FIFO, and ``RREADY`` is lowered only when
-that FIFO is full, counting the line being joined. The third entry lets two
-lines complete in consecutive cycles without a gap in ``RREADY``.
+Fills leave through a three-place queue, and ``RREADY`` is lowered only when
+that queue is full, counting the line being joined. The third place lets two
+lines complete in consecutive cycles without a gap in ``RREADY``. A joined
+line is written into its place from registered state only, and the head is
+selected by a one-hot read pointer held in flops, so ``fill_ready_i`` moves
+only the pointer and the place flags.
 
 A write sends AW and the W beats as independent handshakes. A line with strobes
 in both halves is a two-beat burst at the line address. A line with strobes in

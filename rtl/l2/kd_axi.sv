@@ -126,8 +126,7 @@ module kd_axi
   logic      [    AXI_DATA_W-1:0] join_beat_q;
   logic                           join_err_q;
   logic      [    AXI_DATA_W-1:0] first_beat;
-  kd_fill_t                       fill_push;
-  logic                           fill_push_ready;
+  kd_fill_t                       join_fill;
   logic      [FillCountWidth-1:0] fill_count;
 
   assign rd_accept = rd_req_valid_i && rd_req_ready_o;
@@ -189,6 +188,70 @@ module kd_axi
     .wdata_i(m_axi_r_i.data)
   );
 
+  assign join_fill.id   = join_id_q;
+  assign join_fill.data = {join_beat_q, first_beat};
+  assign join_fill.err  = join_err_q;
+
+  // ----------------------------------------------------------------------------
+  // Fill queue
+  // ----------------------------------------------------------------------------
+
+  // The places are written from registered state alone, and fill_o is picked
+  // by a one-hot read pointer held in flops. The late fill_ready_i only moves
+  // that pointer and the place flags.
+  typedef logic [FillDepth-1:0] place_vec_t;
+
+  kd_fill_t   [FillDepth-1:0] place_q;
+  place_vec_t                 place_valid_q;
+  place_vec_t                 write_sel_q;
+  place_vec_t                 read_sel_q;
+  logic                       fill_take;
+
+  assign fill_valid_o = (place_valid_q != '0);
+  assign fill_take    = fill_valid_o && fill_ready_i;
+
+  always_comb begin
+    fill_o     = '0;
+    fill_count = '0;
+    for (int unsigned k = 0; k < FillDepth; k++) begin
+      if (read_sel_q[k]) begin
+        fill_o = fill_o | place_q[k];
+      end
+      fill_count = fill_count + FillCountWidth'(place_valid_q[k]);
+    end
+  end
+
+  // The joined line always finds its place free, because RREADY leaves room
+  // for it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_valid_q <= '0;
+      write_sel_q   <= place_vec_t'(1);
+      read_sel_q    <= place_vec_t'(1);
+    end else begin
+      if (join_valid_q) begin
+        write_sel_q <= {write_sel_q[FillDepth-2:0], write_sel_q[FillDepth-1]};
+      end
+      if (fill_take) begin
+        read_sel_q <= {read_sel_q[FillDepth-2:0], read_sel_q[FillDepth-1]};
+      end
+      place_valid_q <= (place_valid_q & ~(fill_take ? read_sel_q : '0))
+          | (join_valid_q ? write_sel_q : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < FillDepth; k++) begin
+      if (join_valid_q && write_sel_q[k]) begin
+        place_q[k] <= join_fill;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Read error event
+  // ----------------------------------------------------------------------------
+
   // A read error is reported at its first failing beat. Waiting for the
   // fill would let a held-back second beat delay the log without bound.
   logic     rd_err_valid_q;
@@ -209,24 +272,6 @@ module kd_axi
   assign rd_err_valid_o = rd_err_valid_q;
   assign rd_err_id_o    = rd_err_id_q;
 
-  assign fill_push.id   = join_id_q;
-  assign fill_push.data = {join_beat_q, first_beat};
-  assign fill_push.err  = join_err_q;
-
-  kd_fifo #(
-    .T    (kd_fill_t),
-    .DEPTH(FillDepth)
-  ) u_fill_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (join_valid_q),
-    .in_ready_o (fill_push_ready),
-    .in_data_i  (fill_push),
-    .out_valid_o(fill_valid_o),
-    .out_ready_i(fill_ready_i),
-    .out_data_o (fill_o),
-    .count_o    (fill_count)
-  );
 
   // ----------------------------------------------------------------------------
   // Write address and data
@@ -383,6 +428,8 @@ module kd_axi
   `KD_ASSERT(WriteHasStrobe_A, wr_req_valid_i |-> wr_req_i.strb != '0)
   `KD_ASSERT(BExpected_A,
              b_beat |-> 32'(m_axi_b_i.id) < WB_ENTRIES && wr_pending_q[wb_id_t'(m_axi_b_i.id)])
-  `KD_ASSERT(FillRoom_A, join_valid_q |-> fill_push_ready)
+  `KD_ASSERT(FillRoom_A, join_valid_q |-> (place_valid_q & write_sel_q) == '0)
+  `KD_ASSERT(FillPointers_A, $onehot(read_sel_q) && $onehot(write_sel_q))
+  `KD_ASSERT(FillHeadValid_A, fill_valid_o |-> (place_valid_q & read_sel_q) != '0)
 
 endmodule

@@ -36,7 +36,7 @@ module kd_evict
   output line_addr_t   done_addr_o
 );
 
-  localparam int unsigned WrDepth = 2;
+  localparam int unsigned WrDepth = 3;
   localparam int unsigned WrCountWidth = $clog2(WrDepth + 1);
   localparam int unsigned CreditWidth = $clog2(WB_ENTRIES + 1) + 1;
 
@@ -74,6 +74,8 @@ module kd_evict
   entry_vec_t sys_d;
   entry_vec_t current_q;
   entry_vec_t current_d;
+  entry_vec_t current;
+  logic       clear_q;
 
   // older_q[i][j] is set when entry j was allocated before entry i
   entry_vec_t older_q      [WB_ENTRIES];
@@ -104,33 +106,28 @@ module kd_evict
   assign check_hit_o = (check_match != '0);
 
   // A line has at most one entry on AXI and one held behind it, and the held
-  // one is the younger, so a waiting match is reported first. Both candidates
-  // are encoded in parallel to keep the compare-to-output path short.
-  entry_vec_t lookup_waiting;
-  entry_vec_t lookup_sent;
-  logic       waiting_found;
-
-  assign lookup_waiting = lookup_match & ~issued_q;
-  assign lookup_sent    = lookup_match & issued_q;
-  assign waiting_found  = (lookup_waiting != '0);
-
-  assign lookup_hit_o   = (lookup_match != '0);
+  // one is the younger. An entry with another held behind it is shadowed, a
+  // set taken from flops alone, so the youngest match is found without a
+  // priority select after the compare.
+  entry_vec_t shadowed;
+  entry_vec_t lookup_pick;
 
   always_comb begin
-    if (waiting_found) begin
-      lookup_o.id      = onehot_index(lookup_waiting);
-      lookup_o.full    = ((lookup_waiting & full_q) != '0);
-      lookup_o.sys     = ((lookup_waiting & sys_q) != '0);
-      lookup_o.current = ((lookup_waiting & current_q) != '0);
-      lookup_o.issued  = 1'b0;
-    end else begin
-      lookup_o.id      = onehot_index(lookup_sent);
-      lookup_o.full    = ((lookup_sent & full_q) != '0);
-      lookup_o.sys     = ((lookup_sent & sys_q) != '0);
-      lookup_o.current = ((lookup_sent & current_q) != '0);
-      lookup_o.issued  = (lookup_sent != '0);
+    shadowed = '0;
+    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
+      if (held_q[i]) begin
+        shadowed[held_by_q[i]] = 1'b1;
+      end
     end
   end
+
+  assign lookup_pick      = lookup_match & ~shadowed;
+  assign lookup_hit_o     = (lookup_match != '0);
+  assign lookup_o.id      = onehot_index(lookup_pick);
+  assign lookup_o.full    = ((lookup_pick & full_q) != '0);
+  assign lookup_o.sys     = ((lookup_pick & sys_q) != '0);
+  assign lookup_o.current = ((lookup_pick & current) != '0);
+  assign lookup_o.issued  = ((lookup_pick & issued_q) != '0);
 
   // ----------------------------------------------------------------------------
   // Allocation
@@ -146,7 +143,6 @@ module kd_evict
   logic       free_found;
   logic       combine;
   logic       place;
-  wb_id_t     target_idx;
 
   // An entry retiring this cycle no longer blocks a newcomer
   assign combine_vec   = alloc_match & ~issued_q;
@@ -166,18 +162,24 @@ module kd_evict
     .valid_o(free_found)
   );
 
-  assign combine    = alloc_valid_i && combine_found;
-  assign place      = alloc_valid_i && !combine_found;
-  assign target_idx = combine ? combine_idx : free_idx;
+  assign combine = alloc_valid_i && combine_found;
+  assign place   = alloc_valid_i && !combine_found;
 
   // ----------------------------------------------------------------------------
   // Read port arbitration
   // ----------------------------------------------------------------------------
 
-  // The data RAM has one read port. A combining write-back reads its old line
-  // first because allocations are never refused, then forwards, then issue.
+  // The data RAM has one read port. A combining write-back in the first stage
+  // reads its old line first because allocations are never refused, then
+  // forwards, then issue. The winner is registered and reads the RAM in the
+  // next cycle, so the macro address pins are driven from flops and the port
+  // is given away without alloc_valid_i.
   logic                          stage_valid_q;
+  logic                          stage_found_q;
   wb_id_t                        stage_row_q;
+  logic                          fetch_valid_q;
+  wb_id_t                        fetch_row_q;
+  logic                          stage_combine;
   logic                          fwd_go;
   logic                          fwd_fresh;
   entry_vec_t                    eligible;
@@ -186,53 +188,79 @@ module kd_evict
   logic                          issue_found;
   logic                          issue_go;
   logic                          issue_room;
+  logic                          issue_read_q;
+  wb_id_t                        issue_read_row_q;
   logic                          issue_pending_q;
   wb_id_t                        issue_row_q;
   logic       [WrCountWidth-1:0] wr_count;
   logic                          ram_re;
   wb_id_t                        ram_raddr;
+  logic                          read_valid_q;
+  logic                          read_combine_q;
+  wb_id_t                        read_row_q;
 
-  assign fwd_req_ready_o = !combine && !(stage_valid_q && (stage_row_q == fwd_req_i.id));
-  assign fwd_go          = fwd_req_valid_i && fwd_req_ready_o;
+  // A forward or a send must not read a row that the first or second stage
+  // will still write
+  assign stage_combine = stage_valid_q && stage_found_q;
+  assign fwd_req_ready_o = !stage_combine && !(stage_valid_q && (stage_row_q == fwd_req_i.id))
+      && !(fetch_valid_q && (fetch_row_q == fwd_req_i.id));
+  assign fwd_go = fwd_req_valid_i && fwd_req_ready_o;
 
   // Freshness at the time of the forward. An epoch advance in the same cycle
-  // counts as earlier, so a system entry is refused then.
+  // counts as earlier, so a system entry is refused then (applied below).
   always_comb begin
     fwd_fresh = busy_q[fwd_req_i.id] && (addr_q[fwd_req_i.id] == fwd_req_i.addr)
         && full_q[fwd_req_i.id];
     if (sys_q[fwd_req_i.id]) begin
-      fwd_fresh = fwd_fresh && current_q[fwd_req_i.id] && !epoch_adv_i;
+      fwd_fresh = fwd_fresh && current[fwd_req_i.id];
     end else begin
       fwd_fresh = fwd_fresh && !fwd_req_i.sys;
     end
   end
 
-  // Oldest first among entries that are neither issued, held nor being written
+  // Oldest first among entries that are neither issued, held nor being
+  // written
   always_comb begin
     eligible = busy_q & ~issued_q & ~held_q;
     if (stage_valid_q) begin
       eligible[stage_row_q] = 1'b0;
+    end
+    if (fetch_valid_q) begin
+      eligible[fetch_row_q] = 1'b0;
     end
     for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
       oldest[i] = eligible[i] && ((older_q[i] & eligible) == '0);
     end
   end
 
-  assign issue_idx   = onehot_index(oldest);
+  assign issue_idx = onehot_index(oldest);
   assign issue_found = (oldest != '0);
 
-  assign issue_room  = (WrCountWidth'(issue_pending_q) + wr_count) < WrCountWidth'(WrDepth);
-  assign issue_go    = issue_found && issue_room && !combine && !fwd_go;
+  assign issue_room  = (WrCountWidth'(issue_read_q) + WrCountWidth'(issue_pending_q) + wr_count)
+      < WrCountWidth'(WrDepth);
+  assign issue_go = issue_found && issue_room && !combine && !stage_combine && !fwd_go;
 
-  assign ram_re      = combine || fwd_go || issue_go;
+  assign ram_re = stage_combine || fwd_go || issue_go;
 
   always_comb begin
-    if (combine) begin
-      ram_raddr = combine_idx;
+    if (stage_combine) begin
+      ram_raddr = stage_row_q;
     end else if (fwd_go) begin
       ram_raddr = fwd_req_i.id;
     end else begin
       ram_raddr = issue_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q   <= 1'b0;
+      read_combine_q <= 1'b0;
+      read_row_q     <= '0;
+    end else begin
+      read_valid_q   <= ram_re;
+      read_combine_q <= stage_combine;
+      read_row_q     <= ram_raddr;
     end
   end
 
@@ -246,7 +274,7 @@ module kd_evict
     held_d    = held_q;
     full_d    = full_q;
     sys_d     = sys_q;
-    current_d = epoch_adv_i ? '0 : current_q;
+    current_d = current;
     older_d   = older_q;
 
     // Release entries queued behind a retiring one
@@ -267,11 +295,7 @@ module kd_evict
       held_d[free_idx]    = ahead_found;
       full_d[free_idx]    = alloc_i.full;
       sys_d[free_idx]     = alloc_i.sys;
-      current_d[free_idx] = !epoch_adv_i;
-      for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
-        older_d[i][free_idx] = 1'b0;
-      end
-      older_d[free_idx] = busy_q;
+      current_d[free_idx] = 1'b1;
     end
 
     // A full line replaces the entry and brings its own state. A partial one
@@ -279,9 +303,28 @@ module kd_evict
     if (combine && alloc_i.full) begin
       full_d[combine_idx]    = 1'b1;
       sys_d[combine_idx]     = alloc_i.sys;
-      current_d[combine_idx] = !epoch_adv_i;
+      current_d[combine_idx] = 1'b1;
+    end
+
+    // The row of a free entry follows the busy set, so it holds every older
+    // entry when the entry is placed. A retiring entry leaves every row.
+    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
+      if (!busy_q[i]) begin
+        older_d[i] = busy_q & ~retire_vec;
+      end
+      for (int unsigned j = 0; j < WB_ENTRIES; j++) begin
+        if (retire_vec[j]) begin
+          older_d[i][j] = 1'b0;
+        end
+      end
     end
   end
+
+  // A current clear is registered and masks the current bits in the next
+  // cycle, where it also clears them, because epoch_adv_i arrives too late to
+  // reach every bit. A bit set in the cycle of the clear is masked with the
+  // rest, as the clear counts as later than the set.
+  assign current = clear_q ? '0 : current_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,6 +334,7 @@ module kd_evict
       full_q    <= '0;
       sys_q     <= '0;
       current_q <= '0;
+      clear_q   <= 1'b0;
       for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
         older_q[i]   <= '0;
         held_by_q[i] <= '0;
@@ -302,6 +346,7 @@ module kd_evict
       full_q    <= full_d;
       sys_q     <= sys_d;
       current_q <= current_d;
+      clear_q   <= epoch_adv_i;
       older_q   <= older_d;
       if (place) begin
         held_by_q[free_idx] <= ahead_idx;
@@ -309,10 +354,14 @@ module kd_evict
     end
   end
 
+  // A free entry loads the incoming line in every cycle, so placement needs no
+  // enable of its own
   always_ff @(posedge clk_i) begin
-    if (place) begin
-      addr_q[free_idx] <= alloc_i.addr;
-      strb_q[free_idx] <= alloc_i.mask;
+    for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
+      if (!busy_q[i]) begin
+        addr_q[i] <= alloc_i.addr;
+        strb_q[i] <= alloc_i.mask;
+      end
     end
     if (combine) begin
       strb_q[combine_idx] <= strb_q[combine_idx] | alloc_i.mask;
@@ -327,12 +376,19 @@ module kd_evict
   // Data RAM and merge stage
   // ----------------------------------------------------------------------------
 
-  // Allocations write one cycle late, after the old line of a combining entry
-  // has been read. Back-to-back combines into one entry take the previous
+  // An allocation passes three stages. The old line of a combining entry is
+  // read in the second and merged with the new bytes in the third, which
+  // writes the line. Back-to-back combines into one entry take the previous
   // merge from merged_q because the RAM read missed that write.
   line_data_t ram_rdata;
   line_data_t stage_data_q;
   byte_mask_t stage_wmask_q;
+  line_data_t fetch_data_q;
+  byte_mask_t fetch_wmask_q;
+  logic       merge_valid_q;
+  wb_id_t     merge_row_q;
+  line_data_t merge_data_q;
+  byte_mask_t merge_wmask_q;
   line_data_t old_data;
   line_data_t merged;
   logic       merged_valid_q;
@@ -342,30 +398,41 @@ module kd_evict
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
+      fetch_valid_q  <= 1'b0;
+      merge_valid_q  <= 1'b0;
       merged_valid_q <= 1'b0;
     end else begin
       stage_valid_q  <= alloc_valid_i;
-      merged_valid_q <= stage_valid_q;
+      fetch_valid_q  <= stage_valid_q;
+      merge_valid_q  <= fetch_valid_q;
+      merged_valid_q <= merge_valid_q;
     end
   end
 
+  // The stage registers load in every cycle and count only with their valid,
+  // which keeps the late alloc_valid_i off their enables
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) begin
-      stage_row_q   <= target_idx;
-      stage_data_q  <= alloc_i.data;
-      stage_wmask_q <= (combine && !alloc_i.full) ? alloc_i.mask : '1;
-    end
-    if (stage_valid_q) begin
-      merged_row_q <= stage_row_q;
+    stage_found_q <= combine_found;
+    stage_row_q   <= combine_found ? combine_idx : free_idx;
+    stage_data_q  <= alloc_i.data;
+    stage_wmask_q <= (combine_found && !alloc_i.full) ? alloc_i.mask : '1;
+    fetch_row_q   <= stage_row_q;
+    fetch_data_q  <= stage_data_q;
+    fetch_wmask_q <= stage_wmask_q;
+    merge_row_q   <= fetch_row_q;
+    merge_data_q  <= fetch_data_q;
+    merge_wmask_q <= fetch_wmask_q;
+    if (merge_valid_q) begin
+      merged_row_q <= merge_row_q;
       merged_q     <= merged;
     end
   end
 
-  assign old_data = (merged_valid_q && (merged_row_q == stage_row_q)) ? merged_q : ram_rdata;
+  assign old_data = (merged_valid_q && (merged_row_q == merge_row_q)) ? merged_q : ram_rdata;
 
   always_comb begin
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
-      merged[b*8+:8] = stage_wmask_q[b] ? stage_data_q[b*8+:8] : old_data[b*8+:8];
+      merged[b*8+:8] = merge_wmask_q[b] ? merge_data_q[b*8+:8] : old_data[b*8+:8];
     end
   end
 
@@ -375,11 +442,11 @@ module kd_evict
   ) u_data (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .re_i   (ram_re),
-    .raddr_i(ram_raddr),
+    .re_i   (read_valid_q),
+    .raddr_i(read_row_q),
     .rdata_o(ram_rdata),
-    .we_i   (stage_valid_q),
-    .waddr_i(stage_row_q),
+    .we_i   (merge_valid_q),
+    .waddr_i(merge_row_q),
     .wdata_i(merged)
   );
 
@@ -387,10 +454,18 @@ module kd_evict
   // Forward response
   // ----------------------------------------------------------------------------
 
-  logic     fwd_younger;
-  logic     fwd_valid_q;
-  logic     fwd_ok_q;
-  mshr_id_t fwd_mshr_q;
+  typedef struct packed {
+    logic     ok;
+    logic     sys;
+    logic     advance;
+    mshr_id_t mshr;
+  } fwd_info_t;
+
+  logic      fwd_younger;
+  logic      fwd_read_q;
+  fwd_info_t fwd_read_info_q;
+  logic      fwd_valid_q;
+  fwd_info_t fwd_info_q;
 
   // A younger entry of the line, held behind this one or placed in this
   // cycle, has newer bytes, so the forward is refused.
@@ -401,23 +476,32 @@ module kd_evict
     end
   end
 
+  // The current clear of the forward cycle is applied after the registers,
+  // because epoch_adv_i arrives late
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_valid_q <= 1'b0;
-      fwd_ok_q    <= 1'b0;
-      fwd_mshr_q  <= '0;
+      fwd_read_q      <= 1'b0;
+      fwd_read_info_q <= '0;
+      fwd_valid_q     <= 1'b0;
+      fwd_info_q      <= '0;
     end else begin
-      fwd_valid_q <= fwd_go;
+      fwd_read_q  <= fwd_go;
+      fwd_valid_q <= fwd_read_q;
       if (fwd_go) begin
-        fwd_ok_q   <= fwd_fresh && !fwd_younger;
-        fwd_mshr_q <= fwd_req_i.mshr;
+        fwd_read_info_q.ok      <= fwd_fresh && !fwd_younger;
+        fwd_read_info_q.sys     <= sys_q[fwd_req_i.id];
+        fwd_read_info_q.advance <= epoch_adv_i;
+        fwd_read_info_q.mshr    <= fwd_req_i.mshr;
+      end
+      if (fwd_read_q) begin
+        fwd_info_q <= fwd_read_info_q;
       end
     end
   end
 
   assign fwd_rsp_valid_o = fwd_valid_q;
-  assign fwd_rsp_ok_o    = fwd_ok_q;
-  assign fwd_rsp_o.id    = fwd_mshr_q;
+  assign fwd_rsp_ok_o    = fwd_info_q.ok && !(fwd_info_q.sys && fwd_info_q.advance);
+  assign fwd_rsp_o.id    = fwd_info_q.mshr;
   assign fwd_rsp_o.data  = ram_rdata;
   assign fwd_rsp_o.err   = 1'b0;
 
@@ -430,13 +514,15 @@ module kd_evict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_pending_q <= 1'b0;
-      issue_row_q     <= '0;
+      issue_read_q     <= 1'b0;
+      issue_read_row_q <= '0;
+      issue_pending_q  <= 1'b0;
+      issue_row_q      <= '0;
     end else begin
-      issue_pending_q <= issue_go;
-      if (issue_go) begin
-        issue_row_q <= issue_idx;
-      end
+      issue_read_q     <= issue_go;
+      issue_read_row_q <= issue_idx;
+      issue_pending_q  <= issue_read_q;
+      issue_row_q      <= issue_read_row_q;
     end
   end
 
@@ -445,20 +531,55 @@ module kd_evict
   assign wr_push_data.data = ram_rdata;
   assign wr_push_data.strb = strb_q[issue_row_q];
 
-  kd_fifo #(
-    .T    (kd_wr_req_t),
-    .DEPTH(WrDepth)
-  ) u_wr_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (issue_pending_q),
-    .in_ready_o (wr_push_ready),
-    .in_data_i  (wr_push_data),
-    .out_valid_o(wr_req_valid_o),
-    .out_ready_i(wr_req_ready_i),
-    .out_data_o (wr_req_o),
-    .count_o    (wr_count)
-  );
+  // The queue head is picked by a one-hot read pointer held in flops, so the
+  // wide wr_req_o leaves through one select after them
+  typedef logic [WrDepth-1:0] wr_vec_t;
+
+  kd_wr_req_t [WrDepth-1:0] wr_place_q;
+  wr_vec_t                  wr_valid_q;
+  wr_vec_t                  wr_write_sel_q;
+  wr_vec_t                  wr_read_sel_q;
+  logic                     wr_take;
+
+  assign wr_push_ready  = ((wr_valid_q & wr_write_sel_q) == '0);
+  assign wr_req_valid_o = (wr_valid_q != '0);
+  assign wr_take        = wr_req_valid_o && wr_req_ready_i;
+
+  always_comb begin
+    wr_req_o = '0;
+    wr_count = '0;
+    for (int unsigned k = 0; k < WrDepth; k++) begin
+      if (wr_read_sel_q[k]) begin
+        wr_req_o = wr_req_o | wr_place_q[k];
+      end
+      wr_count = wr_count + WrCountWidth'(wr_valid_q[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q     <= '0;
+      wr_write_sel_q <= wr_vec_t'(1);
+      wr_read_sel_q  <= wr_vec_t'(1);
+    end else begin
+      if (issue_pending_q) begin
+        wr_write_sel_q <= {wr_write_sel_q[WrDepth-2:0], wr_write_sel_q[WrDepth-1]};
+      end
+      if (wr_take) begin
+        wr_read_sel_q <= {wr_read_sel_q[WrDepth-2:0], wr_read_sel_q[WrDepth-1]};
+      end
+      wr_valid_q <= (wr_valid_q & ~(wr_take ? wr_read_sel_q : '0))
+          | (issue_pending_q ? wr_write_sel_q : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < WrDepth; k++) begin
+      if (issue_pending_q && wr_write_sel_q[k]) begin
+        wr_place_q[k] <= wr_push_data;
+      end
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Retirement and credits
@@ -528,13 +649,18 @@ module kd_evict
   `KD_ASSERT(RetireIssued_A, wr_rsp_valid_i |-> busy_q[wr_rsp_i.id] && issued_q[wr_rsp_i.id])
   `KD_ASSERT(IssueNotHeld_A, issue_go |-> !held_q[issue_idx] && !issued_q[issue_idx])
   `KD_ASSERT(OldestOneHot_A, $onehot0(oldest))
-  `KD_ASSERT(LookupOneHot_A, $onehot0(lookup_waiting) && $onehot0(lookup_sent))
+  `KD_ASSERT(LookupOneHot_A, $onehot0(lookup_pick))
+  `KD_ASSERT(LookupYoungest_A, lookup_hit_o |-> lookup_pick != '0)
   `KD_ASSERT(WriteQueueRoom_A, issue_pending_q |-> wr_push_ready)
+  `KD_ASSERT(WritePointers_A, $onehot(wr_read_sel_q) && $onehot(wr_write_sel_q))
+  `KD_ASSERT(WriteHeadValid_A, wr_req_valid_o |-> (wr_valid_q & wr_read_sel_q) != '0)
+  `KD_ASSERT(ReadNotBeingWritten_A,
+             read_valid_q && !read_combine_q && merge_valid_q |-> read_row_q != merge_row_q)
   `KD_ASSERT(WriteHasStrobe_A, wr_req_valid_o |-> wr_req_o.strb != '0)
   `KD_ASSERT(WriteHeld_A, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
   `KD_ASSERT(
       ForwardFresh_A,
-      fwd_go && fwd_fresh |-> full_q[fwd_req_i.id] && busy_q[fwd_req_i.id] && (sys_q[fwd_req_i.id] ? current_q[fwd_req_i.id] : !fwd_req_i.sys))
+      fwd_go && fwd_fresh |-> full_q[fwd_req_i.id] && busy_q[fwd_req_i.id] && (sys_q[fwd_req_i.id] ? current[fwd_req_i.id] : !fwd_req_i.sys))
   `KD_ASSERT(ForwardLine_A, fwd_go && fwd_fresh |-> addr_q[fwd_req_i.id] == fwd_req_i.addr)
   `KD_ASSERT(ForwardNewest_A, fwd_go && fwd_fresh && !fwd_younger |-> !newer_of_line)
   `KD_ASSERT(ForwardHeld_A, fwd_req_valid_i && !fwd_req_ready_o |=> fwd_req_valid_i && $stable

@@ -29,11 +29,17 @@ kd_input ext {m_axi_b_valid_i m_axi_b_i* m_axi_r_valid_i m_axi_r_i*}
 # Outputs
 # ----------------------------------------------------------------------------
 
-# Queue readies and the head of the fill queue, decoded from flops
-kd_output near {rd_req_ready_o wr_req_ready_o fill_valid_o fill_o*}
+# Queue readies, decoded from flops
+kd_output near {rd_req_ready_o wr_req_ready_o}
+
+# Head register of the fill queue. kd_mshr keeps the near split for it.
+kd_output near {fill_valid_o fill_o*}
 
 # Registered write response into kd_evict
 kd_output reg {wr_rsp_valid_o wr_rsp_o*}
+
+# Read error event from flops. kd_mshr picks the entry line by its id.
+kd_output reg {rd_err_valid_o rd_err_id_o*}
 
 # AXI4 master port of kd_top
 kd_output ext {m_axi_aw_valid_o m_axi_aw_o* m_axi_w_valid_o m_axi_w_o*}

@@ -44,7 +44,8 @@ kd_output near alloc_credit_o
 # Answers of the P1 lookup of kd_l2tag and the read-issue check of kd_mshr
 kd_output answer {lookup_hit_o lookup_o* check_hit_o}
 
-# Forward ready, behind the line compare of a victim in the same cycle
+# Forward ready, from the allocation stage registers and the requested entry.
+# It is kept at the late split that kd_mshr expects.
 kd_output late fwd_req_ready_o
 
 # Forwarded line: flags from flops, data from the register-file read
@@ -54,9 +55,15 @@ kd_output near fwd_rsp_o*
 # Head of the write queue into kd_axi
 kd_output near {wr_req_valid_o wr_req_o*}
 
-# Entry flags into kd_journal, widely loaded inside, and the write response
-# passed on to kd_journal and the slice events with the line picked by its id
-kd_output near  {busy_o* done_valid_o done_o*}
-kd_output logic done_addr_o*
+# Entry flags into kd_journal, widely loaded inside
+kd_output near busy_o*
+
+# The write response of kd_axi passed on to kd_journal, after one boundary
+kd_output mid done_valid_o
+kd_output mid done_o*
+
+# Line of the retired entry, picked by its id. Only the slice error log reads
+# it, into the address register of its pending write error after one select.
+kd_output late done_addr_o*
 
 kd_check_ports

@@ -31,10 +31,12 @@ kd_input reg   {release_src_i* release_tag_i*}
 # Ingress pointer compare and output register select of the slice top
 kd_input near {core_waiting_i ack_ready_i}
 
-# Write-back credit counter of the slice, kd_evict entry flags and the write
-# response that kd_evict passes on
+# Write-back credit counter of the slice and kd_evict entry flags
 kd_input reg  wb_credits_i*
-kd_input near {wb_busy_i* wb_done_valid_i wb_done_i*}
+kd_input near wb_busy_i*
+
+# Write response of kd_axi that kd_evict passes on
+kd_input mid {wb_done_valid_i wb_done_i*}
 
 # ----------------------------------------------------------------------------
 # Outputs

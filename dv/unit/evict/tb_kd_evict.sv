@@ -60,6 +60,8 @@ module tb_kd_evict;
   logic         r_valid;
   logic         r_ready;
   kd_axi_r_t    r;
+  logic         rd_err_valid;
+  mshr_id_t     rd_err_id;
 
   kd_evict u_dut (
     .clk_i          (clk_i),
@@ -99,6 +101,8 @@ module tb_kd_evict;
     .fill_valid_o    (fill_valid),
     .fill_ready_i    (1'b1),
     .fill_o          (fill),
+    .rd_err_valid_o  (rd_err_valid),
+    .rd_err_id_o     (rd_err_id),
     .wr_req_valid_i  (wr_req_valid),
     .wr_req_ready_o  (wr_req_ready),
     .wr_req_i        (wr_req),
@@ -291,6 +295,11 @@ module tb_kd_evict;
   line_data_t  fwd_expect_data_q;
   mshr_id_t    fwd_expect_mshr_q;
   logic        fwd_expect_known_q;
+  logic        fwd_due_q;
+  logic        fwd_due_ok_q;
+  line_data_t  fwd_due_data_q;
+  mshr_id_t    fwd_due_mshr_q;
+  logic        fwd_due_known_q;
   logic        plan_fwd_q;
   line_addr_t  plan_line_q;
   logic        last_combine_q;
@@ -332,24 +341,30 @@ module tb_kd_evict;
       fwd_unknown    = 0;
       max_busy       = 0;
       fwd_expect_q   = 1'b0;
+      fwd_due_q      = 1'b0;
       plan_fwd_q     = 1'b0;
       last_combine_q = 1'b0;
     end else begin
       automatic int          young;
       automatic int unsigned busy_count;
 
-      // Forward response, one cycle after acceptance
-      if (fwd_rsp_valid != fwd_expect_q) begin
-        fail($sformatf("forward response valid %0b, expected %0b", fwd_rsp_valid, fwd_expect_q));
-      end else if (fwd_expect_q && fwd_expect_known_q) begin
-        if (fwd_rsp.id != fwd_expect_mshr_q) fail("forward response for the wrong MSHR");
+      // Forward response, two cycles after acceptance
+      if (fwd_rsp_valid != fwd_due_q) begin
+        fail($sformatf("forward response valid %0b, expected %0b", fwd_rsp_valid, fwd_due_q));
+      end else if (fwd_due_q && fwd_due_known_q) begin
+        if (fwd_rsp.id != fwd_due_mshr_q) fail("forward response for the wrong MSHR");
         if (fwd_rsp.err) fail("forward response with err");
-        if (fwd_rsp_ok != fwd_expect_ok_q) begin
-          fail($sformatf("forward ok %0b, expected %0b", fwd_rsp_ok, fwd_expect_ok_q));
-        end else if (fwd_rsp_ok && fwd_rsp.data != fwd_expect_data_q) begin
+        if (fwd_rsp_ok != fwd_due_ok_q) begin
+          fail($sformatf("forward ok %0b, expected %0b", fwd_rsp_ok, fwd_due_ok_q));
+        end else if (fwd_rsp_ok && fwd_rsp.data != fwd_due_data_q) begin
           fail("forwarded data wrong");
         end
       end
+      fwd_due_q       <= fwd_expect_q;
+      fwd_due_ok_q    <= fwd_expect_ok_q;
+      fwd_due_data_q  <= fwd_expect_data_q;
+      fwd_due_mshr_q  <= fwd_expect_mshr_q;
+      fwd_due_known_q <= fwd_expect_known_q;
 
       // Youngest entry of the looked-up line
       young = youngest(lookup_addr);
