@@ -79,8 +79,15 @@ module kd_axi
   // Read address
   // ----------------------------------------------------------------------------
 
-  kd_axi_ar_t                         ar_push;
-  logic       [$clog2(ArDepth+1)-1:0] ar_count;
+  // AR leaves from a register. The queue behind it holds one more request,
+  // and a request that finds the queue empty is loaded straight into the
+  // register, so it shows on AR in the cycle after it is accepted.
+  kd_axi_ar_t                           ar_push;
+  kd_axi_ar_t                           ar_queued;
+  logic                                 ar_queued_valid;
+  logic                                 ar_load;
+  logic                                 ar_bypass;
+  logic       [$clog2(ArDepth-1+1)-1:0] ar_count;
 
   always_comb begin
     ar_push       = '0;
@@ -92,20 +99,33 @@ module kd_axi
     ar_push.cache = AxiCache;
   end
 
+  assign ar_load   = !m_axi_ar_valid_o || m_axi_ar_ready_i;
+  assign ar_bypass = ar_load && !ar_queued_valid;
+
   kd_fifo #(
     .T    (kd_axi_ar_t),
-    .DEPTH(ArDepth)
+    .DEPTH(ArDepth - 1)
   ) u_ar_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (rd_req_valid_i),
+    .in_valid_i (rd_req_valid_i && !ar_bypass),
     .in_ready_o (rd_req_ready_o),
     .in_data_i  (ar_push),
-    .out_valid_o(m_axi_ar_valid_o),
-    .out_ready_i(m_axi_ar_ready_i),
-    .out_data_o (m_axi_ar_o),
+    .out_valid_o(ar_queued_valid),
+    .out_ready_i(ar_load),
+    .out_data_o (ar_queued),
     .count_o    (ar_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_axi_ar_valid_o <= 1'b0;
+      m_axi_ar_o       <= '0;
+    end else if (ar_load) begin
+      m_axi_ar_valid_o <= ar_queued_valid || rd_req_valid_i;
+      m_axi_ar_o       <= ar_queued_valid ? ar_queued : ar_push;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Read data collection
@@ -128,19 +148,14 @@ module kd_axi
   logic      [    AXI_DATA_W-1:0] first_beat;
   kd_fill_t                       join_fill;
   logic      [FillCountWidth-1:0] fill_count;
+  logic      [FillCountWidth-1:0] fill_held;
 
   assign rd_accept = rd_req_valid_i && rd_req_ready_o;
 
-  // A line in the join stage holds its place in the fill queue. The third
-  // place covers the line being taken this cycle, so two last beats in a row
-  // do not lower RREADY.
-  assign m_axi_r_ready_o = running_q
-      && ((FillCountWidth'(join_valid_q) + fill_count) < FillCountWidth'(FillDepth));
-
-  assign r_beat = m_axi_r_valid_i && m_axi_r_ready_o;
-  assign r_id = mshr_id_t'(m_axi_r_i.id);
-  assign r_bad = (m_axi_r_i.resp != AXI_RESP_OKAY);
-  assign r_second = first_seen_q[r_id];
+  assign r_beat    = m_axi_r_valid_i && m_axi_r_ready_o;
+  assign r_id      = mshr_id_t'(m_axi_r_i.id);
+  assign r_bad     = (m_axi_r_i.resp != AXI_RESP_OKAY);
+  assign r_second  = first_seen_q[r_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,6 +263,29 @@ module kd_axi
     end
   end
 
+  // RREADY is registered from the occupancy of the next cycle. A line in the
+  // join stage holds its place, and the third place covers the line being
+  // taken, so two last beats in a row do not lower RREADY. The count of held
+  // places is taken from flops, and the late fill_ready_i and the joining
+  // beat only pick between its neighbours.
+  logic [FillCountWidth-1:0] held_after_take;
+  logic [  FillCountWidth:0] held_next;
+  logic                      r_ready_q;
+
+  assign fill_held       = FillCountWidth'(join_valid_q) + fill_count;
+  assign held_after_take = fill_take ? fill_held - 1'b1 : fill_held;
+  assign held_next       = {1'b0, held_after_take} + (FillCountWidth + 1)'(r_beat && r_second);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+    end else begin
+      r_ready_q <= (held_next < (FillCountWidth + 1)'(FillDepth));
+    end
+  end
+
+  assign m_axi_r_ready_o = r_ready_q;
+
   // ----------------------------------------------------------------------------
   // Read error event
   // ----------------------------------------------------------------------------
@@ -272,27 +310,35 @@ module kd_axi
   assign rd_err_valid_o = rd_err_valid_q;
   assign rd_err_id_o    = rd_err_id_q;
 
-
   // ----------------------------------------------------------------------------
   // Write address and data
   // ----------------------------------------------------------------------------
 
-  // AW and W run as independent queues, so W may lead or trail its AW
-  logic                               aw_push_ready;
-  logic                               w_push_ready;
-  logic                               wr_accept;
-  logic                               lower_dirty;
-  logic                               upper_dirty;
-  kd_axi_aw_t                         aw_push;
-  w_line_t                            w_push;
-  w_line_t                            w_head;
-  logic                               w_beat_q;
-  logic                               w_upper;
-  logic                               w_last;
-  logic                               w_pop;
-  logic       [$clog2(AwDepth+1)-1:0] aw_count;
-  logic       [ $clog2(WDepth+1)-1:0] w_count;
-  logic                               unused_counts;
+  // AW and W run as independent queues, so W may lead or trail its AW. Both
+  // leave from registers loaded in the same way as AR.
+  logic                                 aw_push_ready;
+  logic                                 w_push_ready;
+  logic                                 wr_accept;
+  logic                                 lower_dirty;
+  logic                                 upper_dirty;
+  kd_axi_aw_t                           aw_push;
+  kd_axi_aw_t                           aw_queued;
+  logic                                 aw_queued_valid;
+  logic                                 aw_load;
+  logic                                 aw_bypass;
+  w_line_t                              w_push;
+  w_line_t                              w_queued;
+  w_line_t                              w_next_line;
+  logic                                 w_queued_valid;
+  logic                                 w_load;
+  logic                                 w_take_line;
+  logic                                 w_bypass;
+  logic                                 w_rest_valid_q;
+  logic       [           HalfBits-1:0] w_rest_data_q;
+  logic       [          HalfBytes-1:0] w_rest_strb_q;
+  logic       [$clog2(AwDepth-1+1)-1:0] aw_count;
+  logic       [ $clog2(WDepth-1+1)-1:0] w_count;
+  logic                                 unused_counts;
 
   assign wr_req_ready_o = aw_push_ready && w_push_ready;
   assign unused_counts  = ^{ar_count, aw_count, w_count};
@@ -321,50 +367,91 @@ module kd_axi
   assign w_push.two_beats  = lower_dirty && upper_dirty;
   assign w_push.upper_only = !lower_dirty;
 
+  // Write address
+  assign aw_load           = !m_axi_aw_valid_o || m_axi_aw_ready_i;
+  assign aw_bypass         = aw_load && !aw_queued_valid;
+
   kd_fifo #(
     .T    (kd_axi_aw_t),
-    .DEPTH(AwDepth)
+    .DEPTH(AwDepth - 1)
   ) u_aw_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (wr_accept),
+    .in_valid_i (wr_accept && !aw_bypass),
     .in_ready_o (aw_push_ready),
     .in_data_i  (aw_push),
-    .out_valid_o(m_axi_aw_valid_o),
-    .out_ready_i(m_axi_aw_ready_i),
-    .out_data_o (m_axi_aw_o),
+    .out_valid_o(aw_queued_valid),
+    .out_ready_i(aw_load),
+    .out_data_o (aw_queued),
     .count_o    (aw_count)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_axi_aw_valid_o <= 1'b0;
+      m_axi_aw_o       <= '0;
+    end else if (aw_load) begin
+      m_axi_aw_valid_o <= aw_queued_valid || wr_accept;
+      m_axi_aw_o       <= aw_queued_valid ? aw_queued : aw_push;
+    end
+  end
+
+  // Write data. The W register holds one beat. A line of two beats leaves
+  // its upper half in the rest register, which is sent before the next line.
+  assign w_load      = !m_axi_w_valid_o || m_axi_w_ready_i;
+  assign w_take_line = w_load && !w_rest_valid_q;
+  assign w_bypass    = w_take_line && !w_queued_valid;
+  assign w_next_line = w_queued_valid ? w_queued : w_push;
+
   kd_fifo #(
     .T    (w_line_t),
-    .DEPTH(WDepth)
+    .DEPTH(WDepth - 1)
   ) u_w_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (wr_accept),
+    .in_valid_i (wr_accept && !w_bypass),
     .in_ready_o (w_push_ready),
     .in_data_i  (w_push),
-    .out_valid_o(m_axi_w_valid_o),
-    .out_ready_i(w_pop),
-    .out_data_o (w_head),
+    .out_valid_o(w_queued_valid),
+    .out_ready_i(w_take_line),
+    .out_data_o (w_queued),
     .count_o    (w_count)
   );
 
-  assign w_upper = w_head.two_beats ? w_beat_q : w_head.upper_only;
-  assign w_last = !w_head.two_beats || w_beat_q;
-  assign w_pop = m_axi_w_ready_i && w_last;
-
-  assign m_axi_w_o.data = w_upper ? w_head.data[LINE_W-1:HalfBits] : w_head.data[HalfBits-1:0];
-  assign m_axi_w_o.strb = w_upper ? w_head.strb[LINE_BYTES-1:HalfBytes]
-                                  : w_head.strb[HalfBytes-1:0];
-  assign m_axi_w_o.last = w_last;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_beat_q <= 1'b0;
-    end else if (m_axi_w_valid_o && m_axi_w_ready_i) begin
-      w_beat_q <= !w_last;
+      m_axi_w_valid_o <= 1'b0;
+      w_rest_valid_q  <= 1'b0;
+    end else if (w_load) begin
+      if (w_rest_valid_q) begin
+        m_axi_w_valid_o <= 1'b1;
+        w_rest_valid_q  <= 1'b0;
+      end else begin
+        m_axi_w_valid_o <= w_queued_valid || wr_accept;
+        w_rest_valid_q  <= (w_queued_valid || wr_accept) && w_next_line.two_beats;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      if (w_rest_valid_q) begin
+        m_axi_w_o.data <= w_rest_data_q;
+        m_axi_w_o.strb <= w_rest_strb_q;
+        m_axi_w_o.last <= 1'b1;
+      end else if (w_next_line.upper_only) begin
+        m_axi_w_o.data <= w_next_line.data[LINE_W-1:HalfBits];
+        m_axi_w_o.strb <= w_next_line.strb[LINE_BYTES-1:HalfBytes];
+        m_axi_w_o.last <= 1'b1;
+      end else begin
+        m_axi_w_o.data <= w_next_line.data[HalfBits-1:0];
+        m_axi_w_o.strb <= w_next_line.strb[HalfBytes-1:0];
+        m_axi_w_o.last <= !w_next_line.two_beats;
+      end
+    end
+    if (w_take_line) begin
+      w_rest_data_q <= w_next_line.data[LINE_W-1:HalfBits];
+      w_rest_strb_q <= w_next_line.strb[LINE_BYTES-1:HalfBytes];
     end
   end
 
@@ -431,5 +518,12 @@ module kd_axi
   `KD_ASSERT(FillRoom_A, join_valid_q |-> (place_valid_q & write_sel_q) == '0)
   `KD_ASSERT(FillPointers_A, $onehot(read_sel_q) && $onehot(write_sel_q))
   `KD_ASSERT(FillHeadValid_A, fill_valid_o |-> (place_valid_q & read_sel_q) != '0)
+  `KD_ASSERT(RReadyRoom_A, m_axi_r_ready_o |-> fill_held < FillCountWidth'(FillDepth))
+
+  // A queued request or a second beat always has a loaded register ahead of it
+  `KD_ASSERT(ArQueuedBehind_A, ar_queued_valid |-> m_axi_ar_valid_o)
+  `KD_ASSERT(AwQueuedBehind_A, aw_queued_valid |-> m_axi_aw_valid_o)
+  `KD_ASSERT(WQueuedBehind_A, (w_queued_valid || w_rest_valid_q) |-> m_axi_w_valid_o)
+  `KD_ASSERT(WRestIsLast_A, w_rest_valid_q |-> !m_axi_w_o.last)
 
 endmodule
