@@ -852,6 +852,17 @@ from the end of reset, and each B response gives one ``wr_rsp`` pulse with
 ``err`` set for a response other than ``OKAY``. The port's field values are
 listed in the Kaduna-L2 Interface Specification, section 7.
 
+Every AXI output of ``kd_axi`` leaves from a flop, and an input from another
+unit passes at most a compare or a small mux before its first flop. AR, AW
+and W each leave from an output register with a one-entry queue behind it. A
+request that finds the queue empty is loaded into the register directly, so
+it is on the channel in the cycle after it is accepted and each channel still
+holds two requests. The W register holds one beat, and the upper half of a
+two-beat line waits in a second register until the lower half is accepted.
+``RREADY`` is registered from the number of places that will be held in the
+next cycle, so it has the value that the count of held places gives in that
+cycle.
+
 5.7 Journal and Release
 -----------------------
 

@@ -67,10 +67,10 @@ kd_output reg  {target_op_o* far_valid_o far_op_o*}
 kd_output reg  {rd_req_valid_o rd_req_o*}
 kd_output near mem_fill_ready_o
 
-# Id of the R beat on the slice's AXI port, and the line of that entry for
+# Read error event from the flops of kd_axi, and the line of that entry for
 # the error event register of the slice top
-kd_input  ext    rd_err_id_i*
-kd_output answer rd_err_line_o*
+kd_input  reg    {rd_err_valid_i rd_err_id_i*}
+kd_output answer rd_err_addr_o*
 
 # Line of the picked entry, answered by kd_evict in the same cycle
 kd_output lookup check_addr_o*
