@@ -82,12 +82,12 @@ module kd_axi
   // AR leaves from a register. The queue behind it holds one more request,
   // and a request that finds the queue empty is loaded straight into the
   // register, so it shows on AR in the cycle after it is accepted.
-  kd_axi_ar_t                           ar_push;
-  kd_axi_ar_t                           ar_queued;
-  logic                                 ar_queued_valid;
-  logic                                 ar_load;
-  logic                                 ar_bypass;
-  logic       [$clog2(ArDepth-1+1)-1:0] ar_count;
+  kd_axi_ar_t                       ar_push;
+  kd_axi_ar_t                       ar_queued;
+  logic                             ar_queued_valid;
+  logic                             ar_load;
+  logic                             ar_bypass;
+  logic       [$clog2(ArDepth)-1:0] ar_count;
 
   always_comb begin
     ar_push       = '0;
@@ -316,29 +316,29 @@ module kd_axi
 
   // AW and W run as independent queues, so W may lead or trail its AW. Both
   // leave from registers loaded in the same way as AR.
-  logic                                 aw_push_ready;
-  logic                                 w_push_ready;
-  logic                                 wr_accept;
-  logic                                 lower_dirty;
-  logic                                 upper_dirty;
-  kd_axi_aw_t                           aw_push;
-  kd_axi_aw_t                           aw_queued;
-  logic                                 aw_queued_valid;
-  logic                                 aw_load;
-  logic                                 aw_bypass;
-  w_line_t                              w_push;
-  w_line_t                              w_queued;
-  w_line_t                              w_next_line;
-  logic                                 w_queued_valid;
-  logic                                 w_load;
-  logic                                 w_take_line;
-  logic                                 w_bypass;
-  logic                                 w_rest_valid_q;
-  logic       [           HalfBits-1:0] w_rest_data_q;
-  logic       [          HalfBytes-1:0] w_rest_strb_q;
-  logic       [$clog2(AwDepth-1+1)-1:0] aw_count;
-  logic       [ $clog2(WDepth-1+1)-1:0] w_count;
-  logic                                 unused_counts;
+  logic                             aw_push_ready;
+  logic                             w_push_ready;
+  logic                             wr_accept;
+  logic                             lower_dirty;
+  logic                             upper_dirty;
+  kd_axi_aw_t                       aw_push;
+  kd_axi_aw_t                       aw_queued;
+  logic                             aw_queued_valid;
+  logic                             aw_load;
+  logic                             aw_bypass;
+  w_line_t                          w_push;
+  w_line_t                          w_queued;
+  w_line_t                          w_next_line;
+  logic                             w_queued_valid;
+  logic                             w_load;
+  logic                             w_take_line;
+  logic                             w_bypass;
+  logic                             w_rest_valid_q;
+  logic       [       HalfBits-1:0] w_rest_data_q;
+  logic       [      HalfBytes-1:0] w_rest_strb_q;
+  logic       [$clog2(AwDepth)-1:0] aw_count;
+  logic       [ $clog2(WDepth)-1:0] w_count;
+  logic                             unused_counts;
 
   assign wr_req_ready_o = aw_push_ready && w_push_ready;
   assign unused_counts  = ^{ar_count, aw_count, w_count};
