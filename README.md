@@ -378,11 +378,12 @@ Layout and synthesis targets not met, and blocks not laid out:
   158 ps at that step and was stopped. The outputs lost about 280 ps between
   placement and clock-tree synthesis, which points to a clock insertion delay
   well above the 100 ps latency of the virtual clock in the block budgets.
-  A second layout, of a revision with the fill queue head on a one-hot
-  pointer that is not part of this release, failed the same way (528
-  endpoints, -151.3 ps while the repair ran). So the fix is expected in the
-  layout setup as much as in the RTL. The `kd_l1d` loss looks the same but
-  has not been analysed.
+  A second layout, with the fill queue head on a one-hot pointer, failed
+  the same way (528 endpoints, -151.3 ps while the repair ran). So the fix
+  is expected in the layout setup as much as in the RTL. AR, AW, W and
+  `RREADY` have since been moved onto output registers, so every AXI output
+  now leaves from a flop, and the block has not been laid out again. The
+  `kd_l1d` loss looks the same but has not been analysed.
 - `kd_epoch` missed WC setup by 103.4 ps on `acquire_valid_i` to
   `clear_current_o` and 99.1 ps to `advance_o` in its second layout (see the
   table). Both outputs are now taken from flops, which moves the clear in
@@ -464,9 +465,10 @@ Weaknesses found and not yet covered:
   so the paths through `kd_l2tag`, `kd_l2data` and `kd_journal` named in the
   synthesis results remain. A pipeline that never stalls, with response
   credits taken at P0, has been designed but is not part of this release.
-- The timing revision of `kd_axi` and `kd_evict` (AXI outputs from flops) is
-  still not part of this release, and has not been rerun on the current
-  checkers.
+- Mutants m014, m016 and m017 of `kd_evict` lost their lines when its
+  allocation pipeline gained a stage, and m032 of `kd_axi` when the W beat
+  moved onto a register. They are marked gone, and only m032 has a
+  replacement (m049).
 - Reduced seed sweep79 of the random test of every operation fails: in
   kernel 1, at cycle 23,653, `ERR_ADDR` names a far error (kind 2) that
   the testbench does not count among the first errors since its clear. It
