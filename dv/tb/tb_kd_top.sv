@@ -145,7 +145,9 @@ module tb_kd_top
       .read_check_mask_i(u_dut.g_slice[slice].u_slice.u_mshr.entry_q[u_dut.g_slice[slice].u_slice.u_mshr.pick_id_q].merge_mask),
       .wb_alloc_i(u_dut.g_slice[slice].u_slice.u_evict.alloc_valid_i),
       .wb_alloc_new_i(u_dut.g_slice[slice].u_slice.u_evict.place),
-      .wb_alloc_id_i(u_dut.g_slice[slice].u_slice.u_evict.target_idx),
+      .wb_alloc_id_i(u_dut.g_slice[slice].u_slice.u_evict.place ?
+                     u_dut.g_slice[slice].u_slice.u_evict.free_idx :
+                     u_dut.g_slice[slice].u_slice.u_evict.combine_idx),
       .wb_alloc_mask_i(u_dut.g_slice[slice].u_slice.u_evict.alloc_i.mask)
     );
 
