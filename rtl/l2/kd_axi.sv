@@ -265,22 +265,23 @@ module kd_axi
 
   // RREADY is registered from the occupancy of the next cycle. A line in the
   // join stage holds its place, and the third place covers the line being
-  // taken, so two last beats in a row do not lower RREADY. The count of held
-  // places is taken from flops, and the late fill_ready_i and the joining
-  // beat only pick between its neighbours.
-  logic [FillCountWidth-1:0] held_after_take;
-  logic [  FillCountWidth:0] held_next;
-  logic                      r_ready_q;
+  // taken, so two last beats in a row do not lower RREADY. Both outcomes of
+  // a take are worked out ahead, so the late fill_ready_i only selects one.
+  logic [FillCountWidth:0] held_next;
+  logic                    ready_if_kept;
+  logic                    ready_if_taken;
+  logic                    r_ready_q;
 
-  assign fill_held       = FillCountWidth'(join_valid_q) + fill_count;
-  assign held_after_take = fill_take ? fill_held - 1'b1 : fill_held;
-  assign held_next       = {1'b0, held_after_take} + (FillCountWidth + 1)'(r_beat && r_second);
+  assign fill_held      = FillCountWidth'(join_valid_q) + fill_count;
+  assign held_next      = {1'b0, fill_held} + (FillCountWidth + 1)'(r_beat && r_second);
+  assign ready_if_kept  = (held_next < (FillCountWidth + 1)'(FillDepth));
+  assign ready_if_taken = (held_next < (FillCountWidth + 1)'(FillDepth + 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_ready_q <= 1'b0;
     end else begin
-      r_ready_q <= (held_next < (FillCountWidth + 1)'(FillDepth));
+      r_ready_q <= fill_take ? ready_if_taken : ready_if_kept;
     end
   end
 
