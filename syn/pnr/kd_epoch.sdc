@@ -16,8 +16,8 @@ kd_input reg rst_ni
 # Constant per instance, given a flop's budget
 kd_input reg slice_id_i*
 
-# From kd_l2tag: the P3 acquire, stamp, delayed pass and credit take, and the
-# P1 and P4 handshakes, all gated by the stall of kd_l2data
+# From kd_l2tag: the P3 acquire, stamp, delayed pass and credit take, the P0
+# grants and the P4 scrub done
 kd_input late {acquire_valid_i stamp_i delayed_pass_i writeback_take_i}
 kd_input late {delayed_ready_i scrub_ready_i scrub_done_i}
 kd_input reg  {acquire_src_i* acquire_tag_i* scrub_done_set_i*}
@@ -45,8 +45,8 @@ kd_output near {scrub_valid_o scrub_urgent_o scrub_op_o*}
 kd_output near ack_valid_o
 kd_output late ack_o*
 
-# Current-bit clear of kd_mshr and kd_evict and the advance count of kd_csr,
-# from the late acquire
-kd_output last {clear_current_o advance_o}
+# Current-bit clear of kd_l2tag, kd_mshr and kd_evict and the advance count
+# of kd_csr, registered one cycle after the acquire passes P3
+kd_output reg {clear_current_o advance_o}
 
 kd_check_ports
