@@ -15,8 +15,8 @@ kd_input reg rst_ni
 # From the send register of kd_mshr
 kd_input reg {rd_req_valid_i rd_req_i*}
 
-# From kd_mshr, the fill ready of the kd_l2tag P1 arbitration passed on
-kd_input last fill_ready_i
+# Room of the fill offer queue of kd_mshr
+kd_input near fill_ready_i
 
 # Head of the kd_evict write queue
 kd_input near {wr_req_valid_i wr_req_i*}
@@ -32,8 +32,10 @@ kd_input ext {m_axi_b_valid_i m_axi_b_i* m_axi_r_valid_i m_axi_r_i*}
 # Queue readies and the head of the fill queue, decoded from flops
 kd_output near {rd_req_ready_o wr_req_ready_o fill_valid_o fill_o*}
 
-# Registered write response into kd_evict
+# Registered write response into kd_evict, and the registered read error
+# into kd_mshr
 kd_output reg {wr_rsp_valid_o wr_rsp_o*}
+kd_output reg {rd_err_valid_o rd_err_id_o*}
 
 # AXI4 master port of kd_top
 kd_output ext {m_axi_aw_valid_o m_axi_aw_o* m_axi_w_valid_o m_axi_w_o*}

@@ -26,8 +26,8 @@ kd_input lookup check_addr_i*
 # From the send register of kd_mshr
 kd_input reg {fwd_req_valid_i fwd_req_i*}
 
-# Current-bit clear of kd_epoch
-kd_input last epoch_adv_i
+# Current-bit clear, registered in kd_epoch
+kd_input reg epoch_adv_i
 
 # From kd_axi: the queue ready is decoded from flops, the write response is
 # registered

@@ -15,14 +15,16 @@ kd_input reg rst_ni
 # Constant per instance, and the epoch register of kd_epoch
 kd_input reg {slice_id_i* epoch_i*}
 
-# Current-bit clear of kd_epoch, read at P4
-kd_input last clear_current_i
+# Current-bit clear, registered in kd_epoch and read at P4
+kd_input reg clear_current_i
 
 # Op sources, each offered from a register with its set formed: kd_mshr
-# fills, targets and far ops and kd_journal maintenance ops. The ingress head
-# is picked by the issue pointer in the slice top, and the maintenance valid
-# and the scrubber are decoded from flops.
-kd_input reg    {fill_valid_i fill_op_i* target_valid_i target_op_i* far_valid_i far_op_i*}
+# fills, targets and far ops and kd_journal maintenance ops. The fill offer
+# is the head of a two-place queue and the target valid a state decode. The
+# ingress head is picked by the issue pointer in the slice top, and the
+# maintenance valid and the scrubber are decoded from flops.
+kd_input reg    {target_op_i* far_valid_i far_op_i*}
+kd_input near   {fill_valid_i fill_op_i* target_valid_i}
 kd_input reg    maint_op_i*
 kd_input lookup core_op_i*
 kd_input near   {maint_valid_i core_valid_i scrub_valid_i scrub_urgent_i scrub_op_i*}

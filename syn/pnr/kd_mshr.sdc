@@ -43,8 +43,8 @@ kd_input near fwd_rsp_i*
 # Far-atomic port of kd_top
 kd_input ext {far_req_ready_i far_rsp_valid_i far_rsp_i*}
 
-# Current-bit clear of kd_epoch
-kd_input last epoch_adv_i
+# Current-bit clear, registered in kd_epoch
+kd_input reg epoch_adv_i
 
 # ----------------------------------------------------------------------------
 # Outputs
@@ -67,10 +67,11 @@ kd_output reg  {target_op_o* far_valid_o far_op_o*}
 kd_output reg  {rd_req_valid_o rd_req_o*}
 kd_output near mem_fill_ready_o
 
-# Id of the R beat on the slice's AXI port, and the line of that entry for
-# the error event register of the slice top
-kd_input  ext    rd_err_id_i*
-kd_output answer rd_err_line_o*
+# Read error of kd_axi, registered one cycle after the failing R beat, and
+# the line of its entry, muxed by that id into the error events of the slice
+# top
+kd_input  reg  {rd_err_valid_i rd_err_id_i*}
+kd_output near rd_err_addr_o*
 
 # Line of the picked entry, answered by kd_evict in the same cycle
 kd_output lookup check_addr_o*
