@@ -13,16 +13,27 @@ set clock_period 1876
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
 
 # Port delays are given against a virtual clock that stands for the clock
-# pins of the neighbouring units. Its source latency is their insertion
-# delay, about 140 ps at the slow corner and 75 ps at the fast corner on the
-# first blocks after clock tree synthesis. One value of 100 ps is used for
-# both, because a port is one end of a path whose other end sees the same
-# reference, and a spread between early and late latency would be charged
-# twice to every path that passes through a block. Without -source the
-# latency would be dropped once the clocks are propagated, and every input
-# would then need hold buffers for the whole insertion delay of this block.
+# pins of the neighbouring units. The clock tree of kd_top balances the clock
+# pins of every unit, so a neighbour's flops are clocked together with this
+# block's, and the virtual clock takes this block's own insertion delay at
+# the slow corner as its source latency. A block SDC sets kd_insertion_wc and
+# kd_insertion_bc to the figures of its routed clock tree before it sources
+# this file. A block not yet routed keeps the estimate below, taken from the
+# first routed blocks. Without -source the latency would be dropped once the
+# clocks are propagated.
+if {![info exists kd_insertion_wc]} {
+  set kd_insertion_wc 140
+  set kd_insertion_bc 75
+}
+
 create_clock -name io_clock -period $clock_period
-set_clock_latency -source 100 [get_clocks io_clock]
+set_clock_latency -source $kd_insertion_wc [get_clocks io_clock]
+
+# Until the clock tree is built, the block's own flops are given the same
+# latency as an ideal network latency, which propagation replaces. Otherwise
+# placement sees every output the whole insertion delay early and every input
+# that much late.
+set_clock_latency $kd_insertion_wc [get_clocks core_clock]
 
 # ----------------------------------------------------------------------------
 # Budgets
@@ -78,8 +89,19 @@ set kd_external_fraction 0.30
 # the fast corner (1 % of the cycle) after its clock latency. The receiver's
 # flop hold time is taken up by the zero minimum external delay at outputs,
 # so a block never relies on wire delay outside itself for hold.
+#
+# One SDC serves both corners, and the fast corner's tree is shorter by the
+# spread between the two insertion delays. The minimum output delay is
+# lowered by that spread, so the hold check of an output at the fast corner
+# is made against a receiver clocked at the fast corner's latency. At the
+# slow corner the block's own flops launch a full spread later, so this
+# costs nothing there. The minimum input arrival is left at the slow corner's
+# latency, because lowering it would add hold buffers of the whole spread to
+# every input at the slow corner. An input at the fast corner is then checked
+# against a sender clocked the spread late, so its hold rests on the sender's
+# clock-to-output exceeding the hold time of the receiving flop.
 set kd_min_arrival  [expr {$clock_period * 0.01}]
-set kd_min_required 0
+set kd_min_required [expr {$kd_insertion_bc - $kd_insertion_wc}]
 
 # ----------------------------------------------------------------------------
 # Procedures

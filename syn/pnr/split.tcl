@@ -20,9 +20,10 @@ read_db $::env(KD_UNIT_ODB)
 read_sdc $::env(KD_UNIT_SDC)
 
 # Arrivals are taken against the ideal clock, as the flops inside have no
-# insertion delay yet. The blocks get the neighbours' latency back through
-# the virtual clock of their own SDC.
+# insertion delay yet. The blocks get the latency back through the clocks of
+# their own SDC.
 set_clock_latency -source 0 [get_clocks io_clock]
+set_clock_latency 0 [get_clocks core_clock]
 
 set block [ord::get_db_block]
 file mkdir $outdir
