@@ -85,6 +85,26 @@ behavioral model does. A unit that needs the data later must register it.
 Neither wrapper resets its contents, and read data is undefined until the
 first read.
 
+1.3 Clock and Timing Budgets
+----------------------------
+
+Every unit runs on one clock of 1,876 ps (533 MHz). Setup is met at the slow
+corner of the ASAP7 library and hold at the fast corner. The units are laid
+out as separate blocks, and a path that crosses from one unit into another is
+split at one point of the cycle that both blocks' port delays share.
+
+Port delays are given against a virtual clock that stands for the clock pins
+of the neighbouring units. The clock tree of ``kd_top`` must balance the
+clock pins of every unit, so a neighbour's flops are clocked together with the
+block's own. The source latency of the virtual clock is therefore the block's
+own clock insertion delay at the slow corner, measured on its routed clock
+tree midway between the earliest and the latest sink, and the same figure is the ideal latency of the block's clock until its
+tree is built. The minimum output delay is lowered by the difference between
+the slow-corner and fast-corner insertion delays, so an output is checked for
+hold against a receiver clocked at the fast corner's latency. A block that has
+not been routed uses an insertion delay of 140 ps at the slow corner and 75 ps
+at the fast corner.
+
 2 Address Map
 =============
 

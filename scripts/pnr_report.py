@@ -44,7 +44,9 @@ def read_signoff(path):
     values = {}
     for line in path.read_text(errors="replace").splitlines():
         words = line.split()
-        if len(words) == 2 and words[0] in SIGNOFF_KEYS:
+        if len(words) == 3 and words[0] in ("insertion_WC", "insertion_BC"):
+            values[words[0]] = (float(words[1]), float(words[2]))
+        elif len(words) == 2 and words[0] in SIGNOFF_KEYS:
             try:
                 values[words[0]] = float(words[1])
             except ValueError:
@@ -137,6 +139,7 @@ def main():
 
     failures = []
     failing_paths = []
+    insertions = []
     for block in args.blocks:
         base = pathlib.Path("asap7") / block / "base"
         run = work / block
@@ -167,6 +170,12 @@ def main():
                 failing_paths.append(f"{block:<12} {corner} {check:<5} {slack:8.1f}  depth {depth:>2} "
                                      f"({logic:>2} logic)  {start} -> {end}")
 
+        if "insertion_WC" in figures and "insertion_BC" in figures:
+            wc_early, wc_late = figures["insertion_WC"]
+            bc_early, bc_late = figures["insertion_BC"]
+            insertions.append(f"{block:<12} WC {wc_early:6.1f} to {wc_late:6.1f}   "
+                              f"BC {bc_early:6.1f} to {bc_late:6.1f}")
+
         print(f"{block:<12} {int(figures['cells']):>7} {int(figures['macros']):>6} "
               f"{figures['cell_area']:>10.1f} {figures['die_area']:>9.1f} "
               f"{slacks[0]:>9.1f} {slacks[1]:>8.1f} {slacks[2]:>9.1f} {slacks[3]:>8.1f} "
@@ -182,6 +191,11 @@ def main():
     print("Slack in ps against the 1,876 ps clock, WC = slow corner, BC = fast corner.")
     print("Area is the standard-cell and macro area, minutes and peak memory are summed")
     print("and taken over the flow steps.")
+    if insertions:
+        print()
+        print("Clock insertion delay in ps, earliest to latest sink:")
+        for line in insertions:
+            print(f"  {line}")
     if failing_paths:
         print()
         print("Failing paths (worst per path group, depth counts the cells on the data path):")

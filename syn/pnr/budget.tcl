@@ -17,8 +17,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 # pins of every unit, so a neighbour's flops are clocked together with this
 # block's, and the virtual clock takes this block's own insertion delay at
 # the slow corner as its source latency. A block SDC sets kd_insertion_wc and
-# kd_insertion_bc to the figures of its routed clock tree before it sources
-# this file. A block not yet routed keeps the estimate below, taken from the
+# kd_insertion_bc to the figures of its routed clock tree, midway between the
+# earliest and the latest sink, before it sources this file. A block not yet routed keeps the estimate below, taken from the
 # first routed blocks. Without -source the latency would be dropped once the
 # clocks are propagated.
 if {![info exists kd_insertion_wc]} {

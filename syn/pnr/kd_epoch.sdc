@@ -3,6 +3,11 @@
 # Port budgets of kd_epoch in the reduced slice
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# routed kd_epoch (make pnr sign-off, 63.8 to 74.9 ps WC, 35.3 to 43.5 ps BC)
+set kd_insertion_wc 69
+set kd_insertion_bc 39
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------

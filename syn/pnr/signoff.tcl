@@ -83,6 +83,18 @@ foreach corner {WC BC} {
   puts [format "hold_slack_%s %.2f" $corner $hold]
 }
 
+# Clock insertion delay, earliest and latest sink of the rising edge, which
+# the block SDC takes as the latency of its virtual clock
+foreach corner {WC BC} {
+  sta::redirect_string_begin
+  report_clock_latency -scenes $corner -clocks core_clock -digits 2
+  set text [sta::redirect_string_end]
+  if {![regexp {rise -> rise.*?\n\s*(-?[\d.]+)\s+(-?[\d.]+) latency} $text -> earliest latest]} {
+    error "signoff: no clock latency at $corner"
+  }
+  puts "insertion_$corner $earliest $latest"
+}
+
 foreach corner {WC BC} {
   foreach delay {max min} {
     puts "paths_begin $corner $delay"
