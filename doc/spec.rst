@@ -99,8 +99,8 @@ clock pins of every unit, so a neighbour's flops are clocked together with the
 block's own. The source latency of the virtual clock is therefore the block's
 own clock insertion delay at the slow corner, measured on its routed clock
 tree midway between the earliest and the latest sink, and the same figure is the ideal latency of the block's clock until its
-tree is built. The minimum output delay is lowered by the difference between
-the slow-corner and fast-corner insertion delays, so an output is checked for
+tree is built. The minimum output delay is the difference between the
+slow-corner and fast-corner insertion delays, so an output is checked for
 hold against a receiver clocked at the fast corner's latency. A block that has
 not been routed uses an insertion delay of 140 ps at the slow corner and 75 ps
 at the fast corner.

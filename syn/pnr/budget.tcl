@@ -91,9 +91,10 @@ set kd_external_fraction 0.30
 # so a block never relies on wire delay outside itself for hold.
 #
 # One SDC serves both corners, and the fast corner's tree is shorter by the
-# spread between the two insertion delays. The minimum output delay is
-# lowered by that spread, so the hold check of an output at the fast corner
-# is made against a receiver clocked at the fast corner's latency. At the
+# spread between the two insertion delays. The minimum output delay is set
+# to that spread, which lowers the hold requirement of an output by as much,
+# so an output at the fast corner is checked against a receiver clocked at
+# the fast corner's latency. At the
 # slow corner the block's own flops launch a full spread later, so this
 # costs nothing there. The minimum input arrival is left at the slow corner's
 # latency, because lowering it would add hold buffers of the whole spread to
@@ -101,7 +102,7 @@ set kd_external_fraction 0.30
 # against a sender clocked the spread late, so its hold rests on the sender's
 # clock-to-output exceeding the hold time of the receiving flop.
 set kd_min_arrival  [expr {$clock_period * 0.01}]
-set kd_min_required [expr {$kd_insertion_bc - $kd_insertion_wc}]
+set kd_min_required [expr {$kd_insertion_wc - $kd_insertion_bc}]
 
 # ----------------------------------------------------------------------------
 # Procedures
