@@ -254,25 +254,37 @@ one stream and 12 GB for the link of the full top.
 
 The layout runs the reduced build (one L1 and one 64 KiB slice) unit by unit
 through the OpenROAD flow for ASAP7, each unit with its own configuration and
-port budget in `syn/pnr`. The following blocks have been laid out. The
-figures are from the routed design at the WC and BC corners.
+port budget in `syn/pnr`. The port delays are given against a virtual clock
+whose latency is the block's own clock insertion delay (Kaduna-L2
+Specification, section 1.3). A block SDC carries the figures of its routed
+clock tree, and a block not yet routed takes 140 ps at WC and 75 ps at BC.
+`make pnr` first checks that the sender and the receiver of every signal
+between two units agree on its split point. The following blocks have been
+laid out. The figures are from the routed design at the WC and BC corners.
+Area is the standard-cell and macro area, run time and peak memory are those
+of the whole flow run, and the clock insertion delay runs from the earliest
+to the latest clock sink.
 
-| Block | Cells | Macros | WC setup / hold | BC setup / hold | DRC | Make target |
-|-------|-------|--------|-----------------|-----------------|-----|-------------|
-| `kd_scope` | 826 | 0 | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | `make pnr PNR_BLOCKS=kd_scope` |
-| `kd_journal` | 2,316 | 8 | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | `make pnr PNR_BLOCKS=kd_journal` |
-| `kd_epoch` | 549 | 0 | -103.4 / +19.3 ps | +0.4 / +6.4 ps | 0 | `make pnr PNR_BLOCKS=kd_epoch` |
+| Block | Cells | Macros | Area | WC setup / hold | BC setup / hold | DRC | Clock insertion WC / BC | Run time | Peak memory | Make target |
+|-------|-------|--------|------|-----------------|-----------------|-----|-------------------------|----------|-------------|-------------|
+| `kd_scope` | 826 | 0 | not recorded | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_scope` |
+| `kd_journal` | 2,316 | 8 | not recorded | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_journal` |
+| `kd_epoch` | 551 | 0 | 65.9 um2 (die 2,687 um2) | +44.0 / +42.4 ps | +244.1 / +8.2 ps | 0 | 64 to 75 / 35 to 43 ps | 18 min | 2.1 GB | `make pnr PNR_BLOCKS=kd_epoch` |
 
 `make gates` found every control output known after reset in these three
 netlists, started from unknown state in Icarus.
 
-The `kd_scope` and `kd_journal` figures are from their first layout. The `kd_epoch`
-figures are from its second layout, on the current design. Its die was
-widened to 51.84 um for the 2,059 pins of the parked-acquire ports, and
-both failing paths run from `acquire_valid_i` through two logic cells to
-`clear_current_o` (-103.4 ps) and `advance_o` (-99.1 ps). The first layout,
-before the system acquire change, missed by 10.5 ps on the same kind of
-path.
+The `kd_scope` and `kd_journal` figures are from their first layout, against
+a virtual clock of 100 ps. The `kd_epoch` figures are from its third layout,
+on the design with the registered clear and advance, and were also measured
+against a virtual clock of 100 ps. Its worst WC setup path runs from the
+epoch register to `delayed_valid_o`. Timed again against the insertion delay
+measured on it (69 ps at WC and 39 ps at BC, now in its SDC), the same routed
+block has +13.0 / +28.8 ps at WC and +213.1 / +30.8 ps at BC, with the worst
+setup path unchanged. The second layout missed WC setup by 103.4 ps from
+`acquire_valid_i` through two logic cells to `clear_current_o`, which now
+leaves a flop. `acquire_park_o` and `wb_hold_o` still reach the action logic
+of `kd_l2action` through logic.
 
 The reset check simulates one unit netlist with the ASAP7 cell models and the
 macro models of `dv/macros`. Every flop and macro word starts unknown.
@@ -380,15 +392,10 @@ Layout and synthesis targets not met, and blocks not laid out:
   well above the 100 ps latency of the virtual clock in the block budgets.
   A second layout, of a revision with the fill queue head on a one-hot
   pointer that is not part of this release, failed the same way (528
-  endpoints, -151.3 ps while the repair ran). So the fix is expected in the
-  layout setup as much as in the RTL. The `kd_l1d` loss looks the same but
-  has not been analysed.
-- `kd_epoch` missed WC setup by 103.4 ps on `acquire_valid_i` to
-  `clear_current_o` and 99.1 ps to `advance_o` in its second layout (see the
-  table). Both outputs are now taken from flops, which moves the clear in
-  `kd_mshr` and `kd_evict` one cycle later (Kaduna-L2 Specification, section
-  5.9.2). The block has not been laid out again since. `acquire_park_o` and
-  `wb_hold_o` still reach the action logic of `kd_l2action` through logic.
+  endpoints, -151.3 ps while the repair ran). The budgets now give the
+  virtual clock the block's own insertion delay, and the flops the same
+  ideal latency before the clock tree is built, but `kd_axi` has not been
+  laid out again since.
 - `kd_evict` is cut into three parts. The first failed setup by about 146
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
