@@ -3,6 +3,13 @@
 # Port budgets of kd_l1d and its units in the core group
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# kd_l1d clock tree, measured after clock-tree synthesis with the timing
+# repair skipped and placement parasitics (make pnr with
+# SKIP_CTS_REPAIR_TIMING=1, 363.3 to 487.8 ps WC, 251.6 to 373.6 ps BC)
+set kd_insertion_wc 426
+set kd_insertion_bc 313
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------

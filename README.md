@@ -377,15 +377,20 @@ Design faults found and not yet fixed:
 
 Layout and synthesis targets not met, and blocks not laid out:
 
-- `kd_l1d` misses setup at clock-tree synthesis. Its second layout, on the
-  current design with tags and response data in register files (33,626
-  cells and 16 macros, laid out whole), had 718 failing endpoints and a
-  worst WC slack of -390.9 ps (`xreq_o` and `req_ready_o`) while the
-  repair ran, and was stopped there. Before placement the same design has
-  at least +64.9 ps. The first layout, of the earlier design (89,731 cells,
-  cut into four parts), failed by 246.7 ps at the same step on
-  `req_ready_o`. The crossbar request and the core ready of `kd_l1d` now
-  leave from flops, and the block has not been laid out again since.
+- `kd_l1d` misses setup at clock-tree synthesis. Its third layout, on the
+  design with the registered crossbar request and core ready (36,169 cells
+  after synthesis, 16 macros, laid out whole), had +92.8 ps of WC slack after
+  placement with an ideal clock latency of 140 ps. The clock tree then took
+  263.6 to 359.1 ps to the macros (the worst skew pair of the tree), and the
+  repair started from 718 failing endpoints and a worst WC slack of
+  -231.3 ps on the registered outputs (`xreq_o`, launched from the
+  `xreq_q` flops). The run was stopped there, because the outputs lost
+  the insertion delay above the 140 ps of the virtual clock and not to
+  logic (`xreq_o` had +121.0 ps before the tree). Its insertion delay must
+  be measured on the tree and entered in its SDC before it is laid out
+  again. The second layout, before the registered boundary, failed at the
+  same step by 390.9 ps, and the first, of the design before the register
+  files (89,731 cells, cut into four parts), by 246.7 ps.
 - `kd_axi` misses setup at clock-tree synthesis. Its layout failed by about
   158 ps at that step and was stopped. The outputs lost about 280 ps between
   placement and clock-tree synthesis, which points to a clock insertion delay
