@@ -244,6 +244,32 @@ register files and the `kd_axi` and `kd_evict` timing changes.
 | `kd_top`, full build, units linked | 3,297,927 | 760 | 1,345,460 um2 | -159.8 ps | `make synth-hier` |
 | `kd_l2slice`, full build, units linked | 510,555 | 186 | 282,222 um2 | -159.8 ps | `make synth-hier SYNH_TOP=kd_l2slice` |
 
+The slice has been linked again on the pipeline that never stalls. The
+following table gives each unit synthesized alone against the generic port
+budgets of the synthesis constraints, and the linked slice, whose slack
+counts the wiring between its units.
+
+| Design | Cells | Macros | Worst setup slack | Run time | Make target |
+|--------|-------|--------|-------------------|----------|-------------|
+| `kd_mshr` | 247,548 | 30 | -39.0 ps | 33 min | `make synth-hier SYNH_UNITS=kd_mshr SYNH_STEPS=units` |
+| `kd_l2tag` | 33,198 | 36 | +22.5 ps | 4 min | `make synth-hier SYNH_UNITS=kd_l2tag SYNH_STEPS=units` |
+| `kd_l2data` | 94,365 | 96 | +443.3 ps | 8 min | `make synth-hier SYNH_UNITS=kd_l2data SYNH_STEPS=units` |
+| `kd_evict` | 52,986 | 12 | +37.2 ps | 11 min | `make synth-hier SYNH_UNITS=kd_evict SYNH_STEPS=units` |
+| `kd_axi` | 15,941 | 4 | +691.2 ps | 2 min | `make synth-hier SYNH_UNITS=kd_axi SYNH_STEPS=units` |
+| `kd_journal` | 4,904 | 8 | +571.4 ps | 1 min | `make synth-hier SYNH_UNITS=kd_journal SYNH_STEPS=units` |
+| `kd_epoch` | 3,544 | 0 | +635.2 ps | 1 min | `make synth-hier SYNH_UNITS=kd_epoch SYNH_STEPS=units` |
+| `kd_l2slice`, full build, units linked (284,412 um2) | 525,699 | 198 | -137.1 ps | 65 min with its units, 2.0 GB | `make synth-hier SYNH_TOP=kd_l2slice` |
+
+The path of the earlier miss, from the far response queue of `kd_mshr`
+through P0 of `kd_l2tag` to `kd_journal`, is not among the 20 worst
+endpoints. The worst 20 endpoints now all start at `pick_id_q` of `kd_mshr`,
+which selects the line of the picked entry (`check_addr_o`), and end at
+`entry_q` of `kd_mshr` (-137.1 to -119.1 ps, 48 cells). The path spends
+about 520 ps in 15 buffers on the fanout of the entry index, 240 ps in the
+48-way select, 270 ps in 8 buffers that spread the line across `kd_evict`,
+300 ps in its compare, and 550 ps back in `kd_mshr` on `check_hit_i` before
+the entry update. The total negative slack of the slice is -25,882 ps.
+
 The failing path is the same in every slice. It starts at the read pointer of
 the far response queue in `kd_mshr`, runs through `far_op_o` into `kd_l2tag`
 and out of `maint_ready_o`, and ends at `scan_next_q` of `kd_journal`, with 51
@@ -386,9 +412,11 @@ Layout and synthesis targets not met, and blocks not laid out:
   -231.3 ps on the registered outputs (`xreq_o`, launched from the
   `xreq_q` flops). The run was stopped there, because the outputs lost
   the insertion delay above the 140 ps of the virtual clock and not to
-  logic (`xreq_o` had +121.0 ps before the tree). Its insertion delay must
-  be measured on the tree and entered in its SDC before it is laid out
-  again. The second layout, before the registered boundary, failed at the
+  logic (`xreq_o` had +121.0 ps before the tree). The insertion delay of
+  that tree, measured with the timing repair skipped, is 363.3 to 487.8 ps
+  at WC and 251.6 to 373.6 ps at BC, and is now in its SDC. Against it the
+  worst `xreq_o` path of that tree comes to about +55 ps, but the block has
+  not finished a layout with it. The second layout, before the registered boundary, failed at the
   same step by 390.9 ps, and the first, of the design before the register
   files (89,731 cells, cut into four parts), by 246.7 ps.
 - `kd_axi` misses setup at clock-tree synthesis. Its layout failed by about
@@ -410,12 +438,14 @@ Layout and synthesis targets not met, and blocks not laid out:
   `rsp_ready_i` to `stall_o` in the layout budgets. `kd_mshr` has 205,171
   cells, far beyond one layout block, and has no cut. So `make pnr` fails on
   the blocks not run.
-- The full-size `kd_top`, synthesized and linked by `make synth-hier`,
-  misses setup by 159.8 ps in every slice (see the results). The slice now
-  takes response credits at P0 and never stalls, and its op sources offer
-  from registers (Kaduna-L2 Specification, section 5.2), so the stall and
-  the combinational far op of these paths are gone from the RTL. The
-  synthesis and the layout budgets have not been rerun on it.
+- The full-size slice, synthesized and linked by `make synth-hier
+  SYNH_TOP=kd_l2slice` on the pipeline that never stalls, misses setup by
+  137.1 ps from `pick_id_q` of `kd_mshr` through the `kd_evict` check of the
+  picked line and back into `entry_q` of `kd_mshr` (see the results). The
+  check address needs to leave `kd_mshr` from a register, or the answer to
+  be registered before the entry update. The earlier 159.8 ps path through
+  `kd_l2tag` to `kd_journal` is gone. The full `kd_top` has not been linked
+  on this design.
 - `make gates-top` has not passed. Its first run hung with the platform
   flop models, whose sequential UDPs Verilator updates at once, so a flop
   fed by another flop takes the new value on the same edge (shown on a
