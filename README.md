@@ -268,7 +268,9 @@ which selects the line of the picked entry (`check_addr_o`), and end at
 about 520 ps in 15 buffers on the fanout of the entry index, 240 ps in the
 48-way select, 270 ps in 8 buffers that spread the line across `kd_evict`,
 300 ps in its compare, and 550 ps back in `kd_mshr` on `check_hit_i` before
-the entry update. The total negative slack of the slice is -25,882 ps.
+the entry update. All 374 failing endpoints of the slice are flops of
+`kd_mshr` (371 in `entry_q`, 3 in `current_o`, the latter at -15.2 ps or
+better), and the total negative slack is -25,882 ps.
 
 The failing path is the same in every slice. It starts at the read pointer of
 the far response queue in `kd_mshr`, runs through `far_op_o` into `kd_l2tag`
