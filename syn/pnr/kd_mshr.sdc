@@ -43,8 +43,8 @@ kd_input near fwd_rsp_i*
 # Far-atomic port of kd_top
 kd_input ext {far_req_ready_i far_rsp_valid_i far_rsp_i*}
 
-# Current-bit clear of kd_epoch
-kd_input last epoch_adv_i
+# Current-bit clear, registered in kd_epoch
+kd_input reg epoch_adv_i
 
 # ----------------------------------------------------------------------------
 # Outputs

@@ -271,6 +271,34 @@ register files and the `kd_axi` and `kd_evict` timing changes.
 | `kd_top`, full build, units linked | 3,297,927 | 760 | 1,345,460 um2 | -159.8 ps | `make synth-hier` |
 | `kd_l2slice`, full build, units linked | 510,555 | 186 | 282,222 um2 | -159.8 ps | `make synth-hier SYNH_TOP=kd_l2slice` |
 
+The slice has been linked again on the pipeline that never stalls. The
+following table gives each unit synthesized alone against the generic port
+budgets of the synthesis constraints, and the linked slice, whose slack
+counts the wiring between its units.
+
+| Design | Cells | Macros | Worst setup slack | Run time | Make target |
+|--------|-------|--------|-------------------|----------|-------------|
+| `kd_mshr` | 247,548 | 30 | -39.0 ps | 33 min | `make synth-hier SYNH_UNITS=kd_mshr SYNH_STEPS=units` |
+| `kd_l2tag` | 33,198 | 36 | +22.5 ps | 4 min | `make synth-hier SYNH_UNITS=kd_l2tag SYNH_STEPS=units` |
+| `kd_l2data` | 94,365 | 96 | +443.3 ps | 8 min | `make synth-hier SYNH_UNITS=kd_l2data SYNH_STEPS=units` |
+| `kd_evict` | 52,986 | 12 | +37.2 ps | 11 min | `make synth-hier SYNH_UNITS=kd_evict SYNH_STEPS=units` |
+| `kd_axi` | 15,941 | 4 | +691.2 ps | 2 min | `make synth-hier SYNH_UNITS=kd_axi SYNH_STEPS=units` |
+| `kd_journal` | 4,904 | 8 | +571.4 ps | 1 min | `make synth-hier SYNH_UNITS=kd_journal SYNH_STEPS=units` |
+| `kd_epoch` | 3,544 | 0 | +635.2 ps | 1 min | `make synth-hier SYNH_UNITS=kd_epoch SYNH_STEPS=units` |
+| `kd_l2slice`, full build, units linked (284,412 um2) | 525,699 | 198 | -137.1 ps | 65 min with its units, 2.0 GB | `make synth-hier SYNH_TOP=kd_l2slice` |
+
+The path of the earlier miss, from the far response queue of `kd_mshr`
+through P0 of `kd_l2tag` to `kd_journal`, is not among the 20 worst
+endpoints. The worst 20 endpoints now all start at `pick_id_q` of `kd_mshr`,
+which selects the line of the picked entry (`check_addr_o`), and end at
+`entry_q` of `kd_mshr` (-137.1 to -119.1 ps, 48 cells). The path spends
+about 520 ps in 15 buffers on the fanout of the entry index, 240 ps in the
+48-way select, 270 ps in 8 buffers that spread the line across `kd_evict`,
+300 ps in its compare, and 550 ps back in `kd_mshr` on `check_hit_i` before
+the entry update. All 374 failing endpoints of the slice are flops of
+`kd_mshr` (371 in `entry_q`, 3 in `current_o`, the latter at -15.2 ps or
+better), and the total negative slack is -25,882 ps.
+
 The failing path is the same in every slice. It starts at the read pointer of
 the far response queue in `kd_mshr`, runs through `far_op_o` into `kd_l2tag`
 and out of `maint_ready_o`, and ends at `scan_next_q` of `kd_journal`, with 51
@@ -281,25 +309,37 @@ one stream and 12 GB for the link of the full top.
 
 The layout runs the reduced build (one L1 and one 64 KiB slice) unit by unit
 through the OpenROAD flow for ASAP7, each unit with its own configuration and
-port budget in `syn/pnr`. The following blocks have been laid out. The
-figures are from the routed design at the WC and BC corners.
+port budget in `syn/pnr`. The port delays are given against a virtual clock
+whose latency is the block's own clock insertion delay (Kaduna-L2
+Specification, section 1.3). A block SDC carries the figures of its routed
+clock tree, and a block not yet routed takes 140 ps at WC and 75 ps at BC.
+`make pnr` first checks that the sender and the receiver of every signal
+between two units agree on its split point. The following blocks have been
+laid out. The figures are from the routed design at the WC and BC corners.
+Area is the standard-cell and macro area, run time and peak memory are those
+of the whole flow run, and the clock insertion delay runs from the earliest
+to the latest clock sink.
 
-| Block | Cells | Macros | WC setup / hold | BC setup / hold | DRC | Make target |
-|-------|-------|--------|-----------------|-----------------|-----|-------------|
-| `kd_scope` | 826 | 0 | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | `make pnr PNR_BLOCKS=kd_scope` |
-| `kd_journal` | 2,316 | 8 | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | `make pnr PNR_BLOCKS=kd_journal` |
-| `kd_epoch` | 549 | 0 | -103.4 / +19.3 ps | +0.4 / +6.4 ps | 0 | `make pnr PNR_BLOCKS=kd_epoch` |
+| Block | Cells | Macros | Area | WC setup / hold | BC setup / hold | DRC | Clock insertion WC / BC | Run time | Peak memory | Make target |
+|-------|-------|--------|------|-----------------|-----------------|-----|-------------------------|----------|-------------|-------------|
+| `kd_scope` | 826 | 0 | not recorded | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_scope` |
+| `kd_journal` | 2,316 | 8 | not recorded | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_journal` |
+| `kd_epoch` | 551 | 0 | 65.9 um2 (die 2,687 um2) | +44.0 / +42.4 ps | +244.1 / +8.2 ps | 0 | 64 to 75 / 35 to 43 ps | 18 min | 2.1 GB | `make pnr PNR_BLOCKS=kd_epoch` |
 
 `make gates` found every control output known after reset in these three
 netlists, started from unknown state in Icarus.
 
-The `kd_scope` and `kd_journal` figures are from their first layout. The `kd_epoch`
-figures are from its second layout, on the current design. Its die was
-widened to 51.84 um for the 2,059 pins of the parked-acquire ports, and
-both failing paths run from `acquire_valid_i` through two logic cells to
-`clear_current_o` (-103.4 ps) and `advance_o` (-99.1 ps). The first layout,
-before the system acquire change, missed by 10.5 ps on the same kind of
-path.
+The `kd_scope` and `kd_journal` figures are from their first layout, against
+a virtual clock of 100 ps. The `kd_epoch` figures are from its third layout,
+on the design with the registered clear and advance, and were also measured
+against a virtual clock of 100 ps. Its worst WC setup path runs from the
+epoch register to `delayed_valid_o`. Timed again against the insertion delay
+measured on it (69 ps at WC and 39 ps at BC, now in its SDC), the same routed
+block has +13.0 / +28.8 ps at WC and +213.1 / +30.8 ps at BC, with the worst
+setup path unchanged. The second layout missed WC setup by 103.4 ps from
+`acquire_valid_i` through two logic cells to `clear_current_o`, which now
+leaves a flop. `acquire_park_o` and `wb_hold_o` still reach the action logic
+of `kd_l2action` through logic.
 
 The reset check simulates one unit netlist with the ASAP7 cell models and the
 macro models of `dv/macros`. Every flop and macro word starts unknown.
@@ -392,31 +432,33 @@ Design faults found and not yet fixed:
 
 Layout and synthesis targets not met, and blocks not laid out:
 
-- `kd_l1d` misses setup at clock-tree synthesis. Its second layout, on the
-  current design with tags and response data in register files (33,626
-  cells and 16 macros, laid out whole), had 718 failing endpoints and a
-  worst WC slack of -390.9 ps (`xreq_o` and `req_ready_o`) while the
-  repair ran, and was stopped there. Before placement the same design has
-  at least +64.9 ps. The first layout, of the earlier design (89,731 cells,
-  cut into four parts), failed by 246.7 ps at the same step on
-  `req_ready_o`. The crossbar request and the core ready of `kd_l1d` now
-  leave from flops, and the block has not been laid out again since.
+- `kd_l1d` misses setup at clock-tree synthesis. Its third layout, on the
+  design with the registered crossbar request and core ready (36,169 cells
+  after synthesis, 16 macros, laid out whole), had +92.8 ps of WC slack after
+  placement with an ideal clock latency of 140 ps. The clock tree then took
+  263.6 to 359.1 ps to the macros (the worst skew pair of the tree), and the
+  repair started from 718 failing endpoints and a worst WC slack of
+  -231.3 ps on the registered outputs (`xreq_o`, launched from the
+  `xreq_q` flops). The run was stopped there, because the outputs lost
+  the insertion delay above the 140 ps of the virtual clock and not to
+  logic (`xreq_o` had +121.0 ps before the tree). The insertion delay of
+  that tree, measured with the timing repair skipped, is 363.3 to 487.8 ps
+  at WC and 251.6 to 373.6 ps at BC, and is now in its SDC. Against it the
+  worst `xreq_o` path of that tree comes to about +55 ps, but the block has
+  not finished a layout with it. The second layout, before the registered boundary, failed at the
+  same step by 390.9 ps, and the first, of the design before the register
+  files (89,731 cells, cut into four parts), by 246.7 ps.
 - `kd_axi` misses setup at clock-tree synthesis. Its layout failed by about
   158 ps at that step and was stopped. The outputs lost about 280 ps between
   placement and clock-tree synthesis, which points to a clock insertion delay
   well above the 100 ps latency of the virtual clock in the block budgets.
-  A second layout, with the fill queue head on a one-hot pointer, failed
-  the same way (528 endpoints, -151.3 ps while the repair ran). So the fix
-  is expected in the layout setup as much as in the RTL. AR, AW, W and
-  `RREADY` have since been moved onto output registers, so every AXI output
-  now leaves from a flop, and the block has not been laid out again. The
-  `kd_l1d` loss looks the same but has not been analysed.
-- `kd_epoch` missed WC setup by 103.4 ps on `acquire_valid_i` to
-  `clear_current_o` and 99.1 ps to `advance_o` in its second layout (see the
-  table). Both outputs are now taken from flops, which moves the clear in
-  `kd_mshr` and `kd_evict` one cycle later (Kaduna-L2 Specification, section
-  5.9.2). The block has not been laid out again since. `acquire_park_o` and
-  `wb_hold_o` still reach the action logic of `kd_l2action` through logic.
+  A second layout, of a revision with the fill queue head on a one-hot
+  pointer that is not part of this release, failed the same way (528
+  endpoints, -151.3 ps while the repair ran). The budgets now give the
+  virtual clock the block's own insertion delay, and the flops the same
+  ideal latency before the clock tree is built, and AR, AW, W and `RREADY`
+  now leave from output registers, but `kd_axi` has not been laid out again
+  since.
 - `kd_evict` is cut into three parts. The first failed setup by about 146
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
@@ -426,12 +468,14 @@ Layout and synthesis targets not met, and blocks not laid out:
   `rsp_ready_i` to `stall_o` in the layout budgets. `kd_mshr` has 205,171
   cells, far beyond one layout block, and has no cut. So `make pnr` fails on
   the blocks not run.
-- The full-size `kd_top`, synthesized and linked by `make synth-hier`,
-  misses setup by 159.8 ps in every slice (see the results). The slice now
-  takes response credits at P0 and never stalls, and its op sources offer
-  from registers (Kaduna-L2 Specification, section 5.2), so the stall and
-  the combinational far op of these paths are gone from the RTL. The
-  synthesis and the layout budgets have not been rerun on it.
+- The full-size slice, synthesized and linked by `make synth-hier
+  SYNH_TOP=kd_l2slice` on the pipeline that never stalls, misses setup by
+  137.1 ps from `pick_id_q` of `kd_mshr` through the `kd_evict` check of the
+  picked line and back into `entry_q` of `kd_mshr` (see the results). The
+  check address needs to leave `kd_mshr` from a register, or the answer to
+  be registered before the entry update. The earlier 159.8 ps path through
+  `kd_l2tag` to `kd_journal` is gone. The full `kd_top` has not been linked
+  on this design.
 - `make gates-top` has not passed. Its first run hung with the platform
   flop models, whose sequential UDPs Verilator updates at once, so a flop
   fed by another flop takes the new value on the same edge (shown on a
