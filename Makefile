@@ -59,17 +59,24 @@ MUTANT_TABLE ?= dv/mutants.tsv
 # larger testbenches take up to 6 GB each to compile
 MUTANT_JOBS  ?= $(shell python3 -c "import os; print(max(1, min(os.cpu_count(), os.sysconf('SC_PAGE_SIZE') * os.sysconf('SC_PHYS_PAGES') // (6 << 30))))")
 
+# MUTANT_CLEAN names the test_cpu.tsv of a make test of this tree, whose
+# results then stand for the clean runs of the mutant tests
+MUTANT_CLEAN ?=
+
 mutants:
-	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
+	python3 scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
+	  $(if $(MUTANT_CLEAN),--clean $(MUTANT_CLEAN)) $(MUTANT_UNITS)
 
 # The proofs run beside the other checks, because each is one process, in a
 # detached shell that records its own times. Each step prints its wall and
 # CPU time (user and system of its processes), and the test summary is
-# repeated last, since the steps after it print more.
-CI_STEPS := lint elab $(if $(MUTANT_UNITS),mutants) test coverage
+# repeated last, since the steps after it print more. The mutants run after
+# the tests, so they take the clean results from make test and find its
+# builds in the compiler cache.
+CI_STEPS := lint elab test coverage $(if $(MUTANT_UNITS),mutants)
 
 ci:
-	@mkdir -p build; rm -f build/ci_formal.done; \
+	@mkdir -p build; rm -f build/ci_formal.done build/test/test_cpu.tsv; \
 	cpu() { awk 'NR == 2 { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
 	                       printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $$1; }; \
 	ci_start=$$(date +%s); \
@@ -80,6 +87,8 @@ ci:
 	  start=$$(date +%s); times > build/ci_times; before=$$(cpu build/ci_times); \
 	  if [ $$step = test ]; then \
 	    $(MAKE) --no-print-directory test 2>&1 | tee build/ci_test.log; result=$${PIPESTATUS[0]}; \
+	  elif [ $$step = mutants ] && [ -f build/test/test_cpu.tsv ]; then \
+	    $(MAKE) --no-print-directory mutants MUTANT_CLEAN=build/test/test_cpu.tsv; result=$$?; \
 	  else \
 	    $(MAKE) --no-print-directory $$step; result=$$?; \
 	  fi; \

@@ -145,6 +145,20 @@ def prove(row):
     return result, detail, time.time() - started, usage.ru_utime + usage.ru_stime
 
 
+def read_clean(path):
+    """Return {test: (result, detail)} from the test_cpu.tsv of a finished run_tests.py."""
+    clean = {}
+    with open(path) as handle:
+        header = handle.readline().rstrip("\n").split("\t")
+        if "result" not in header:
+            sys.exit(f"{path} has no result column")
+        for line in handle:
+            fields = dict(zip(header, line.rstrip("\n").split("\t")))
+            result = fields["result"]
+            clean[fields["test"]] = ("pass", "") if result == "pass" else ("FAIL", result)
+    return clean
+
+
 def write_results(path, rows, results):
     """Write the results so far into the table, so a stopped run keeps them."""
     for row in rows:
@@ -168,6 +182,9 @@ def main():
     parser.add_argument("--ids", nargs="+", default=[], help="run only these rows")
     parser.add_argument("--test", help="run the rows against this test instead of their own")
     parser.add_argument("--update", action="store_true", help="write the results into the table")
+    parser.add_argument("--clean", metavar="TSV",
+                        help="clean results of the tree's own make test (its build/test/test_cpu.tsv),"
+                             " in place of clean runs in copies")
     options = parser.parse_args()
     if options.test and options.update:
         parser.error("--test is a trial run and does not update the table")
@@ -194,9 +211,12 @@ def main():
     # Each test also runs without a fault, so a kill never comes from a test
     # that already fails. The clean runs of one build share one copy, and they
     # finish before any mutant starts, so the mutants find every file that
-    # they leave unchanged in the compiler cache.
+    # they leave unchanged in the compiler cache. make ci runs make test
+    # first, whose builds are the same as those of a copy, so its results
+    # serve as the clean runs and its builds fill the cache.
+    recorded = read_clean(options.clean) if options.clean else {}
     by_build = {}
-    for test in sorted({test_of[row["id"]] for row in simulated}):
+    for test in sorted({test_of[row["id"]] for row in simulated} - set(recorded)):
         by_build.setdefault(build_of[test], []).append(test)
     results = {}
     cpu_total = {"baseline": 0.0, "mutant": 0.0, "proof": 0.0}
@@ -206,6 +226,9 @@ def main():
                     for build, tests in by_build.items()}
         proofs = {pool.submit(prove, row): row for row in selected if row["status"] == "equivalent"}
         concurrent.futures.wait(baseline.values())
+        clean_of = dict(recorded)
+        for future in baseline.values():
+            clean_of.update(future.result()[0])
         futures = {pool.submit(run, row["id"], row, [test_of[row["id"]]], options.timeout,
                                options.list, build_of): row
                    for row in simulated}
@@ -220,7 +243,7 @@ def main():
                 outcome, seconds, cpu = future.result()
                 result, detail = outcome[test]
                 cpu_total["mutant"] += cpu
-                clean = baseline[build_of[test]].result()[0][test]
+                clean = clean_of[test]
                 if result == "killed" and clean[0] != "pass":
                     result, detail = "untested", f"test fails without the fault ({clean[0]})"
                 elif result == "pass":
@@ -236,6 +259,9 @@ def main():
             for test, (result, detail) in sorted(outcome.items()):
                 print(f"clean  {build:10} {test:30} {result:10} {seconds:6.1f} s {cpu:7.1f} s cpu  {detail}",
                       flush=True)
+        for test in sorted({test_of[row["id"]] for row in simulated} & set(recorded)):
+            result, detail = recorded[test]
+            print(f"clean  {build_of[test]:10} {test:30} {result:10} from {options.clean}  {detail}", flush=True)
 
     states = ("killed", "survived", "equivalent", "timeout", "nobuild", "gone", "untested", "error")
     counts = {state: list(results.values()).count(state) for state in states}

@@ -381,17 +381,18 @@ def main():
                     passed += 1
                     state = "pass"
                 detail = f"  ({reason})" if reason else ""
-                costs.append((cpu, seconds, test["name"], test["build"], peak))
+                costs.append((cpu, seconds, test["name"], test["build"], peak, reason or "pass"))
                 print(f"{state:14} {test['name']:32} {seconds:7.1f} s{detail}", flush=True)
 
-    # CPU per test goes into a table, and the costliest are named here. The
-    # pass lines keep their format because the mutant runner parses them.
+    # CPU and result per test go into a table, and the costliest are named
+    # here. The mutant runner of make ci takes its clean results from the
+    # table, and parses the pass lines of its copies, so both keep their format.
     costs.sort(reverse=True)
     with open(os.path.join(BUILD_ROOT, "test_cpu.tsv"), "w") as table:
-        table.write("test\tbuild\twall_s\tcpu_s\tpeak_mib\n")
-        for cpu, seconds, name, build, peak in costs:
-            table.write(f"{name}\t{build}\t{seconds:.1f}\t{cpu:.1f}\t{peak // 1024}\n")
-    for cpu, seconds, name, build, _ in costs[:8]:
+        table.write("test\tbuild\twall_s\tcpu_s\tpeak_mib\tresult\n")
+        for cpu, seconds, name, build, peak, result in costs:
+            table.write(f"{name}\t{build}\t{seconds:.1f}\t{cpu:.1f}\t{peak // 1024}\t{result}\n")
+    for cpu, seconds, name, build, *_ in costs[:8]:
         print(f"{'cpu':14} {name:32} {cpu:7.1f} s on {build}")
     print(f"cpu: builds {build_cpu:.1f} s, tests {test_cpu:.1f} s")
     if known_count:
