@@ -6,7 +6,9 @@
 # Atomics are excluded, so the ALU result is cut to a free value. The tasks
 # release and walk run the narrow scenarios of a store followed by a release
 # or a walk command, deeper than their longest trace. The reach tasks state
-# covers as failing assertions.
+# covers as failing assertions. The walk task runs bmc3 on Glucose, which
+# reaches its 52 cycles in about half the CPU time of the default solver,
+# while the shallower tasks gain nothing from it.
 [tasks]
 bmc default
 reach
@@ -25,7 +27,8 @@ walk: depth 52
 walk_reach: depth 60
 
 [engines]
-abc bmc3
+~walk: abc bmc3
+walk: abc bmc3 -g
 
 [script]
 bmc: read_slang -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=2 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
