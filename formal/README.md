@@ -42,7 +42,7 @@ table lists the proofs of `make formal`.
 | Proof                     | Design                 | Property                                                  | Engine                  | Reach              | Wall | CPU |
 |---------------------------|------------------------|-----------------------------------------------------------|-------------------------|--------------------|------|-----|
 | `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 418  | 246 |
-| `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3        | 52 cycles          | 467  | 269 |
+| `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3, Glucose | 52 cycles        | 419  | 174 |
 | `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 601  | 73  |
 | `kd_slice_order`, `bmc`   | `kd_l2slice`           | Same-address order of one source                           | abc bmc3                | 26 cycles          | 310  | 162 |
 | `kd_slice_order`, `pair`  | `kd_l2slice`           | As above, for the pair scenario, past its longest trace    | abc bmc3                | 44 cycles          | 232  | 102 |
@@ -65,6 +65,13 @@ again together at a load average of about 15. `kd_l1d_fill` and
 `kd_fence_bound` were run again at a load average of about 18 once the L1
 request register was added. The proofs took 1,104 CPU seconds together,
 against the 1,200 seconds aimed at for `make formal`.
+
+The task `walk` runs bmc3 with the Glucose solver. On the design with the
+slice pipeline that never stalls, at a load average of about 20, it took 174
+CPU seconds against 312 with the default solver, both to 52 cycles. Glucose
+gave no gain on the 32-cycle task `bmc` of `kd_dirty_once` (192 against 190
+seconds) or on the task `bmc` of `kd_slice_order` (172 against 172), so
+those keep the default.
 
 The following runs are outside `make formal`, because they take longer than
 its budget allows. Each is started by hand in this folder with the `sby`
