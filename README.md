@@ -83,7 +83,7 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 
 | Target        | Runs                                                              |
 |---------------|-------------------------------------------------------------------|
-| `make ci`     | `lint`, `elab`, `mutants`, `test` and `coverage`, with `formal` beside them, as in CI |
+| `make ci`     | `lint`, `elab`, `test`, `coverage` and `mutants`, with `formal` beside them, as in CI |
 | `make lint`   | Verilator `-Wall` and slang on each shipped build, and Verible     |
 | `make elab`   | Yosys reads the whole design and checks latches, loops and drivers |
 | `make test`   | Self-checking unit and top-level tests on fixed seeds, built with coverage counters |
@@ -104,6 +104,13 @@ another level (`cxx=-O0`). When `ccache` is on the path, every build and
 every mutant copy share one compiler cache in `build/ccache`. In `make ci`
 the equivalence proofs run once, in the mutant step, which proves each
 equivalent row of its units in place of a test.
+
+In `make ci` the mutants run after `make test`. A mutant copy is built
+exactly as the test build of its row, coverage counters included, so the
+results of `make test` serve as the clean runs of the mutant tests, and each
+copy finds the files that its fault leaves unchanged in the cache. A test
+that `make test` did not run still gets its clean run in a copy, as in
+`make mutants` alone.
 
 `make sweep` runs the random test of every operation on `SWEEP_COUNT`
 generated seeds from `SWEEP_FIRST` (200 from 0 by default) on the build
