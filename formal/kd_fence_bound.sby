@@ -6,7 +6,6 @@
 [options]
 mode bmc
 depth 16
-timeout 290
 
 [engines]
 smtbmc yices

@@ -6,7 +6,6 @@
 [options]
 mode prove
 depth 2
-timeout 290
 
 [engines]
 smtbmc yices

@@ -5,7 +5,6 @@
 
 [options]
 mode prove
-timeout 290
 
 [engines]
 abc pdr
