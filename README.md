@@ -211,7 +211,10 @@ and `kd_atomic` were then moved from the bring-up bench to the slice
 testbench of the formal build (`l2s_formal_random_b` and
 `l2s_formal_atomic_stress`), whose build needs 0.5 GiB instead of about
 4 GiB, and each was killed there by a failing check or the watchdog. m024
-survives those tests and stays on the bring-up bench.
+survives those tests and stays on the bring-up bench. m041 has since moved
+from `formal_walk_drain_traffic` to `l2slice_release_formal` of the bring-up
+bench, where `ScanCounted_A` of `kd_journal` kills it. m042 survives that
+test and stays on `formal_release_bresp`.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in
 `formal/README.md`. The following table gives what each of the four required
@@ -356,6 +359,19 @@ test and coverage steps failed on exactly those points.
 | `formal`, beside the steps above | 1,447 s | 1,844 s |
 | Total | 3,486 s | 12,380 s |
 
+The steps changed since then were measured on this release alone, not in a
+whole `bash .ci/run`, on the same machine at a load average of about 20 and
+at nice 5. The following table gives them. In `make ci` the mutant step no
+longer builds or runs clean copies, which took 1,087 CPU seconds of its
+4,063 in the run above.
+
+| Step or part | Measured with | CPU |
+|--------------|---------------|-----|
+| `formal` | `make formal FORMAL_EQUIV=`, with `kd_fence_bound`, `kd_l1d_fill` and `kd_scope_bound` rerun by `FORMAL_PROOFS` | 1,098 s |
+| `kd_dirty_once`, task `walk` | the same run, bmc3 with Glucose | 174 s (312 s with the default solver) |
+| Clean runs of the mutant tests | `make mutants MUTANT_CLEAN=build/test/test_cpu.tsv` after `make test` | 0 s |
+| Mutant copies of m039, m041 and m042 | `scripts/mutants_run.py --clean` after the `l2slice_formal` build of `make test` | 332 s for the three, where that build took 306 s from an empty cache |
+
 ## Known issues
 
 Design faults found and not yet fixed:
@@ -460,12 +476,13 @@ Tests that fail or no longer reach their case:
 
 Weaknesses found and not yet covered:
 
-- CI takes about 206 CPU minutes (12,380 s in the table above), against
-  the 150 aimed at, so a two-core machine would need well over its
-  120-minute limit. The generated seeds added about 19 CPU minutes, and the
-  proofs took 1,844 CPU seconds against 722 before. Moving nine mutant rows
-  to the slice testbench, rolling the long loops of the bring-up builds and
-  compiling the testbench files without optimization were not enough.
+- CI took about 206 CPU minutes in its last whole run (12,380 s in the table
+  above), against the 150 aimed at, so a two-core machine would need well
+  over its 120-minute limit. Taking the clean mutant runs from `make test`
+  and the Glucose solver for the walk proof remove about 30 CPU minutes by
+  the figures above, which still leaves about 175. The test step (6,063 s,
+  of which 3,253 s are builds) is the largest, and no whole `make ci` has
+  been run since.
 - The slice pipeline still stalls P0 to P4 and D0 through one net from the
   data stage, and P0 still decides the ready of every source in one cycle,
   so the paths through `kd_l2tag`, `kd_l2data` and `kd_journal` named in the
