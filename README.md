@@ -369,7 +369,7 @@ longer builds or runs clean copies, which took 1,087 CPU seconds of its
 |--------------|---------------|-----|
 | `formal` | `make formal FORMAL_EQUIV=`, with `kd_fence_bound`, `kd_l1d_fill` and `kd_scope_bound` rerun by `FORMAL_PROOFS` | 1,098 s |
 | `kd_dirty_once`, task `walk` | the same run, bmc3 with Glucose | 174 s (312 s with the default solver) |
-| Mutants m039, m041 and m042 | `scripts/mutants_run.py --clean build/test/test_cpu.tsv` after `scripts/run_tests.py` built `l2slice_formal` and ran its tests | 332 s in three copies and none in clean runs, where that build took 306 s from an empty cache |
+| Mutants m039, m041 and m042 | `scripts/mutants_run.py --clean build/test/test_cpu.tsv` after `scripts/run_tests.py` built `l2slice_formal` and ran its tests | 332 s in three copies and none in clean runs, where that build took 306 s with none of its files in the cache |
 
 ## Known issues
 
