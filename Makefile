@@ -44,8 +44,9 @@ elab:
 	done; \
 	exit $$status
 
-# Every test build carries the coverage counters, and each test writes its
-# own database, which make coverage merges
+# Every test build but those marked coverage=no carries the coverage
+# counters, and each of its tests writes its own database, which make
+# coverage merges
 test:
 	python3 scripts/run_tests.py $(TESTS)
 

@@ -120,7 +120,7 @@ def main():
     known_failures = read_known(options.known)
     data_dir = os.path.join(BUILD_ROOT, "coverage")
     files = []
-    for test in tests:
+    for test in [test for test in tests if builds[test["build"]]["coverage"]]:
         data = os.path.join(data_dir, test["name"] + ".dat")
         binary = os.path.join(BUILD_ROOT, test["build"], "sim")
         if not os.path.exists(data):

@@ -63,11 +63,11 @@ def read_list(path, builds=None, tests=None):
             if words[0] == "include" and len(words) == 2:
                 read_list(os.path.join(ROOT, words[1]), builds, tests)
             elif words[0] == "build" and len(words) >= 4:
-                flags = [word for word in words[4:] if not word.startswith("cxx=")]
+                flags = [word for word in words[4:] if not word.startswith(("cxx=", "coverage="))]
                 cxx = [word[4:] for word in words[4:] if word.startswith("cxx=")]
                 builds[words[1]] = {"top": words[2], "files": words[3].split(","),
                                     "flags": flags, "cxx": cxx[-1] if cxx else DEFAULT_CXX_OPT,
-                                    "where": where}
+                                    "coverage": "coverage=no" not in words[4:], "where": where}
             elif words[0] == "test" and len(words) >= 3:
                 tests.append({"name": words[1], "build": words[2], "args": words[3:],
                               "where": where})
@@ -337,13 +337,15 @@ def main():
                     break
                 name = fits[0]
                 waiting.remove(name)
-                future = pool.submit(compile_build, name, builds[name], build_jobs, options.coverage)
+                future = pool.submit(compile_build, name, builds[name], build_jobs,
+                                     options.coverage and builds[name]["coverage"])
                 running[future] = ("build", name)
                 busy += build_jobs
                 compiling.append(name)
             while queued and busy < options.jobs:
                 test = queued.pop(0)
-                running[pool.submit(run_test, test, options.timeout, options.coverage)] = ("test", test)
+                coverage = options.coverage and builds[test["build"]]["coverage"]
+                running[pool.submit(run_test, test, options.timeout, coverage)] = ("test", test)
                 busy += 1
             finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:

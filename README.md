@@ -86,7 +86,7 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make ci`     | `lint`, `elab`, `test`, `coverage` and `mutants`, with `formal` beside them, as in CI |
 | `make lint`   | Verilator `-Wall` and slang on each shipped build, and Verible     |
 | `make elab`   | Yosys reads the whole design and checks latches, loops and drivers |
-| `make test`   | Self-checking unit and top-level tests on fixed seeds, built with coverage counters |
+| `make test`   | Self-checking unit and top-level tests on fixed seeds, built with coverage counters except the full top-level build |
 | `make coverage` | Merges the coverage of the last `make test` and reports lines, branches and cover points |
 | `make formal` | SymbiYosys proofs of `formal/proofs.list` and the mutant equivalence proofs |
 | `make mutants`| Planted one-line faults from `dv/mutants.tsv`, each in a copy      |
@@ -100,13 +100,20 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make gates-top` | A top-level test of the reduced build with the unit netlists in place of their RTL (outside CI) |
 
 Builds compile their C++ at `-O1` unless their line in a test list gives
-another level (`cxx=-O0`). When `ccache` is on the path, every build and
+another level (`cxx=-O0`). A build line with `coverage=no` leaves out the
+coverage counters, and its tests write no coverage data. The full top-level
+build `top_full` is the only such build. Without its data, the merged
+coverage of the last whole CI run kept every line, branch and cover point
+hit. Without counters, `top_full` took 681 CPU seconds to build on this
+release, and `top_reset`, `top_uc1` and `top_allops_harmattan` took 55
+seconds together, against 1,080 and 86 seconds with counters in that run.
+When `ccache` is on the path, every build and
 every mutant copy share one compiler cache in `build/ccache`. In `make ci`
 the equivalence proofs run once, in the mutant step, which proves each
 equivalent row of its units in place of a test.
 
 In `make ci` the mutants run after `make test`. A mutant copy is built
-exactly as the test build of its row, coverage counters included, so the
+exactly as the test build of its row, coverage counters as there, so the
 results of `make test` serve as the clean runs of the mutant tests, and each
 copy finds the files that its fault leaves unchanged in the cache. A test
 that `make test` did not run still gets its clean run in a copy, as in
@@ -189,7 +196,7 @@ The following figures were measured on the full build.
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the mix tests, 134 to 328 per run under the backpressure and errors of `*_allops_*` | `make test` |
-| RTL lines and branches hit, all builds merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
+| RTL lines and branches hit, all builds but `top_full` merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
 | Cover points of the test plan hit | every one | 123 of 123 | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most 2 waived | 38 killed and 5 proved equivalent of 43 standing rows, none survived or waived | `make mutants` |
 
