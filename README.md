@@ -486,9 +486,11 @@ Weaknesses found and not yet covered:
   above), against the 150 aimed at, so a two-core machine would need well
   over its 120-minute limit. Taking the clean mutant runs from `make test`
   and the Glucose solver for the walk proof remove about 30 CPU minutes by
-  the figures above, which still leaves about 175. The test step (6,063 s,
-  of which 3,253 s are builds) is the largest, and no whole `make ci` has
-  been run since.
+  the figures above. Building `top_full` without coverage counters removes
+  about 16 more if its other tests gain as much as the three measured,
+  though those figures compare this release with the tree of that run.
+  That still leaves about 160. The test step (6,063 s, of which 3,253 s are
+  builds) is the largest, and no whole `make ci` has been run since.
 - The slice pipeline still stalls P0 to P4 and D0 through one net from the
   data stage, and P0 still decides the ready of every source in one cycle,
   so the paths through `kd_l2tag`, `kd_l2data` and `kd_journal` named in the
