@@ -29,13 +29,18 @@ other primitive benches  ``kd_credit``, ``kd_prio_enc``,
 ``tb_kd_addr_map``       Address map functions            Full, formal, reduced
 ``tb_kd_axi``            ``kd_axi``                       Full, formal
 ``tb_kd_evict``          ``kd_evict``                     Full, formal
-``tb_l1d``               ``kd_scope``, ``kd_l1d``         Full, formal, reduced
+``tb_l1d``               ``kd_scope``, ``kd_l1d``         Full, formal
 ``kd_xbar_tb``           ``kd_xbar``                      Full, formal, reduced
 ``tb_kd_csr``            ``kd_csr``                       Full, formal
-``tb_l2slice_bringup``   ``kd_l2slice``                   Full, formal, reduced
+``tb_l2slice_bringup``   ``kd_l2slice``                   Full, formal
 ``tb_l2slice``           ``kd_l2slice``                   Full, formal
 ``tb_kd_top``            ``kd_top``                       Full, formal, reduced
 =======================  ===============================  ================================================
+
+The L1 and the slice keep no unit build of the reduced configuration. Their
+sizes there equal those of the full build or lie between the formal and the
+full ones, and the reduced top-level build runs both units, with one core and
+one slice, against its reference model and the bound slice checkers.
 
 The tests and their arguments are listed in the test lists under ``dv``, and
 ``make test`` runs every one of them on fixed seeds. A ``seeds`` line of a
