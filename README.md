@@ -377,6 +377,8 @@ longer builds or runs clean copies, which took 1,087 CPU seconds of its
 | `formal` | `make formal FORMAL_EQUIV=`, with `kd_fence_bound`, `kd_l1d_fill` and `kd_scope_bound` rerun by `FORMAL_PROOFS` | 1,098 s |
 | `kd_dirty_once`, task `walk` | the same run, bmc3 with Glucose | 174 s (312 s with the default solver) |
 | Mutants m039, m041 and m042 | `scripts/mutants_run.py --clean build/test/test_cpu.tsv` after `scripts/run_tests.py` built `l2slice_formal` and ran its tests | 332 s in three copies and none in clean runs, where that build took 306 s with none of its files in the cache |
+| Reduced builds of the L1 and bring-up testbenches | dropped, and their five tests run on `l1d_full` and `l2slice_full` | 354 s of builds in the run above, and 10 s of tests instead of 8 s |
+| Formal builds of the L1, CSR and both slice testbenches, and their 44 tests | `scripts/run_tests.py` from an empty cache, with and without coverage counters | 474 s of builds and 118 s of tests with counters, 475 s and 107 s without |
 
 ## Known issues
 
@@ -489,8 +491,23 @@ Weaknesses found and not yet covered:
   the figures above. Building `top_full` without coverage counters removes
   about 16 more if its other tests gain as much as the three measured,
   though those figures compare this release with the tree of that run.
-  That still leaves about 160. The test step (6,063 s, of which 3,253 s are
-  builds) is the largest, and no whole `make ci` has been run since.
+  Dropping the reduced builds of the L1 and bring-up testbenches removes
+  about 6 more, which still leaves about 154. The test step (6,063 s, of
+  which 3,253 s are builds) is the largest, and no whole `make ci` has been
+  run since. Most tests of `top_full` cannot move to `top_reduced`, because
+  the reduced build has one core and one slice. Run there, 10 of its tests
+  stop at once because they need two, four or eight cores, as do the two
+  IRIW tests. The four other litmus tests never finish, because the
+  testbench draws two distinct cores from one. `top_uc2`,
+  `top_uc2_aligned` and `top_uc6_overflow_full` miss counts that need the
+  full size, and `top_sys_atomic_counter`, `top_sys_atomic_host_counter`,
+  `top_acquire_during_fill_targets` and `top_refetch_after_join` fail their
+  checks with the other core of their case folded onto core 0 (seen with
+  the no-stall slice pipeline, not traced). The 51 that pass scale their
+  stimulus and minimum counts to one core and one slice, which drops the
+  requests of several cores or slices from most of them.
+  Leaving the coverage counters out of the formal unit builds saves no
+  measurable time, so those builds keep them.
 - The slice pipeline still stalls P0 to P4 and D0 through one net from the
   data stage, and P0 still decides the ready of every source in one cycle,
   so the paths through `kd_l2tag`, `kd_l2data` and `kd_journal` named in the
