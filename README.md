@@ -377,7 +377,7 @@ longer builds or runs clean copies, which took 1,087 CPU seconds of its
 | `formal` | `make formal FORMAL_EQUIV=`, with `kd_fence_bound`, `kd_l1d_fill` and `kd_scope_bound` rerun by `FORMAL_PROOFS` | 1,098 s |
 | `kd_dirty_once`, task `walk` | the same run, bmc3 with Glucose | 174 s (312 s with the default solver) |
 | Mutants m039, m041 and m042 | `scripts/mutants_run.py --clean build/test/test_cpu.tsv` after `scripts/run_tests.py` built `l2slice_formal` and ran its tests | 332 s in three copies and none in clean runs, where that build took 306 s with none of its files in the cache |
-| Reduced builds of the L1 and bring-up testbenches | dropped, and their five tests run on `l1d_full` and `l2slice_full` | 354 s of builds in the run above, and 10 s of tests instead of 8 s |
+| Reduced builds of the L1 and bring-up testbenches | dropped, and their five tests run on `l1d_full` and `l2slice_full` | 354 s of builds in the run above, and 11 s of tests on this release instead of 8 s there |
 | Formal builds of the L1, CSR and both slice testbenches, and their 44 tests | `scripts/run_tests.py` from an empty cache, with and without coverage counters | 474 s of builds and 118 s of tests with counters, 475 s and 107 s without |
 
 ## Known issues
