@@ -63,11 +63,11 @@ def read_list(path, builds=None, tests=None):
             if words[0] == "include" and len(words) == 2:
                 read_list(os.path.join(ROOT, words[1]), builds, tests)
             elif words[0] == "build" and len(words) >= 4:
-                flags = [word for word in words[4:] if not word.startswith("cxx=")]
+                flags = [word for word in words[4:] if not word.startswith(("cxx=", "coverage="))]
                 cxx = [word[4:] for word in words[4:] if word.startswith("cxx=")]
                 builds[words[1]] = {"top": words[2], "files": words[3].split(","),
                                     "flags": flags, "cxx": cxx[-1] if cxx else DEFAULT_CXX_OPT,
-                                    "where": where}
+                                    "coverage": "coverage=no" not in words[4:], "where": where}
             elif words[0] == "test" and len(words) >= 3:
                 tests.append({"name": words[1], "build": words[2], "args": words[3:],
                               "where": where})
@@ -337,13 +337,15 @@ def main():
                     break
                 name = fits[0]
                 waiting.remove(name)
-                future = pool.submit(compile_build, name, builds[name], build_jobs, options.coverage)
+                future = pool.submit(compile_build, name, builds[name], build_jobs,
+                                     options.coverage and builds[name]["coverage"])
                 running[future] = ("build", name)
                 busy += build_jobs
                 compiling.append(name)
             while queued and busy < options.jobs:
                 test = queued.pop(0)
-                running[pool.submit(run_test, test, options.timeout, options.coverage)] = ("test", test)
+                coverage = options.coverage and builds[test["build"]]["coverage"]
+                running[pool.submit(run_test, test, options.timeout, coverage)] = ("test", test)
                 busy += 1
             finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
@@ -381,17 +383,18 @@ def main():
                     passed += 1
                     state = "pass"
                 detail = f"  ({reason})" if reason else ""
-                costs.append((cpu, seconds, test["name"], test["build"], peak))
+                costs.append((cpu, seconds, test["name"], test["build"], peak, reason or "pass"))
                 print(f"{state:14} {test['name']:32} {seconds:7.1f} s{detail}", flush=True)
 
-    # CPU per test goes into a table, and the costliest are named here. The
-    # pass lines keep their format because the mutant runner parses them.
+    # CPU and result per test go into a table, and the costliest are named
+    # here. The mutant runner of make ci takes its clean results from the
+    # table, and parses the pass lines of its copies, so both keep their format.
     costs.sort(reverse=True)
     with open(os.path.join(BUILD_ROOT, "test_cpu.tsv"), "w") as table:
-        table.write("test\tbuild\twall_s\tcpu_s\tpeak_mib\n")
-        for cpu, seconds, name, build, peak in costs:
-            table.write(f"{name}\t{build}\t{seconds:.1f}\t{cpu:.1f}\t{peak // 1024}\n")
-    for cpu, seconds, name, build, _ in costs[:8]:
+        table.write("test\tbuild\twall_s\tcpu_s\tpeak_mib\tresult\n")
+        for cpu, seconds, name, build, peak, result in costs:
+            table.write(f"{name}\t{build}\t{seconds:.1f}\t{cpu:.1f}\t{peak // 1024}\t{result}\n")
+    for cpu, seconds, name, build, *_ in costs[:8]:
         print(f"{'cpu':14} {name:32} {cpu:7.1f} s on {build}")
     print(f"cpu: builds {build_cpu:.1f} s, tests {test_cpu:.1f} s")
     if known_count:

@@ -83,10 +83,10 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 
 | Target        | Runs                                                              |
 |---------------|-------------------------------------------------------------------|
-| `make ci`     | `lint`, `elab`, `mutants`, `test` and `coverage`, with `formal` beside them, as in CI |
+| `make ci`     | `lint`, `elab`, `test`, `coverage` and `mutants`, with `formal` beside them, as in CI |
 | `make lint`   | Verilator `-Wall` and slang on each shipped build, and Verible     |
 | `make elab`   | Yosys reads the whole design and checks latches, loops and drivers |
-| `make test`   | Self-checking unit and top-level tests on fixed seeds, built with coverage counters |
+| `make test`   | Self-checking unit and top-level tests on fixed seeds, built with coverage counters except the full top-level build |
 | `make coverage` | Merges the coverage of the last `make test` and reports lines, branches and cover points |
 | `make formal` | SymbiYosys proofs of `formal/proofs.list` and the mutant equivalence proofs |
 | `make mutants`| Planted one-line faults from `dv/mutants.tsv`, each in a copy      |
@@ -100,10 +100,24 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make gates-top` | A top-level test of the reduced build with the unit netlists in place of their RTL (outside CI) |
 
 Builds compile their C++ at `-O1` unless their line in a test list gives
-another level (`cxx=-O0`). When `ccache` is on the path, every build and
+another level (`cxx=-O0`). A build line with `coverage=no` leaves out the
+coverage counters, and its tests write no coverage data. The full top-level
+build `top_full` is the only such build. Without its data, the merged
+coverage of the last whole CI run kept every line, branch and cover point
+hit. Without counters, `top_full` took 681 CPU seconds to build on this
+release, and `top_reset`, `top_uc1` and `top_allops_harmattan` took 55
+seconds together, against 1,080 and 86 seconds with counters in that run.
+When `ccache` is on the path, every build and
 every mutant copy share one compiler cache in `build/ccache`. In `make ci`
 the equivalence proofs run once, in the mutant step, which proves each
 equivalent row of its units in place of a test.
+
+In `make ci` the mutants run after `make test`. A mutant copy is built
+exactly as the test build of its row, coverage counters as there, so the
+results of `make test` serve as the clean runs of the mutant tests, and each
+copy finds the files that its fault leaves unchanged in the cache. A test
+that `make test` did not run still gets its clean run in a copy, as in
+`make mutants` alone.
 
 `make sweep` runs the random test of every operation on `SWEEP_COUNT`
 generated seeds from `SWEEP_FIRST` (200 from 0 by default) on the build
@@ -209,7 +223,7 @@ The following figures were measured on the full build.
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the mix tests, 134 to 328 per run under the backpressure and errors of `*_allops_*` | `make test` |
-| RTL lines and branches hit, all builds merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
+| RTL lines and branches hit, all builds but `top_full` merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
 | Cover points of the test plan hit | every one | 123 of 123 | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most 2 waived | 38 killed and 5 proved equivalent of 43 standing rows, none survived or waived | `make mutants` |
 
@@ -231,7 +245,10 @@ and `kd_atomic` were then moved from the bring-up bench to the slice
 testbench of the formal build (`l2s_formal_random_b` and
 `l2s_formal_atomic_stress`), whose build needs 0.5 GiB instead of about
 4 GiB, and each was killed there by a failing check or the watchdog. m024
-survives those tests and stays on the bring-up bench.
+survives those tests and stays on the bring-up bench. m041 has since moved
+from `formal_walk_drain_traffic` to `l2slice_release_formal` of the bring-up
+bench, where `ScanCounted_A` of `kd_journal` kills it. m042 survives that
+test and stays on `formal_release_bresp`.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in
 `formal/README.md`. The following table gives what each of the four required
@@ -416,6 +433,20 @@ test and coverage steps failed on exactly those points.
 | `formal`, beside the steps above | 1,447 s | 1,844 s |
 | Total | 3,486 s | 12,380 s |
 
+The steps changed since then were measured on this release alone, not in a
+whole `bash .ci/run`, on the same machine at a load average of about 20 and
+at nice 5. The following table gives them. In `make ci` the mutant step no
+longer builds or runs clean copies, which took 1,087 CPU seconds of its
+4,063 in the run above.
+
+| Step or part | Measured with | CPU |
+|--------------|---------------|-----|
+| `formal` | `make formal FORMAL_EQUIV=`, with `kd_fence_bound`, `kd_l1d_fill` and `kd_scope_bound` rerun by `FORMAL_PROOFS` | 1,098 s |
+| `kd_dirty_once`, task `walk` | the same run, bmc3 with Glucose | 174 s (312 s with the default solver) |
+| Mutants m039, m041 and m042 | `scripts/mutants_run.py --clean build/test/test_cpu.tsv` after `scripts/run_tests.py` built `l2slice_formal` and ran its tests | 332 s in three copies and none in clean runs, where that build took 306 s with none of its files in the cache |
+| Reduced builds of the L1 and bring-up testbenches | dropped, and their five tests run on `l1d_full` and `l2slice_full` | 354 s of builds in the run above, and 11 s of tests on this release instead of 8 s there |
+| Formal builds of the L1, CSR and both slice testbenches, and their 44 tests | `scripts/run_tests.py` from an empty cache, with and without coverage counters | 474 s of builds and 118 s of tests with counters, 475 s and 107 s without |
+
 ## Known issues
 
 Design faults found and not yet fixed:
@@ -525,12 +556,30 @@ Tests that fail or no longer reach their case:
 
 Weaknesses found and not yet covered:
 
-- CI takes about 206 CPU minutes (12,380 s in the table above), against
-  the 150 aimed at, so a two-core machine would need well over its
-  120-minute limit. The generated seeds added about 19 CPU minutes, and the
-  proofs took 1,844 CPU seconds against 722 before. Moving nine mutant rows
-  to the slice testbench, rolling the long loops of the bring-up builds and
-  compiling the testbench files without optimization were not enough.
+- CI took about 206 CPU minutes in its last whole run (12,380 s in the table
+  above), against the 150 aimed at, so a two-core machine would need well
+  over its 120-minute limit. Taking the clean mutant runs from `make test`
+  and the Glucose solver for the walk proof remove about 30 CPU minutes by
+  the figures above. Building `top_full` without coverage counters removes
+  about 16 more if its other tests gain as much as the three measured,
+  though those figures compare this release with the tree of that run.
+  Dropping the reduced builds of the L1 and bring-up testbenches removes
+  about 6 more, which still leaves about 154. The test step (6,063 s, of
+  which 3,253 s are builds) is the largest, and no whole `make ci` has been
+  run since. Most tests of `top_full` cannot move to `top_reduced`, because
+  the reduced build has one core and one slice. Run there, 10 of its tests
+  stop at once because they need two, four or eight cores, as do the two
+  IRIW tests. The four other litmus tests never finish, because the
+  testbench draws two distinct cores from one. `top_uc2`,
+  `top_uc2_aligned` and `top_uc6_overflow_full` miss counts that need the
+  full size, and `top_sys_atomic_counter`, `top_sys_atomic_host_counter`,
+  `top_acquire_during_fill_targets` and `top_refetch_after_join` fail their
+  checks with the other core of their case folded onto core 0 (seen with
+  the no-stall slice pipeline, not traced). The 51 that pass scale their
+  stimulus and minimum counts to one core and one slice, which drops the
+  requests of several cores or slices from most of them.
+  Leaving the coverage counters out of the formal unit builds saves no
+  measurable time, so those builds keep them.
 - The slice pipeline still stalls P0 to P4 and D0 through one net from the
   data stage, and P0 still decides the ready of every source in one cycle,
   so the paths through `kd_l2tag`, `kd_l2data` and `kd_journal` named in the
