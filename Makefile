@@ -26,7 +26,7 @@ SV_SOURCES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 lint:
 	LINT_TOPS="$(LINT_TOPS)" scripts/lint.sh
 
-# Both RAM builds, full size
+# Both RAM builds, full size, and the boundary path table of the reduced build
 elab:
 	@mkdir -p build/elab
 	@status=0; \
@@ -42,7 +42,14 @@ elab:
 	    fi; \
 	  done; \
 	done; \
+	python3 scripts/boundary_paths.py --check || status=1; \
 	exit $$status
+
+# Paths from an input to an output of each layout block, with their budgets,
+# into the table that the Kaduna-L2 Specification includes
+.PHONY: boundary-paths
+boundary-paths:
+	python3 scripts/boundary_paths.py
 
 # Every test build but those marked coverage=no carries the coverage
 # counters, and each of its tests writes its own database, which make

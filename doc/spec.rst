@@ -111,6 +111,36 @@ hold against a receiver clocked at the fast corner's latency. A block that has
 not been routed uses an insertion delay of 140 ps at the slow corner and 75 ps
 at the fast corner.
 
+The split point of a signal is the time, as a fraction of the 1,876 ps cycle,
+by which the sending unit drives it. The sender's block is checked against an
+output delay of the rest of the cycle, and the receiver's block against an
+input delay of the split point plus 5 % of the cycle for the wire, so both
+sides are checked against the same split and the wire is paid once. The
+following table lists the split points that the block constraints use.
+
+==========  ========  ====================================================================
+Class       Split     Sender
+==========  ========  ====================================================================
+reg         15 %      A flop, with at most one gate after it
+near        25 %      A few gates after flops, such as a count, a pointer compare or a
+                      state decode
+lookup      30 %      The address of a lookup, selected after flops, answered by the
+                      receiver in the same cycle
+mid         35 %      A signal that has crossed one unit boundary already and passes a
+                      gate or two in the sender
+logic       45 %      Logic on both sides, split about evenly
+late        65 %      Deep logic in the sender, registered after a few gates by the
+                      receiver
+answer      65 %      The answer of a lookup, returning to the asking unit
+last        75 %      A late signal passed on through one more gate
+ext         30 %      A port of ``kd_top``; the logic outside keeps 30 % of the cycle on
+                      either side
+==========  ========  ====================================================================
+
+The fastest sender is a flop with no logic after it, about 19 ps (1 % of the
+cycle) after its clock at the fast corner, which is the minimum input delay of
+every port.
+
 2 Address Map
 =============
 
@@ -1656,30 +1686,30 @@ of its line, ``credits``, the response credits that it takes (section 5.2.1),
 and ``bank_write``, set when it may write its bank in D2 (section 5.2). The
 following table lists the op source ports.
 
-==================  ===  ================  ==============================================
-Port                Dir  Type              Description
-==================  ===  ================  ==============================================
-``epoch_i``         in   ``epoch_t``       Slice epoch
-``fill_valid_i``    in   logic             A fill is offered by ``kd_mshr``
-``fill_ready_o``    out  logic             Fill taken into P1
-``fill_op_i``       in   ``kd_l2_op_t``    Fill data, error, MSHR index and k
-``target_valid_i``  in   logic             A re-issued target is offered by ``kd_mshr``
-``target_ready_o``  out  logic             Target taken into P1
-``target_op_i``     in   ``kd_l2_op_t``    Target fields, payload and MSHR index
-``far_valid_i``     in   logic             A far response is offered by ``kd_mshr``
-``far_ready_o``     out  logic             Far op taken into P1
-``far_op_i``        in   ``kd_l2_op_t``    Atomic fields, old value at every lane of
-                                           its size, ``err`` and MSHR index
-``maint_valid_i``   in   logic             A drain or walk op is offered by ``kd_journal``
-``maint_ready_o``   out  logic             Maintenance op taken into P1
-``maint_op_i``      in   ``kd_l2_op_t``    Kind (``maint``), set in ``addr``, and ``way``
-``core_valid_i``    in   logic             The ingress holds an unissued request
-``core_ready_o``    out  logic             Request taken into P1
-``core_op_i``       in   ``kd_l2_op_t``    Request with its ingress slot
-``delayed_valid_i`` in   logic             The delayed advance is offered by ``kd_epoch``
-``delayed_ready_o`` out  logic             Delayed advance taken into P1
-``delayed_op_i``    in   ``kd_l2_op_t``    Delayed advance op (``SOURCE_EPOCH``)
-==================  ===  ================  ==============================================
+===================  ===  ================  ==============================================
+Port                 Dir  Type              Description
+===================  ===  ================  ==============================================
+``epoch_i``          in   ``epoch_t``       Slice epoch
+``fill_valid_i``     in   logic             A fill is offered by ``kd_mshr``
+``fill_ready_o``     out  logic             Fill taken into P1
+``fill_op_i``        in   ``kd_l2_op_t``    Fill data, error, MSHR index and k
+``target_valid_i``   in   logic             A re-issued target is offered by ``kd_mshr``
+``target_ready_o``   out  logic             Target taken into P1
+``target_op_i``      in   ``kd_l2_op_t``    Target fields, payload and MSHR index
+``far_valid_i``      in   logic             A far response is offered by ``kd_mshr``
+``far_ready_o``      out  logic             Far op taken into P1
+``far_op_i``         in   ``kd_l2_op_t``    Atomic fields, old value at every lane of
+                                            its size, ``err`` and MSHR index
+``maint_valid_i``    in   logic             A drain or walk op is offered by ``kd_journal``
+``maint_ready_o``    out  logic             Maintenance op taken into P1
+``maint_op_i``       in   ``kd_l2_op_t``    Kind (``maint``), set in ``addr``, and ``way``
+``core_valid_i``     in   logic             The ingress holds an unissued request
+``core_ready_o``     out  logic             Request taken into P1
+``core_op_i``        in   ``kd_l2_op_t``    Request with its ingress slot
+``delayed_valid_i``  in   logic             The delayed advance is offered by ``kd_epoch``
+``delayed_ready_o``  out  logic             Delayed advance taken into P1
+``delayed_op_i``     in   ``kd_l2_op_t``    Delayed advance op (``SOURCE_EPOCH``)
+===================  ===  ================  ==============================================
 
 The ingress in ``kd_l2slice`` is controlled by the ports in the following
 table. A replay rewinds the issue pointer to the oldest entry.
@@ -1970,3 +2000,22 @@ Port                   Dir  Type               Description
 ``rd_err_id_i``        in   ``mshr_id_t``      MSHR index of that read
 ``rd_err_addr_o``      out  ``line_addr_t``    Line of that entry
 =====================  ===  =================  =====================================================
+
+9.11 Paths Through Units
+------------------------
+
+Most unit outputs leave from a flop or from a decode of flops, and most unit
+inputs reach a flop after a compare or a small mux. The paths that still run
+from an input of a layout block to one of its outputs without a flop are
+listed in the table below. Each port has a split point (section 1.3), the
+fraction of the cycle by which its sender drives it. A path from an input to
+an output has the time between the input's split point, plus 5 % of the cycle
+for the wire, and the output's split point. Its budget is that time at
+1,876 ps.
+
+The table is generated from the RTL of the reduced build and the block
+constraints by ``make boundary-paths``, and ``make elab`` fails when the RTL
+has a path that the table does not hold, a path without a split point at either
+end, or a path without time.
+
+.. include:: boundary_paths.rst

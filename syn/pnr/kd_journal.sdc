@@ -47,9 +47,10 @@ kd_input mid {wb_done_valid_i wb_done_i*}
 kd_output near {walk_busy_o mshr_clear_o}
 
 # Into the P0 arbitration of kd_l2tag: the op from the offer queue, and its
-# valid after the credit compare
+# valid after the credit compare and the turn taken with the ingress valid of
+# the slice top, which has crossed one boundary already
 kd_output reg  maint_op_o*
-kd_output near maint_valid_o
+kd_output mid  maint_valid_o
 
 # Acknowledgement into the output register select of the slice top
 kd_output near ack_valid_o

@@ -22,12 +22,14 @@ kd_input reg clear_current_i
 # fills, targets and far ops and kd_journal maintenance ops. The fill offer
 # is the head of a two-place queue and the target valid a state decode. The
 # ingress head is picked by the issue pointer in the slice top, and the
-# maintenance valid and the scrubber are decoded from flops.
+# scrubber is decoded from flops. The maintenance valid takes its turn with
+# the ingress valid in kd_journal.
 kd_input reg    {target_op_i* far_valid_i far_op_i*}
 kd_input near   {fill_valid_i fill_op_i* target_valid_i}
 kd_input reg    maint_op_i*
 kd_input lookup core_op_i*
-kd_input near   {maint_valid_i core_valid_i scrub_valid_i scrub_urgent_i scrub_op_i*}
+kd_input near   {core_valid_i scrub_valid_i scrub_urgent_i scrub_op_i*}
+kd_input mid    maint_valid_i
 
 # Delayed advance, park decision and write-back hold of kd_epoch, decoded
 # from its flops
