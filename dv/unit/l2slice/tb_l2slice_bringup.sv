@@ -39,6 +39,7 @@ module tb_l2slice_bringup;
   int unsigned    release_pct;
   int unsigned    command_pct;
   int unsigned    max_release;
+  int unsigned    step_cycles;
 
   // --------------------------------------------------------------------------
   // Design under test
@@ -678,8 +679,13 @@ module tb_l2slice_bringup;
   // Response checker
   // --------------------------------------------------------------------------
 
+  logic port_held;
+  logic port_pulse;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && port_held) begin
+      rsp_ready <= port_pulse;
+    end else if (rst_n) begin
       rsp_ready <= ($urandom_range(99) < rsp_ready_pct);
     end else begin
       rsp_ready <= 1'b0;
@@ -1237,6 +1243,43 @@ module tb_l2slice_bringup;
         b_valid <= 1'b1;
         b.id    <= done.id;
         b.resp  <= bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Fill reserve monitor
+  // --------------------------------------------------------------------------
+
+  line_addr_t  reserve_line;
+  logic        release_started;
+  logic        fill_issued;
+  int unsigned fill_short_cycles;
+  int unsigned core_reserved_cycles;
+  int unsigned release_pops;
+  int unsigned pops_at_fill;
+  int unsigned credits_at_release;
+  int unsigned fill_credits;
+  longint      release_cycle;
+  longint      fill_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic short_now;
+      short_now = dut.u_tag.fill_valid_i && !dut.u_tag.fill_ready_o
+          && 32'(dut.u_tag.rsp_credits_o) < 32'(dut.u_tag.fill_op_i.credits);
+      fill_short_cycles += 32'(short_now);
+      core_reserved_cycles += 32'(short_now && dut.u_tag.core_valid_i && !dut.u_tag.core_ready_o
+          && dut.u_tag.rsp_credits_o != '0);
+      if (32'(dut.u_tag.credits_q) > kd_l2_pkg::RSP_DEPTH) begin
+        fail($sformatf("%0d response credits", dut.u_tag.credits_q));
+      end
+      if (release_started && rsp_valid && rsp_ready) release_pops++;
+      if (!fill_issued && dut.u_tag.fill_ready_o && dut.u_tag.fill_op_i.addr == reserve_line) begin
+        fill_issued  = 1'b1;
+        pops_at_fill = release_pops;
+        fill_cycle   = cycle;
+        fill_credits = 32'(dut.u_tag.fill_op_i.credits);
       end
     end
   end
@@ -2099,6 +2142,100 @@ module tb_l2slice_bringup;
     if (releases_done == 0) fail("no release answered");
   endtask
 
+  // A fill of a full target list is offered short of response credits while
+  // core hits of other lines queue behind it. The port then opens for one
+  // cycle in every step_cycles, so each step pops one response and returns
+  // one credit, and the fill must issue by the pop that brings the count up
+  // to its leading loads.
+  task automatic test_fill_reserve();
+    line_addr_t  resident[$];
+    int unsigned level;
+    int unsigned needed;
+    int unsigned steps;
+    logic        stream_done;
+
+    // Resident lines away from the fill set
+    for (int unsigned set = 1; set < 4; set++) begin
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        resident.push_back(line_in_set(set, 1 + way));
+      end
+    end
+    foreach (resident[index]) load(resident[index]);
+    wait_idle();
+
+    // Park a full target list behind a held read
+    reserve_line = line_in_set(0, 50);
+    port_held    = 1'b1;
+    read_hold    = 1'b1;
+    for (int unsigned count = 0; count < L2_TARGETS; count++) load(reserve_line);
+    while (pending.size() != 0) @(posedge clk);
+    repeat (10 * L2_TARGETS) @(posedge clk);
+
+    // Fill the queue until fewer credits are left than the fill needs
+    level = L2_TARGETS / 2;
+    while (32'(dut.u_tag.credits_q) > level) begin
+      load(resident[$urandom_range(resident.size() - 1)]);
+      while (pending.size() != 0) @(posedge clk);
+      repeat (8) @(posedge clk);
+    end
+
+    // Offer the fill, then stream hits behind it and release in steps
+    read_hold = 1'b0;
+    while (!dut.u_tag.fill_valid_i) @(posedge clk);
+    stream_done = 1'b0;
+    fork
+      begin
+        for (int unsigned count = 0; count < op_count; count++) begin
+          load(resident[$urandom_range(resident.size() - 1)]);
+        end
+        stream_done = 1'b1;
+      end
+      begin
+        repeat (4 * step_cycles) @(posedge clk);
+        credits_at_release = 32'(dut.u_tag.credits_q);
+        release_cycle      = cycle;
+        release_started    = 1'b1;
+        steps              = 0;
+        while (!fill_issued && steps < 8 * kd_l2_pkg::RSP_DEPTH) begin
+          port_pulse = 1'b1;
+          @(posedge clk);
+          port_pulse = 1'b0;
+          repeat (step_cycles - 1) @(posedge clk);
+          steps++;
+        end
+        port_held = 1'b0;
+      end
+    join
+    wait_idle();
+
+    // Bound and coverage
+    needed = L2_TARGETS - credits_at_release;
+    $display("fill reserve: %0d credits at release, fill issued after %0d pops and %0d cycles",
+             credits_at_release, pops_at_fill, fill_cycle - release_cycle);
+    $display("%0d cycles short of credits, %0d with a core request held", fill_short_cycles,
+             core_reserved_cycles);
+    if (credits_at_release >= L2_TARGETS) begin
+      fail($sformatf("%0d credits left at release, not short of the fill", credits_at_release));
+    end else if (!fill_issued) begin
+      fail("fill of the full target list never issued");
+    end else if (pops_at_fill > needed || fill_cycle - release_cycle > longint'(needed * step_cycles))
+    begin
+      fail($sformatf(
+           "fill issued after %0d pops and %0d cycles, bound %0d pops and %0d cycles",
+           pops_at_fill,
+           fill_cycle - release_cycle,
+           needed,
+           needed * step_cycles
+           ));
+    end
+    if (fill_issued && fill_credits != L2_TARGETS) begin
+      fail($sformatf("fill answered %0d leading loads, expected %0d", fill_credits, L2_TARGETS));
+    end
+    if (fill_short_cycles == 0 || core_reserved_cycles == 0) begin
+      fail("no fill short of credits with a core request held behind it");
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -2132,6 +2269,7 @@ module tb_l2slice_bringup;
     if (!$value$plusargs("release_pct=%d", release_pct)) release_pct = 0;
     if (!$value$plusargs("command_pct=%d", command_pct)) command_pct = 0;
     if (!$value$plusargs("max_release=%d", max_release)) max_release = 0;
+    if (!$value$plusargs("step=%d", step_cycles)) step_cycles = 8;
     if (!$value$plusargs("limit=%d", journal_limit))
       journal_limit = journal_count_t'(JOURNAL_DEPTH);
     if (!$value$plusargs("watermark=%d", journal_watermark)) journal_watermark = '0;
@@ -2161,6 +2299,19 @@ module tb_l2slice_bringup;
     host_writes      = 0;
     acquires_done    = 0;
     read_hold        = 1'b0;
+    port_held        = 1'b0;
+    port_pulse       = 1'b0;
+    reserve_line     = '0;
+    release_started  = 1'b0;
+    fill_issued      = 1'b0;
+    release_pops     = 0;
+    pops_at_fill     = 0;
+    fill_credits     = 0;
+    release_cycle    = 0;
+    fill_cycle       = 0;
+    fill_short_cycles    = 0;
+    core_reserved_cycles = 0;
+    credits_at_release   = 0;
     watch_fill       = 1'b0;
     watch_mshr       = '0;
     fill_stage_seen  = '{default: 0};
@@ -2227,6 +2378,7 @@ module tb_l2slice_bringup;
       "flush":                  test_walk(1'b0);
       "inval":                  test_walk(1'b1);
       "release_random":         test_release_random();
+      "fill_reserve":           test_fill_reserve();
       default:                  fail($sformatf("unknown test %s", test_name));
     endcase
     sweep();
