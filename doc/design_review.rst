@@ -257,7 +257,7 @@ each.
      - Hang
      - Credits are taken at P0 only, and an op waiting for several reserves
        them against lower sources.
-     - ``top_flow_fill_reserve``
+     - ``top_flow_fill_reserve``, ``l2slice_fill_reserve``
 
 2 Budgets Checked
 =================

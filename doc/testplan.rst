@@ -318,6 +318,9 @@ one is parked at the streamed slice                                             
 A full list of leading loads and a device fence     ``top_flow_fill_reserve``                  ``kd_l2tag_cover.fill_short_of_credits``,
 of one core while half of the streamed loads are                                               ``kd_l2tag_cover.core_behind_reserved_fill``,
 served by the L1 of their core                                                                 also counted in the test
+A full list of leading loads filled while the       ``l2slice_fill_reserve``,                  ``kd_l2tag_cover.fill_short_of_credits``,
+slice response port is held, with hits of other     ``l2slice_fill_reserve_formal``            ``kd_l2tag_cover.core_behind_reserved_fill``,
+lines queued behind the fill                                                                   also counted in the test
 ==================================================  =========================================  ==========================================
 
 The following table gives the checks of each test and the design fault that
@@ -340,6 +343,11 @@ Test                             Checks                                      Fai
                                  and the fence answered within 400 cycles,   single-credit hits without end, or
                                  one read of the line, hits at one per two   credits are overdrawn
                                  cycles
+``l2slice_fill_reserve``         Every load answered once with its value,    A core hit takes a credit that the
+                                 the fill offered short of credits with a    waiting fill needs, or credits are
+                                 core hit held behind it, the fill issued    overdrawn
+                                 by the pop that makes up its credits, and
+                                 the credit count within the queue depth
 ===============================  ==========================================  ==========================================
 
 The bound of a fill with a full list is the memory latency plus ``CORES`` x
@@ -353,6 +361,16 @@ port with the slice responses instead, which delays the response credits that
 the L1s return. This has not yet left a fill short of credits at the top
 level, so ``top_flow_fill_reserve`` fails on its reach count and is listed as a
 known failure.
+
+``l2slice_fill_reserve`` reaches the case in the slice bring-up bench instead.
+The response port is held while hits bring the free credits below
+``L2_TARGETS`` / 2, and a read held back lets every load of the line join its
+entry first. Once the fill is offered, hits of other lines are streamed and
+the port is opened for one cycle in every eight (``+step``). A credit comes
+back with each response popped, so with c credits left at the first step the
+fill must issue after at most ``L2_TARGETS`` - c pops and within
+(``L2_TARGETS`` - c) x 8 cycles of that step. With the reservation removed the
+hits take every returned credit and the fill waits for the end of the stream.
 
 5 Errors
 ========
