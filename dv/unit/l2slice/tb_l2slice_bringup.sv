@@ -1263,6 +1263,8 @@ module tb_l2slice_bringup;
   longint      release_cycle;
   longint      fill_cycle;
 
+  // The cover points of kd_l2tag_cover are counted here as well, because the
+  // bench is built without the cover files when coverage is off
   always @(posedge clk) begin
     if (rst_n) begin
       logic short_now;
@@ -1271,6 +1273,7 @@ module tb_l2slice_bringup;
       fill_short_cycles += 32'(short_now);
       core_reserved_cycles += 32'(short_now && dut.u_tag.core_valid_i && !dut.u_tag.core_ready_o
           && dut.u_tag.rsp_credits_o != '0);
+      // An overdrawn count wraps above the depth
       if (32'(dut.u_tag.credits_q) > kd_l2_pkg::RSP_DEPTH) begin
         fail($sformatf("%0d response credits", dut.u_tag.credits_q));
       end
