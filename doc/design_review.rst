@@ -257,7 +257,7 @@ each.
      - Hang
      - Credits are taken at P0 only, and an op waiting for several reserves
        them against lower sources.
-     - ``top_flow_fill_reserve``
+     - ``top_flow_fill_reserve``, ``l2slice_fill_reserve``
    * - 26
      - The behavioral ``kd_ram_1r1w`` held its last read data, but the
        register-file macros do not. The head of the slice response queue is
