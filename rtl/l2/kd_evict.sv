@@ -74,8 +74,6 @@ module kd_evict
   entry_vec_t sys_d;
   entry_vec_t current_q;
   entry_vec_t current_d;
-  entry_vec_t current;
-  logic       clear_q;
 
   // older_q[i][j] is set when entry j was allocated before entry i
   entry_vec_t older_q      [WB_ENTRIES];
@@ -126,7 +124,7 @@ module kd_evict
   assign lookup_o.id      = onehot_index(lookup_pick);
   assign lookup_o.full    = ((lookup_pick & full_q) != '0);
   assign lookup_o.sys     = ((lookup_pick & sys_q) != '0);
-  assign lookup_o.current = ((lookup_pick & current) != '0);
+  assign lookup_o.current = ((lookup_pick & current_q) != '0);
   assign lookup_o.issued  = ((lookup_pick & issued_q) != '0);
 
   // ----------------------------------------------------------------------------
@@ -212,7 +210,7 @@ module kd_evict
     fwd_fresh = busy_q[fwd_req_i.id] && (addr_q[fwd_req_i.id] == fwd_req_i.addr)
         && full_q[fwd_req_i.id];
     if (sys_q[fwd_req_i.id]) begin
-      fwd_fresh = fwd_fresh && current[fwd_req_i.id];
+      fwd_fresh = fwd_fresh && current_q[fwd_req_i.id];
     end else begin
       fwd_fresh = fwd_fresh && !fwd_req_i.sys;
     end
@@ -274,7 +272,9 @@ module kd_evict
     held_d    = held_q;
     full_d    = full_q;
     sys_d     = sys_q;
-    current_d = current;
+    // The current clear comes from a flop of kd_epoch, and an entry placed
+    // in its cycle is not current
+    current_d = epoch_adv_i ? '0 : current_q;
     older_d   = older_q;
 
     // Release entries queued behind a retiring one
@@ -295,7 +295,7 @@ module kd_evict
       held_d[free_idx]    = ahead_found;
       full_d[free_idx]    = alloc_i.full;
       sys_d[free_idx]     = alloc_i.sys;
-      current_d[free_idx] = 1'b1;
+      current_d[free_idx] = !epoch_adv_i;
     end
 
     // A full line replaces the entry and brings its own state. A partial one
@@ -303,7 +303,7 @@ module kd_evict
     if (combine && alloc_i.full) begin
       full_d[combine_idx]    = 1'b1;
       sys_d[combine_idx]     = alloc_i.sys;
-      current_d[combine_idx] = 1'b1;
+      current_d[combine_idx] = !epoch_adv_i;
     end
 
     // The row of a free entry follows the busy set, so it holds every older
@@ -320,12 +320,6 @@ module kd_evict
     end
   end
 
-  // A current clear is registered and masks the current bits in the next
-  // cycle, where it also clears them, because epoch_adv_i arrives too late to
-  // reach every bit. A bit set in the cycle of the clear is masked with the
-  // rest, as the clear counts as later than the set.
-  assign current = clear_q ? '0 : current_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q    <= '0;
@@ -334,7 +328,6 @@ module kd_evict
       full_q    <= '0;
       sys_q     <= '0;
       current_q <= '0;
-      clear_q   <= 1'b0;
       for (int unsigned i = 0; i < WB_ENTRIES; i++) begin
         older_q[i]   <= '0;
         held_by_q[i] <= '0;
@@ -346,7 +339,6 @@ module kd_evict
       full_q    <= full_d;
       sys_q     <= sys_d;
       current_q <= current_d;
-      clear_q   <= epoch_adv_i;
       older_q   <= older_d;
       if (place) begin
         held_by_q[free_idx] <= ahead_idx;
@@ -477,7 +469,7 @@ module kd_evict
   end
 
   // The current clear of the forward cycle is applied after the registers,
-  // because epoch_adv_i arrives late
+  // off the path of the forward check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_read_q      <= 1'b0;
@@ -660,7 +652,7 @@ module kd_evict
   `KD_ASSERT(WriteHeld_A, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
   `KD_ASSERT(
       ForwardFresh_A,
-      fwd_go && fwd_fresh |-> full_q[fwd_req_i.id] && busy_q[fwd_req_i.id] && (sys_q[fwd_req_i.id] ? current[fwd_req_i.id] : !fwd_req_i.sys))
+      fwd_go && fwd_fresh |-> full_q[fwd_req_i.id] && busy_q[fwd_req_i.id] && (sys_q[fwd_req_i.id] ? current_q[fwd_req_i.id] : !fwd_req_i.sys))
   `KD_ASSERT(ForwardLine_A, fwd_go && fwd_fresh |-> addr_q[fwd_req_i.id] == fwd_req_i.addr)
   `KD_ASSERT(ForwardNewest_A, fwd_go && fwd_fresh && !fwd_younger |-> !newer_of_line)
   `KD_ASSERT(ForwardHeld_A, fwd_req_valid_i && !fwd_req_ready_o |=> fwd_req_valid_i && $stable
