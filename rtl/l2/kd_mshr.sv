@@ -187,6 +187,7 @@ module kd_mshr
   // cycle. An entry held in either stage is kept out of the arbiter.
   logic       pick_valid_q;
   mshr_id_t   pick_id_q;
+  mshr_vec_t  pick_grant_q;
   logic       send_valid_q;
   logic       send_forward_q;
   mshr_id_t   send_id_q;
@@ -195,9 +196,9 @@ module kd_mshr
   logic       send_sys_q;
   logic       forward_busy_q;
   mshr_vec_t  issue_wait;
-  // Only the grant index of the arbiters is used
-  // verilator lint_off UNUSEDSIGNAL
   mshr_vec_t  issue_grant;
+  // Only the grant index of the re-issue arbiter is used
+  // verilator lint_off UNUSEDSIGNAL
   mshr_vec_t  reissue_grant;
   // verilator lint_on UNUSEDSIGNAL
   mshr_id_t   issue_pick;
@@ -205,7 +206,11 @@ module kd_mshr
   logic       issue_start;
   logic       send_free;
   logic       pick_free;
+  line_addr_t check_addr;
   logic       check_sys;
+  logic       check_fwd_sys;
+  logic       check_fwd_plain;
+  wb_id_t     check_fwd_id;
   logic       check_fwd_ok;
   logic       forward_free;
   logic       check_read;
@@ -248,11 +253,31 @@ module kd_mshr
   // A forward must be fresh for every target, so a system-scope join in the
   // meantime changes the choice. A picked entry that may neither read nor
   // forward is dropped and waits for its next turn at the arbiter.
-  assign check_addr_o    = entry_q[pick_id_q].addr;
-  assign check_sys       = entry_q[pick_id_q].sys;
-  assign check_fwd_ok    = check_sys ? entry_q[pick_id_q].fwd_sys : entry_q[pick_id_q].fwd_plain;
+  // The picked entry is selected by the registered one-hot grant, so the
+  // line reaches kd_evict through an AND-OR tree instead of a decode of the
+  // index and its fanout
+  always_comb begin
+    check_addr      = '0;
+    check_sys       = 1'b0;
+    check_fwd_sys   = 1'b0;
+    check_fwd_plain = 1'b0;
+    check_fwd_id    = '0;
+    pick_far        = 1'b0;
+    for (int unsigned e = 0; e < L2_MSHRS; e++) begin
+      if (pick_grant_q[e]) begin
+        check_addr |= entry_q[e].addr;
+        check_sys |= entry_q[e].sys;
+        check_fwd_sys |= entry_q[e].fwd_sys;
+        check_fwd_plain |= entry_q[e].fwd_plain;
+        check_fwd_id |= entry_q[e].fwd_id;
+        pick_far |= (entry_q[e].state == ENTRY_FAR_CHECK);
+      end
+    end
+  end
+
+  assign check_addr_o    = check_addr;
+  assign check_fwd_ok    = check_sys ? check_fwd_sys : check_fwd_plain;
   assign forward_free    = !forward_busy_q && !(send_valid_q && send_forward_q);
-  assign pick_far        = (entry_q[pick_id_q].state == ENTRY_FAR_CHECK);
   assign check_issue     = pick_valid_q && !pick_far && send_free;
   assign check_read      = check_issue && !check_hit_i;
   assign check_forward   = check_issue && check_hit_i && check_fwd_ok && forward_free;
@@ -274,6 +299,7 @@ module kd_mshr
     if (!rst_ni) begin
       pick_valid_q   <= 1'b0;
       pick_id_q      <= '0;
+      pick_grant_q   <= '0;
       send_valid_q   <= 1'b0;
       send_forward_q <= 1'b0;
       send_id_q      <= '0;
@@ -284,13 +310,14 @@ module kd_mshr
       if (pick_free) begin
         pick_valid_q <= issue_pick_valid;
         pick_id_q    <= issue_pick;
+        pick_grant_q <= issue_grant;
       end
       if (send_free) begin
         send_valid_q   <= check_read || check_forward;
         send_forward_q <= check_forward;
         send_id_q      <= pick_id_q;
-        send_addr_q    <= check_addr_o;
-        send_fwd_id_q  <= entry_q[pick_id_q].fwd_id;
+        send_addr_q    <= check_addr;
+        send_fwd_id_q  <= check_fwd_id;
         send_sys_q     <= check_sys;
       end
     end
@@ -796,6 +823,7 @@ module kd_mshr
              pick_valid_q |-> entry_q[pick_id_q].state inside {ENTRY_ISSUE, ENTRY_FAR_CHECK})
   `KD_ASSERT(SendIssuable_A, send_valid_q |-> entry_q[send_id_q].state == ENTRY_ISSUE)
   `KD_ASSERT(SendAddress_A, send_valid_q |-> send_addr_q == entry_q[send_id_q].addr)
+  `KD_ASSERT(PickGrantOneHot_A, pick_grant_q == (pick_valid_q ? mshr_vec_t'(1) << pick_id_q : '0))
   `KD_ASSERT(PickNotSent_A, pick_valid_q && send_valid_q |-> pick_id_q != send_id_q)
   `KD_ASSERT(ForwardAlone_A, fwd_req_valid_o |-> !forward_busy_q)
   `KD_ASSERT(ReadHeld_A, read_stall |=> rd_req_valid_o && $stable(rd_req_o))
