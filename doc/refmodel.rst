@@ -346,6 +346,15 @@ weakest floor of every core. That floor is the one a pending load of the core
 with the oldest window would see. A record is deleted when no byte of it is
 legal for any core, no byte is dirty and no release check waits for it.
 
+A record is kept past these conditions while it covers a byte that is legal
+or dirty in another store, unless it is known to precede that store. The
+release and flush checks (section 6) need it as the later write that explains
+the value in memory. A device atomic accepted before a store of another core is
+performed can read that store, and its write-back cleans only the atomic,
+because the store is not known to precede it (section 5). Once a newer store
+hides both from every core, the older store is still dirty while memory holds
+the atomic's result.
+
 11 Litmus Outcomes
 ==================
 

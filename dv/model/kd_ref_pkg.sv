@@ -1244,19 +1244,45 @@ package kd_ref_pkg;
       end
 
       foreach (state.stores[position]) begin
-        if (state.stores[position].live != '0) begin
-          kept.push_back(state.stores[position]);
-        end else if (state.stores[position].dirty != '0 || state.stores[position].awaiting) begin
-          retired.push_back(state.stores[position]);
+        kd_ref_store store;
+        store = state.stores[position];
+        if (store.live != '0) begin
+          kept.push_back(store);
+        end else if (store.dirty != '0 || store.awaiting || explains(state, store)) begin
+          retired.push_back(store);
         end
       end
       foreach (state.retired[position]) begin
-        if (state.retired[position].dirty != '0 || state.retired[position].awaiting) begin
-          retired.push_back(state.retired[position]);
+        kd_ref_store store;
+        store = state.retired[position];
+        if (store.dirty != '0 || store.awaiting || explains(state, store)) begin
+          retired.push_back(store);
         end
       end
       state.stores  = kept;
       state.retired = retired;
+    endfunction
+
+    // Keep a clean record that may be the later write behind memory's value
+    // for a byte of another store. An atomic accepted before the store it
+    // read was performed is not known to follow it, so that store stays dirty
+    // after the atomic's write-back.
+    function bit explains(kd_ref_line state, kd_ref_store later);
+      if (later.lost_copy) begin
+        return 1'b0;
+      end
+      for (
+          int position = 0; position < state.stores.size() + state.retired.size(); position++
+      ) begin
+        kd_ref_store older;
+        older = (position < state.stores.size()) ? state.stores[position]
+              : state.retired[position-state.stores.size()];
+        if (older == later || older.source == HOST || later.precedes(older)) continue;
+        if ((later.mask & (older.live | older.dirty)) != '0) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
     endfunction
 
   endclass

@@ -10,6 +10,7 @@ module tb_kd_ref
 
   localparam line_addr_t Line = line_addr_t'(34'h0_0001_2345);
   localparam line_addr_t Spare = line_addr_t'(34'h0_0001_2346);
+  localparam line_addr_t Flushed = line_addr_t'(34'h0_0001_2347);
   localparam int Other = (CORES > 1) ? 1 : 0;
 
   kd_ref_memory memory;
@@ -47,6 +48,10 @@ module tb_kd_ref
     kd_ref_store settled;
     kd_ref_store older;
     kd_ref_store shared;
+    kd_ref_store plain;
+    kd_ref_store maximum;
+    kd_ref_store newest;
+    int          flushed_at;
     amo_data_t   old;
     line_data_t  data;
     line_data_t  stored;
@@ -180,8 +185,55 @@ module tb_kd_ref
     expect_verdict("store performed before both after it", model.axi_write(
                    Line, settled.data, byte_mask_t'(1) << 24, cycle), 1'b0);
 
+    // A device max of core Other, accepted before a store of core 0 is
+    // performed, reads that store and writes back its result. A newer store
+    // performed after the flush starts hides both from every core before the
+    // check, and the result in memory must still count as the later write.
+    model.restart();
+    cycle += 2;
+    data = memory.read(Flushed);
+    data[255:192] = 64'h205212f7_34db0f93;
+    plain = model.store_accept(0, Flushed, byte_mask_t'(8'hff) << 24, data, cycle, SCOPE_DEV);
+    cycle += 2;
+    maximum = model.atomic_accept(
+        Other,
+        Flushed,
+        byte_mask_t'(8'hff) << 24,
+        1'b0,
+        cycle,
+        AMO_SMAX,
+        amo_data_t'(64'h5cd277c3_5d998b1b)
+    );
+    cycle += 2;
+    model.store_answer(plain, cycle);
+    cycle += 2;
+    stored          = data;
+    stored[255:192] = 64'h5cd277c3_5d998b1b;
+    expect_verdict("answer of the max", model.atomic_answer(
+                   Other, maximum, Flushed, maximum.accepted, cycle, data, stored), 1'b1);
+    cycle += 2;
+    expect_verdict("write-back of the max", model.axi_write(
+                   Flushed, stored, byte_mask_t'(8'hff) << 24, cycle), 1'b1);
+    memory.write(Flushed, stored, byte_mask_t'(8'hff) << 24);
+    cycle += 2;
+    data[255:192] = 64'h5b6150ce_0a343cc5;
+    newest = model.store_accept(0, Flushed, byte_mask_t'(8'hff) << 24, data, cycle, SCOPE_DEV);
+    cycle += 2;
+    flushed_at = cycle;
+    cycle += 2;
+    model.store_answer(newest, cycle);
+    cycle += 2;
+    for (int core = 0; core < CORES; core++) begin
+      model.acquire_done(core, cycle);
+    end
+    cycle += 2;
+    model.prune(model.line_state(Flushed), cycle);
+    expect_verdict("flush with the max result in memory", model.flush_check(flushed_at), 1'b1);
+    memory.write(Flushed, ~stored, byte_mask_t'(1) << 25);
+    expect_verdict("flush with a byte no store wrote", model.flush_check(flushed_at), 1'b0);
+
     $display("%0d checks, %0d failed", checks, failures);
-    if (failures != 0 || checks != 19) begin
+    if (failures != 0 || checks != 23) begin
       $fatal(1, "reference model checks failed");
     end
     $display("TEST PASSED");
