@@ -198,6 +198,8 @@ Flush and invalidate walks                   ``l2slice_flush``, ``l2slice_inval`
                                              ``top_inval_traffic``                      ``kd_journal_cover.inval_walk``
 A flush waiting beside a release             ``l2slice_release_random``,                ``kd_journal_cover.flush_beside_release``
                                              ``top_flush_traffic``
+A flush after a device atomic read a store   ``ref_model_atomics``,                     Checked by the reference model
+not yet performed                            ``formal_allops_sweep1_flush``
 Commands from the register block             ``csr_command``, ``top_apb``               ``kd_csr_cover.flush_command``,
                                                                                         ``kd_csr_cover.inval_command``,
                                                                                         ``kd_csr_cover.command_while_busy``
