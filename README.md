@@ -154,6 +154,7 @@ each traced seed is a named test in `dv/tb/tests_allops.list`.
 | The AXI memory of the testbench failed every read of a line with a write still unanswered, though a read checked before the write-back was placed, with a merge mask covering its strobes, may pass it (Interface Specification, section 11). The memory now takes each read's check and each placement from the slice, and also checks a write that passes a read being answered | Testbench | formal sweep41, 55, 127, 161, 195; full sweep5 | `formal_read_behind_drain` |
 | The reference model kept a store dirty after a later system atomic of its word had written the word back, so a flush check found no write to explain memory | Reference model | reduced sweep37 | `formal_far_atomic_twin_stores` (passes before the fix too, see the known issues) |
 | The reference model's write log took a value matching several stores as the earliest of them and settled every store before it, though another core's store could be written later | Reference model | formal sweep69 and sweep78 of the tree with the registered `kd_l1d` boundary | `ref_model_atomics` |
+| The reference model deleted a device atomic's record once it was clean and no core could read it, though an older store of another core that the atomic had read stayed dirty, so a flush check found no write to explain the atomic's result in memory | Reference model | formal sweep1 of the tree with the no-stall slice pipeline | `ref_model_atomics`, `formal_allops_sweep1_flush` |
 
 No fault was found in the RTL apart from the error log.
 
