@@ -177,6 +177,7 @@ each traced seed is a named test in `dv/tb/tests_allops.list`.
 | The reference model kept a store dirty after a later system atomic of its word had written the word back, so a flush check found no write to explain memory | Reference model | reduced sweep37 | `formal_far_atomic_twin_stores` (passes before the fix too, see the known issues) |
 | The error log check counted the last beat of a failed read as a new error. A read whose first beat failed before a clear and whose last beat came after it made the testbench expect that beat to be logged, so the far error that the slice rightly logged next was taken as wrong | Testbench | reduced sweep79 | `formal_error_log_beat_after_clear` |
 | The reference model's write log took a value matching several stores as the earliest of them and settled every store before it, though another core's store could be written later | Reference model | formal sweep69 and sweep78 of the tree with the registered `kd_l1d` boundary | `ref_model_atomics` |
+| The reference model deleted a device atomic's record once it was clean and no core could read it, though an older store of another core that the atomic had read stayed dirty, so a flush check found no write to explain the atomic's result in memory | Reference model | formal sweep1 of the tree with the no-stall slice pipeline | `ref_model_atomics`, `formal_allops_sweep1_flush` |
 
 No fault was found in the RTL apart from the error log.
 
