@@ -358,13 +358,16 @@ module kd_l2tag
 
   assign set_wdata          = {plru_wdata, tag_wdata};
 
+  // A setless op does not read the set row. Its P1 may meet the P4 write of
+  // the same set, so the row would be undefined anyway, and its lookup
+  // results are never used.
   kd_ram_1r1w #(
     .WIDTH(SET_ROW_W),
     .DEPTH(L2_SETS)
   ) u_tags (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .re_i   (p1_valid_q),
+    .re_i   (p1_busy),
     .raddr_i(p1_set),
     .rdata_o(set_rdata),
     .we_i   (tag_we),
@@ -735,7 +738,7 @@ module kd_l2tag
   `KD_ASSERT(VictimUnlocked_A, victim_taken |-> !p3_lookup_q.locked[action.way])
   `KD_ASSERT(InternalOnOwnWay_A, p3_internal |-> p3_lookup_q.hit && own_way)
   `KD_ASSERT(InternalNoReplay_A, p3_internal |-> !action.replay)
-  `KD_ASSERT(MshrLineResident_A, p3_valid_q && p3_lookup_q.mshr_hit |-> p3_lookup_q.hit && own_way)
+  `KD_ASSERT(MshrLineResident_A, p3_busy && p3_lookup_q.mshr_hit |-> p3_lookup_q.hit && own_way)
   `KD_ASSERT(CreditForEvict_A, wb_credit_take_o |-> wb_credit_avail_i)
   `KD_ASSERT(NoTagWriteInInit_A, init_busy_q |-> !(p4_valid_q && p4_action_q.tag_write))
   `KD_ASSERT(ScrubNoReplay_A, p3_valid_q && p3_op_q.source == SOURCE_SCRUB |-> !action.replay)
