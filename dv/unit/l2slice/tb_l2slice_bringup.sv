@@ -835,6 +835,7 @@ module tb_l2slice_bringup;
   int unsigned clears;
   int unsigned parks;
   int unsigned floor_parks;
+  int unsigned acquires_over_mshr;
   int unsigned victim_parks;
   int unsigned answered_parked;
   longint      wait_started;
@@ -879,6 +880,12 @@ module tb_l2slice_bringup;
       end
     end
   endtask
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_tag.acquire_valid_o && dut.u_tag.p3_lookup_q.mshr_hit) begin
+      acquires_over_mshr++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1761,6 +1768,35 @@ module tb_l2slice_bringup;
     end
   endtask
 
+  // A system acquire carries the slice number as its address. The line of
+  // that number is missed and its read held, so every acquire looks up an
+  // open MSHR, while a second line of the set is loaded and stored around it.
+  task automatic test_acquire_over_mshr();
+    line_addr_t fence_line;
+    fence_line = line_addr_t'(SliceId);
+    for (int unsigned round = 0; round < op_count; round++) begin
+      line_addr_t neighbour;
+      neighbour = line_of(SliceId, set_of(fence_line), l2_tag_t'(700 + round));
+
+      read_hold = 1'b1;
+      load(fence_line, kd_scope_e'($urandom_range(2)));
+      load(neighbour);
+      acquire();
+      store(neighbour, random_be());
+      acquire();
+      load(fence_line);
+      while (pending.size() != 0) @(posedge clk);
+      repeat (8) @(posedge clk);
+
+      read_hold = 1'b0;
+      wait_idle();
+    end
+    if (acquires_over_mshr < op_count) begin
+      fail($sformatf("%0d acquires met an open MSHR of their line, %0d needed", acquires_over_mshr,
+                     op_count));
+    end
+  endtask
+
   // Review row 19. A dirty, full and fresh S line is the victim of a store,
   // and an acquire follows the store at a swept distance, so it is parked
   // while the victim is between P3 and kd_evict or meets it just before. The
@@ -2233,6 +2269,7 @@ module tb_l2slice_bringup;
     clears           = 0;
     parks            = 0;
     floor_parks      = 0;
+    acquires_over_mshr = 0;
     victim_parks     = 0;
     answered_parked  = 0;
     wait_started     = 0;
@@ -2277,6 +2314,7 @@ module tb_l2slice_bringup;
       "acquire_fill_sweep":     test_acquire_fill_sweep();
       "acquire_park":           test_acquire_park();
       "acquire_no_advance":     test_acquire_no_advance();
+      "acquire_over_mshr":      test_acquire_over_mshr();
       "delayed_advance_victim": test_delayed_advance_victim();
       "parked_acquire_stream":  test_parked_acquire_stream();
       "noadvance_fill_sweep":   test_noadvance_fill_sweep();
