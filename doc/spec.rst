@@ -563,7 +563,11 @@ before the fill and be answered before the load (Kaduna-L2 Protocol Models,
 section 7.7). ``kd_l2tag`` counts every op in P1 to P4 as a writer, which
 meets this rule. A system acquire and the delayed advance of section 5.9.3
 read and write no set, so they neither wait on the check nor count as
-writers.
+writers. They do not read the tag row either, because their P1 may meet the
+P4 write of the same set, and no lookup result of theirs is used. An
+acquire's address is the slice number, which can also be a line address with
+an open MSHR, so the MSHR lookup may hit for it while no way matches. Every
+check on lookup results therefore covers only ops that have a set.
 
 The victim is the first invalid way, or else the tree-PLRU choice among the
 unlocked ways. A way is locked while an MSHR holds it or a write-back read of
