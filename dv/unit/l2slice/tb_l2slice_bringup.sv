@@ -835,7 +835,6 @@ module tb_l2slice_bringup;
   int unsigned clears;
   int unsigned parks;
   int unsigned floor_parks;
-  int unsigned acquires_over_mshr;
   int unsigned victim_parks;
   int unsigned answered_parked;
   longint      wait_started;
@@ -880,6 +879,9 @@ module tb_l2slice_bringup;
       end
     end
   endtask
+
+  // Acquires that reach P3 while an MSHR of their address line is open
+  int unsigned acquires_over_mshr = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_tag.acquire_valid_o && dut.u_tag.p3_lookup_q.mshr_hit) begin
@@ -1792,8 +1794,9 @@ module tb_l2slice_bringup;
       wait_idle();
     end
     if (acquires_over_mshr < op_count) begin
-      fail($sformatf("%0d acquires met an open MSHR of their line, %0d needed", acquires_over_mshr,
-                     op_count));
+      fail($sformatf(
+           "%0d acquires met an open MSHR of their line, %0d needed", acquires_over_mshr, op_count
+           ));
     end
   endtask
 
@@ -2269,7 +2272,6 @@ module tb_l2slice_bringup;
     clears           = 0;
     parks            = 0;
     floor_parks      = 0;
-    acquires_over_mshr = 0;
     victim_parks     = 0;
     answered_parked  = 0;
     wait_started     = 0;
