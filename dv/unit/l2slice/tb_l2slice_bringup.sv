@@ -1771,14 +1771,22 @@ module tb_l2slice_bringup;
   endtask
 
   // A system acquire carries the slice number as its address. The line of
-  // that number is missed and its read held, so every acquire looks up an
-  // open MSHR, while a second line of the set is loaded and stored around it.
+  // that number is evicted, missed and its read held, so every acquire looks
+  // up an open MSHR, while a second line of the set is loaded and stored
+  // around it.
   task automatic test_acquire_over_mshr();
     line_addr_t fence_line;
     fence_line = line_addr_t'(SliceId);
     for (int unsigned round = 0; round < op_count; round++) begin
       line_addr_t neighbour;
       neighbour = line_of(SliceId, set_of(fence_line), l2_tag_t'(700 + round));
+
+      // Evict the fence line
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        load(line_of(SliceId, set_of(fence_line), l2_tag_t'(800 + round * L2_WAYS + way)));
+      end
+      wait_idle();
+      if (find_way(fence_line) >= 0) fail("line of the slice number not evicted");
 
       read_hold = 1'b1;
       load(fence_line, kd_scope_e'($urandom_range(2)));
