@@ -1775,17 +1775,21 @@ module tb_l2slice_bringup;
   // up an open MSHR, while a second line of the set is loaded and stored
   // around it.
   task automatic test_acquire_over_mshr();
-    line_addr_t fence_line;
+    line_addr_t  fence_line;
+    int unsigned filler;
     fence_line = line_addr_t'(SliceId);
+    filler     = 0;
     for (int unsigned round = 0; round < op_count; round++) begin
       line_addr_t neighbour;
       neighbour = line_of(SliceId, set_of(fence_line), l2_tag_t'(700 + round));
 
       // Evict the fence line
-      for (int unsigned way = 0; way < L2_WAYS; way++) begin
-        load(line_of(SliceId, set_of(fence_line), l2_tag_t'(800 + round * L2_WAYS + way)));
+      for (int unsigned count = 0; count < 4 * L2_WAYS; count++) begin
+        if (find_way(fence_line) < 0) break;
+        load(line_of(SliceId, set_of(fence_line), l2_tag_t'(800 + filler)));
+        filler++;
+        wait_idle();
       end
-      wait_idle();
       if (find_way(fence_line) >= 0) fail("line of the slice number not evicted");
 
       read_hold = 1'b1;
