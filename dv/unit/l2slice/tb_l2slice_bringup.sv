@@ -886,6 +886,15 @@ module tb_l2slice_bringup;
     end
   endtask
 
+  // Acquires that reach P3 while an MSHR of their address line is open
+  int unsigned acquires_over_mshr = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_tag.acquire_valid_o && dut.u_tag.p3_lookup_q.mshr_hit) begin
+      acquires_over_mshr++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       advance_pulses += 32'(stat_advance);
@@ -1807,6 +1816,48 @@ module tb_l2slice_bringup;
     end
   endtask
 
+  // A system acquire carries the slice number as its address. The line of
+  // that number is evicted, missed and its read held, so every acquire looks
+  // up an open MSHR, while a second line of the set is loaded and stored
+  // around it.
+  task automatic test_acquire_over_mshr();
+    line_addr_t  fence_line;
+    int unsigned filler;
+    fence_line = line_addr_t'(SliceId);
+    filler     = 0;
+    for (int unsigned round = 0; round < op_count; round++) begin
+      line_addr_t neighbour;
+      neighbour = line_of(SliceId, set_of(fence_line), l2_tag_t'(700 + round));
+
+      // Evict the fence line
+      for (int unsigned count = 0; count < 4 * L2_WAYS; count++) begin
+        if (find_way(fence_line) < 0) break;
+        load(line_of(SliceId, set_of(fence_line), l2_tag_t'(800 + filler)));
+        filler++;
+        wait_idle();
+      end
+      if (find_way(fence_line) >= 0) fail("line of the slice number not evicted");
+
+      read_hold = 1'b1;
+      load(fence_line, kd_scope_e'($urandom_range(2)));
+      load(neighbour);
+      acquire();
+      store(neighbour, random_be());
+      acquire();
+      load(fence_line);
+      while (pending.size() != 0) @(posedge clk);
+      repeat (8) @(posedge clk);
+
+      read_hold = 1'b0;
+      wait_idle();
+    end
+    if (acquires_over_mshr < op_count) begin
+      fail($sformatf(
+           "%0d acquires met an open MSHR of their line, %0d needed", acquires_over_mshr, op_count
+           ));
+    end
+  endtask
+
   // Review row 19. A dirty, full and fresh S line is the victim of a store,
   // and an acquire follows the store at a swept distance, so it is parked
   // while the victim is between P3 and kd_evict or meets it just before. The
@@ -2431,6 +2482,7 @@ module tb_l2slice_bringup;
       "acquire_fill_sweep":     test_acquire_fill_sweep();
       "acquire_park":           test_acquire_park();
       "acquire_no_advance":     test_acquire_no_advance();
+      "acquire_over_mshr":      test_acquire_over_mshr();
       "delayed_advance_victim": test_delayed_advance_victim();
       "parked_acquire_stream":  test_parked_acquire_stream();
       "noadvance_fill_sweep":   test_noadvance_fill_sweep();
