@@ -35,6 +35,7 @@ module tb_l2slice_bringup;
   int unsigned    wait_limit;
   int             sweep_first;
   int             sweep_last;
+  int unsigned    lead_last;
   int unsigned    bresp_err_pct;
   int unsigned    release_pct;
   int unsigned    command_pct;
@@ -939,16 +940,18 @@ module tb_l2slice_bringup;
   localparam int unsigned WindowForward = 1;
   localparam int unsigned WindowRead = 2;
 
-  int unsigned       window_seen   [2][3][4];
-  int unsigned       since_clear;
-  logic              clear_advance;
-  logic        [2:0] window_prev;
+  int unsigned                window_seen   [2][3][4];
+  int unsigned                since_clear;
+  logic                       clear_advance;
+  logic                 [2:0] window_prev;
+  kd_l2_pkg::mshr_vec_t       late_forward;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       since_clear   <= 100;
       clear_advance <= 1'b0;
       window_prev   <= '0;
+      late_forward  <= '0;
     end else begin
       logic        [2:0] window_now;
       int unsigned       distance;
@@ -974,10 +977,18 @@ module tb_l2slice_bringup;
           && dut.u_tag.tag_wdata[dut.u_tag.p4_action_q.way].full) begin
         fail($sformatf("fill installed full %0d cycles after a current clear", distance));
       end
-      // From the pulse on, a system entry is no longer forwarded
+      // From the pulse on, a system entry is no longer forwarded. kd_evict
+      // still reads the current bit as set in the pulse cycle and refuses the
+      // forward on its answer, so the answer is what gets checked.
+      if (dut.u_evict.fwd_rsp_valid_o && late_forward[dut.u_evict.fwd_rsp_o.id]) begin
+        if (dut.u_evict.fwd_rsp_ok_o) begin
+          fail("system entry forwarded from the cycle of a current clear pulse on");
+        end
+        late_forward[dut.u_evict.fwd_rsp_o.id] <= 1'b0;
+      end
       if (window_now[WindowForward] && (distance == 1 || distance == 2)
-          && dut.u_evict.sys_q[dut.u_evict.fwd_req_i.id] && dut.u_evict.fwd_fresh) begin
-        fail($sformatf("system entry forwarded %0d cycles after a current clear", distance));
+          && dut.u_evict.sys_q[dut.u_evict.fwd_req_i.id]) begin
+        late_forward[dut.u_evict.fwd_req_i.mshr] <= 1'b1;
       end
       // Every read and forward issued up to the pulse has lost its current bit
       if (distance == 2 && (dut.mshr_current != '0 || dut.u_evict.current_q != '0)) begin
@@ -1969,71 +1980,80 @@ module tb_l2slice_bringup;
   task automatic test_clear_window_sweep();
     int unsigned index;
     index = 0;
-    for (int offset = sweep_first; offset <= sweep_last; offset++) begin
-      for (int unsigned repeat_count = 0; repeat_count < op_count; repeat_count++) begin
-        line_addr_t  evicted;
-        line_addr_t  filled;
-        line_addr_t  absent;
-        byte_mask_t  stored;
-        int unsigned answered;
-        int unsigned other;
-        logic        plain;
-        plain   = (repeat_count % 2 == 1);
-        evicted = line_in_set(index % L2_SETS, 3000 + 16 * index);
-        filled  = line_in_set((index + 1) % L2_SETS, 3001 + 16 * index);
-        absent  = line_in_set((index + 2) % L2_SETS, 3002 + 16 * index);
-        stored  = byte_mask_t'(64'hff) << (8 * $urandom_range(7));
-        index++;
+    for (int unsigned lead = 0; lead <= lead_last; lead++) begin
+      for (int offset = sweep_first; offset <= sweep_last; offset++) begin
+        for (int unsigned repeat_count = 0; repeat_count < op_count; repeat_count++) begin
+          line_addr_t  evicted;
+          line_addr_t  filled;
+          line_addr_t  absent;
+          byte_mask_t  stored;
+          int unsigned answered;
+          int unsigned other;
+          logic        plain;
+          plain   = (repeat_count % 2 == 1);
+          evicted = line_in_set(index % L2_SETS, 3000 + 16 * index);
+          filled  = line_in_set((index + 1) % L2_SETS, 3001 + 16 * index);
+          absent  = line_in_set((index + 2) % L2_SETS, 3002 + 16 * index);
+          stored  = byte_mask_t'(64'hff) << (8 * $urandom_range(7));
+          index++;
 
-        // Evicted line, written back full and S
-        if (!plain) begin
-          load(evicted, SCOPE_SYS);
-          wait_idle();
-          store(evicted, stored, SCOPE_SYS);
-          wait_idle();
-          other = 0;
-          while (find_way(
-              evicted
-          ) >= 0 && other < 4 * L2_WAYS) begin
-            load(line_in_set(32'(set_of(evicted)), 3003 + 16 * index + other), SCOPE_DEV);
+          // Evicted line, written back full and S
+          if (!plain) begin
+            load(evicted, SCOPE_SYS);
             wait_idle();
-            other++;
+            store(evicted, stored, SCOPE_SYS);
+            wait_idle();
+            other = 0;
+            while (find_way(
+                evicted
+            ) >= 0 && other < 4 * L2_WAYS) begin
+              load(line_in_set(32'(set_of(evicted)), 3003 + 16 * index + other), SCOPE_DEV);
+              wait_idle();
+              other++;
+            end
+            if (find_way(evicted) >= 0) fail("line not evicted");
+            host_write(evicted, ~stored, random_line());
+          end else begin
+            acquire();
+            wait_responses();
           end
-          if (find_way(evicted) >= 0) fail("line not evicted");
-          host_write(evicted, ~stored, random_line());
-        end else begin
-          acquire();
-          wait_responses();
-        end
 
-        // Held read, absent line
-        answered  = acquires_done;
-        read_hold = 1'b1;
-        load(filled, SCOPE_SYS);
-        while (reads.size() == 0) @(posedge clk);
-        host_write(filled, '1, random_line(), 1'b1);
-        host_write(absent, '1, random_line());
+          // Held read, absent line
+          answered  = acquires_done;
+          read_hold = 1'b1;
+          load(filled, SCOPE_SYS);
+          while (reads.size() == 0) @(posedge clk);
+          host_write(filled, '1, random_line(), 1'b1);
+          host_write(absent, '1, random_line());
 
-        // A plain round holds the read until the answer when the acquire
-        // comes last, so that no fill stamps ahead of it
-        if (offset < 0) begin
-          acquire();
-          repeat (-offset) @(posedge clk);
-        end
-        if (!plain || offset < 0) read_hold = 1'b0;
-        if (!plain) load(evicted, SCOPE_SYS);
-        load(absent, SCOPE_SYS);
-        if (offset >= 0) begin
-          repeat (offset) @(posedge clk);
-          acquire();
-        end
-        while (acquires_done == answered) @(posedge clk);
-        read_hold = 1'b0;
+          // A plain round holds the read until the answer when the acquire
+          // comes last, so that no fill stamps ahead of it
+          if (offset < 0) begin
+            acquire();
+            repeat (-offset) @(posedge clk);
+          end
+          // The released fill takes P3 ahead of an acquire in the same cycle,
+          // which pushes the acquire one cycle on at a fixed offset. Each lead
+          // moves that cycle, so the offsets it skips are reached on another
+          // pass.
+          if (!plain || offset < 0) begin
+            read_hold = 1'b0;
+            repeat (lead) @(posedge clk);
+          end
+          if (!plain) load(evicted, SCOPE_SYS);
+          load(absent, SCOPE_SYS);
+          if (offset >= 0) begin
+            repeat (offset) @(posedge clk);
+            acquire();
+          end
+          while (acquires_done == answered) @(posedge clk);
+          read_hold = 1'b0;
 
-        if (!plain) load(evicted, SCOPE_SYS);
-        load(filled, SCOPE_SYS);
-        load(absent, SCOPE_SYS);
-        wait_idle();
+          if (!plain) load(evicted, SCOPE_SYS);
+          load(filled, SCOPE_SYS);
+          load(absent, SCOPE_SYS);
+          wait_idle();
+        end
       end
     end
     for (int unsigned advance = 0; advance < 2; advance++) begin
@@ -2324,6 +2344,7 @@ module tb_l2slice_bringup;
     if (!$value$plusargs("wait_limit=%d", wait_limit)) wait_limit = L2_SETS + 8;
     if (!$value$plusargs("sweep_first=%d", sweep_first)) sweep_first = -8;
     if (!$value$plusargs("sweep_last=%d", sweep_last)) sweep_last = 14;
+    if (!$value$plusargs("lead_last=%d", lead_last)) lead_last = 0;
     if (!$value$plusargs("bresp_err_pct=%d", bresp_err_pct)) bresp_err_pct = 0;
     if (!$value$plusargs("release_pct=%d", release_pct)) release_pct = 0;
     if (!$value$plusargs("command_pct=%d", command_pct)) command_pct = 0;
