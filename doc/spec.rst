@@ -1185,6 +1185,12 @@ finds every bit clear. The fill in P4 in T is also covered by the stamp flag
 alone (section 5.9.1). The Kaduna-L2 Protocol Models check each of the two
 rules alone, and show that the pulse without either of them is not enough.
 
+The forward check of ``kd_evict`` in T + 1 still reads the entry's bit as
+set, because the pulse clears it only at the end of that cycle. The pulse is
+registered with the forward instead, and the answer two cycles later refuses
+a forward of an S entry that carries it. A checker must therefore judge such a
+forward by its answer and not by the check.
+
 An op that is older than the acquire (in P4 when it passes P3) sees the old
 epoch in every stage, and an op in P1 or P0 sees the new one. An op in P2
 sees the old epoch in its freshness compare and writes E from the new one.

@@ -243,7 +243,9 @@ A scrub op held by a busy set                    ``l2slice_scrub``              
 A fill returning after an acquire at the slice   ``top_fill_after_acquire``,                ``kd_mshr_cover.fill_after_acquire``,
                                                  ``l2slice_acquire_fill_sweep``             ``kd_mshr_cover.acquire_beside_fill``
 Fill, forward and MSHR read around a clear       ``l2slice_clear_window_sweep_formal``      Counted by distance in the test, which
-                                                                                            fails on any distance not reached
+                                                                                            fails on any distance not reached. The
+                                                                                            sweep is run at two leads of the loads
+                                                                                            on the released fill
 Reset in a scrub pass or with acquires parked    ``top_reset_mid_scrub``,                   ``kd_epoch_cover.reset_in_scrub``,
                                                  ``top_reset_mid_acquire``                  ``kd_epoch_cover.reset_with_parked``
 ===============================================  =========================================  ==========================================
