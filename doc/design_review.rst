@@ -270,6 +270,26 @@ each.
        the queue head row again in every cycle that the head waits, and the
        MSHR registers the target op in the cycle after the payload read.
      - ``l2slice_target_stall``, ``l2slice_target_stall_full``
+   * - 27
+     - A system acquire has no set, but P1 read the tag row at its address,
+       the slice number, which may be the row written by P4 in the same
+       cycle. The lookup results of an acquire are unused, but a check on
+       them (``MshrLineResident_A``) fired when an MSHR of that line was
+       open and the row read was undefined.
+     - False alarm of a checker, or a hidden use of undefined data
+     - Ops without a set read no tag row, and checks on lookup results cover
+       ops with a set only.
+     - ``l2slice_acquire_over_mshr``, ``l2slice_acquire_over_mshr_formal``
+   * - 28
+     - With the clear and advance of ``kd_epoch`` taken from flops, a second
+       register on the clear in ``kd_evict`` clears the write-back current
+       bits one cycle later than the table of section 5.9.2 of the Kaduna-L2
+       Specification allows, so an entry allocated before an acquire can
+       still count as current after it.
+     - Stale data
+     - ``kd_evict`` clears its current bits from the registered clear in its
+       own cycle, and an entry placed in that cycle is not current.
+     - ``l2slice_acquire_formal``, ``l2slice_clear_window_sweep_formal``
 
 2 Budgets Checked
 =================

@@ -239,7 +239,7 @@ A parked acquire held by the wrap guard          ``l2slice_wrap``, ``top_epoch_w
                                                                                             ``kd_epoch_cover.urgent_scrub``
 A parked acquire held by a victim in flight      ``l2slice_delayed_advance_victim``,        ``kd_epoch_cover.held_by_victim``
                                                  ``top_sys_acquire_wb_forward``
-An acquire whose slice number is the line of    ``l2slice_acquire_over_mshr``,             Counted in the test, which fails below
+An acquire whose slice number is the line of     ``l2slice_acquire_over_mshr``,             Counted in the test, which fails below
 an open MSHR                                     ``l2slice_acquire_over_mshr_formal``       one such acquire per round
 A scrub op on a locked way                       ``l2slice_scrub``,                         ``kd_l2tag_cover.scrub_on_locked_way``
                                                  ``l2slice_random_acquire_formal``

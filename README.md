@@ -85,11 +85,12 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 |---------------|-------------------------------------------------------------------|
 | `make ci`     | `lint`, `elab`, `test`, `coverage` and `mutants`, with `formal` beside them, as in CI |
 | `make lint`   | Verilator `-Wall` and slang on each shipped build, and Verible     |
-| `make elab`   | Yosys reads the whole design and checks latches, loops and drivers |
+| `make elab`   | Yosys reads the whole design and checks latches, loops and drivers, and the table of paths through units is current |
 | `make test`   | Self-checking unit and top-level tests on fixed seeds, built with coverage counters except the full top-level build |
 | `make coverage` | Merges the coverage of the last `make test` and reports lines, branches and cover points |
 | `make formal` | SymbiYosys proofs of `formal/proofs.list` and the mutant equivalence proofs |
 | `make mutants`| Planted one-line faults from `dv/mutants.tsv`, each in a copy      |
+| `make boundary-paths` | Writes the table of paths from an input to an output of each layout block, with their budgets (`doc/boundary_paths.rst`) |
 | `make sweep`  | The random test of every operation on generated seeds of one build (outside CI) |
 | `make model`  | rumur models of the release and acquire protocol (outside CI)     |
 | `make synth`  | ASAP7 synthesis and slow-corner timing before placement (outside CI) |
@@ -179,7 +180,21 @@ each traced seed is a named test in `dv/tb/tests_allops.list`.
 | The reference model's write log took a value matching several stores as the earliest of them and settled every store before it, though another core's store could be written later | Reference model | formal sweep69 and sweep78 of the tree with the registered `kd_l1d` boundary | `ref_model_atomics` |
 | The reference model deleted a device atomic's record once it was clean and no core could read it, though an older store of another core that the atomic had read stayed dirty, so a flush check found no write to explain the atomic's result in memory | Reference model | formal sweep1 of the tree with the no-stall slice pipeline | `ref_model_atomics`, `formal_allops_sweep1_flush` |
 
-No fault was found in the RTL apart from the error log.
+The sweeps found no fault in the RTL apart from the error log. The testbench
+now fails the first read, write and far atomic of every kernel, so that each
+error minimum holds on every seed, which changed the stimulus of every seed
+after the first transfers. The named seeds above therefore no longer replay
+their first failures, and `ref_model_atomics` keeps the two reference model
+cases of the table.
+
+Three other RTL faults were found while merging this release and are fixed,
+each with its test in the design review table:
+
+| Fault | Found by | Test |
+|-------|----------|------|
+| The head of the slice response queue is the read register of its RAM, so a response waiting behind a stopped response port was sent with undefined data on the register-file macros. The head row is now read again in every cycle that it waits | `make gates-top` with the ASAP7 RAM wrappers, then the behavioral RAM model returning unknown data | `l2slice_target_stall`, `l2slice_target_stall_full` |
+| A system acquire read the tag row of its slice number, which may be the row written in the same cycle, and `MshrLineResident_A` judged its unused lookup. Ops without a set now read no row, and the check covers ops with a set | The behavioral RAM model returning unknown data (`l2slice_random_acquire_formal`) | `l2slice_acquire_over_mshr`, `l2slice_acquire_over_mshr_formal` |
+| The timing revision of `kd_evict` registered the current clear once more, though the clear now leaves `kd_epoch` from a flop, so the write-back current bits cleared a cycle later than the Kaduna-L2 Specification, section 5.9.2, requires | `l2slice_acquire_formal` and the other clear window tests | `l2slice_clear_window_sweep_formal` |
 
 ### Mix tests
 
@@ -205,17 +220,18 @@ ones.
 
 ## Measured results
 
-The following figures were measured on the full build.
+The following figures were measured on the full build of this release, in the
+clean-clone run of `bash .ci/run` given below.
 
 | Measurement | Target | Result | Make target |
 |-------------|--------|--------|-------------|
-| Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.84 | `make test` (`top_uc1`) |
-| Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 100.0 % on every port | `make test` (`top_uc2`) |
-| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 89.8 % on the slowest port, missed (see the known issues) | `make test` (`top_uc2_aligned`) |
-| Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 281 | `make test` (`top_uc3_sparse_release`) |
+| Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.83 | `make test` (`top_uc1`) |
+| Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 98.4 % on every port | `make test` (`top_uc2`) |
+| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 89.7 % on the slowest port, missed (see the known issues) | `make test` (`top_uc2_aligned`) |
+| Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 290 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
-| Use case 4: system acquire latency at the core port, mean and longest of 303 | none set | 389 and 1,343 cycles (412 and 1,581 before the registered `kd_l1d` boundary and `kd_epoch` clear, 394 and 1,210 before the `kd_l1d` register files, 649 and 1,937 with the design in which an acquire replayed at the ingress head) | `make test` (`top_uc4_host_rewrite`) |
+| Use case 4: system acquire latency at the core port, mean and longest of 303 | none set | 407 and 1,439 cycles (389 and 1,343 before the slice pipeline that never stalls and the registered AXI outputs, 412 and 1,581 before the registered `kd_l1d` boundary and `kd_epoch` clear, 649 and 1,937 with the design in which an acquire replayed at the ingress head) | `make test` (`top_uc4_host_rewrite`) |
 | Eight system acquires at one kernel boundary under read traffic | one advance per slice | one advance per slice | `make test` (`top_acq_burst`) |
 | Use case 5: forbidden outcomes of the MP, SB and IRIW litmus tests, 300 iterations each | none | none | `make test` (`top_litmus_*`) |
 | Use case 6: release through the tag walk after the journal overflows, byte-exact | passes | passes at a limit of 16 and of 1,024 | `make test` (`top_uc6_overflow_low`, `top_uc6_overflow_full`) |
@@ -223,7 +239,7 @@ The following figures were measured on the full build.
 | Crossbar responses accepted per slice port, uniform saturated traffic | at least 0.92 | 0.994 to 0.996 | `make test` (`xbar_throughput`) |
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
-| Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the mix tests, 134 to 328 per run under the backpressure and errors of `*_allops_*` | `make test` |
+| Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the use case 2 and 3 tests, at most 517 per core and run under the backpressure and errors of `*_allops_*` | `make test` |
 | RTL lines and branches hit, all builds but `top_full` merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
 | Cover points of the test plan hit | every one | 123 of 123 | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most 2 waived | 38 killed and 5 proved equivalent of 43 standing rows, none survived or waived | `make mutants` |
@@ -317,13 +333,15 @@ the entry update. All 374 failing endpoints of the slice are flops of
 `kd_mshr` (371 in `entry_q`, 3 in `current_o`, the latter at -15.2 ps or
 better), and the total negative slack is -25,882 ps.
 
-The failing path is the same in every slice. It starts at the read pointer of
-the far response queue in `kd_mshr`, runs through `far_op_o` into `kd_l2tag`
-and out of `maint_ready_o`, and ends at `scan_next_q` of `kd_journal`, with 51
-cells of which about 20 are buffers on the pointer's fanout. The largest
-units are `kd_xbar` (457,527 cells), `kd_mshr` (228,755) and `kd_l1d`
-(94,990 to 97,864 per core). The whole chain takes about 2.5 to 3 hours on
-one stream and 12 GB for the link of the full top.
+Since that run, the line of the picked entry is selected by the registered
+one-hot grant of the MSHR arbiter through an AND-OR tree, so it no longer
+passes the decode and fanout of the entry index. The slice has not been
+linked again since that change.
+
+The largest units of the earlier linked run of the whole top are `kd_xbar`
+(457,527 cells), `kd_mshr` (228,755) and `kd_l1d` (94,990 to 97,864 per
+core). The whole chain takes about 2.5 to 3 hours on one stream and 12 GB for
+the link of the full top.
 
 The layout runs the reduced build (one L1 and one 64 KiB slice) unit by unit
 through the OpenROAD flow for ASAP7, each unit with its own configuration and
@@ -450,17 +468,11 @@ longer builds or runs clean copies, which took 1,087 CPU seconds of its
 
 ## Known issues
 
-Design faults found and not yet fixed:
-
-- The ASAP7 build of `kd_ram_1r1w` holds its read data only in the cycle
-  after the read, as the Kaduna-L2 Specification, section 1, states, but
-  `kd_mshr` reads a re-issued target's payload row once and shows it for as
-  long as `kd_l2tag` stalls it, and `kd_l2tag` uses its set row in P2
-  through a stall in the same way. With the ASAP7 RAM wrappers, and no
-  netlist, the RTL stops in cycle 187 of `reduced_allops_short` on
-  `TargetHeld_A` of `kd_mshr`. The behavioral RAM model holds its read data,
-  so every RTL test misses the fault. Until it is fixed, the design is not
-  correct on the macros it is laid out with, so it is not fit for release.
+Design faults found and not yet fixed: none. The RAM read fault of the last
+release (the slice relied on register-file read data that the macros do not
+hold) is fixed, and the behavioral RAM model now returns unknown data where the
+macros do (Kaduna-L2 Specification, section 1.2), so every RTL test would see a
+new use of held data.
 
 Layout and synthesis targets not met, and blocks not laid out:
 
@@ -495,19 +507,19 @@ Layout and synthesis targets not met, and blocks not laid out:
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
 - `kd_l2tag`, `kd_l2data`, `kd_mshr` and the slice top's queues have not
-  been laid out. Before placement `kd_l2tag` is 386 ps short from
-  `target_op_i` to `core_ready_o` and `kd_l2data` 247 ps short from
-  `rsp_ready_i` to `stall_o` in the layout budgets. `kd_mshr` has 205,171
-  cells, far beyond one layout block, and has no cut. So `make pnr` fails on
-  the blocks not run.
+  been laid out, on this design or before. `kd_mshr` had 205,141 cells in the
+  reduced build when last synthesized, far beyond one layout block, and has
+  no cut. So `make pnr` fails on the blocks not run. The paths from an input
+  to an output that remain in each block, with their budgets, are listed in
+  the Kaduna-L2 Specification, section 9.11, and every one has time.
 - The full-size slice, synthesized and linked by `make synth-hier
   SYNH_TOP=kd_l2slice` on the pipeline that never stalls, misses setup by
   137.1 ps from `pick_id_q` of `kd_mshr` through the `kd_evict` check of the
   picked line and back into `entry_q` of `kd_mshr` (see the results). The
-  check address needs to leave `kd_mshr` from a register, or the answer to
-  be registered before the entry update. The earlier 159.8 ps path through
-  `kd_l2tag` to `kd_journal` is gone. The full `kd_top` has not been linked
-  on this design.
+  line of the picked entry is now selected by the registered one-hot grant,
+  which removes the decode and fanout of the entry index from that path.
+  The earlier 159.8 ps path through `kd_l2tag` to `kd_journal` is gone. The
+  full `kd_top` has not been linked on this design.
 - `make gates-top` has not passed. Its first run hung with the platform
   flop models, whose sequential UDPs Verilator updates at once, so a flop
   fed by another flop takes the new value on the same edge (shown on a
@@ -549,6 +561,21 @@ Proofs short of the case they must cover:
 
 Tests that fail or no longer reach their case:
 
+- `top_flow_fill_reserve` (review row 25 at the top level) never offers a
+  fill with fewer free response credits than its leading loads: at least 9
+  stay free in the full build, because the crossbar and L1 response buffers
+  absorb the backlog before the slice output register is held. The slice
+  tests `l2slice_fill_reserve` and `l2slice_fill_reserve_formal` reach the
+  case, hold core requests behind the short fill and check its bound, and
+  fail with the reservation removed.
+- `top_acq_parked_stream` (review row 20) parks only 2 of its 3 wanted
+  acquires on the wrap guard within its 192 rounds on this release, because
+  its stamping rounds outrun the pressed scrub pass less often with the
+  registered AXI outputs and the re-read response queue head. Both parked
+  acquires met the checks of the test (1.90 and 1.95 requests per cycle of
+  the other cores, against 3.42 with no acquire open). The slice test
+  `l2slice_parked_acquire_stream_formal` and `top_flow_answer_slot` park
+  acquires under streams and pass.
 - `top_acq_guard_victims` (review row 19 at the top level) does not reach the
   wrap guard. Loading and storing its 128 lines after the 15 stamped rounds
   takes about 550 cycles, so the first pressed scrub pass ends and opens the
@@ -581,11 +608,6 @@ Weaknesses found and not yet covered:
   requests of several cores or slices from most of them.
   Leaving the coverage counters out of the formal unit builds saves no
   measurable time, so those builds keep them.
-- The slice pipeline still stalls P0 to P4 and D0 through one net from the
-  data stage, and P0 still decides the ready of every source in one cycle,
-  so the paths through `kd_l2tag`, `kd_l2data` and `kd_journal` named in the
-  synthesis results remain. A pipeline that never stalls, with response
-  credits taken at P0, has been designed but is not part of this release.
 - Mutants m014, m016 and m017 of `kd_evict` lost their lines when its
   allocation pipeline gained a stage, and m032 of `kd_axi` when the W beat
   moved onto a register. They are marked gone, and only m032 has a
@@ -614,13 +636,12 @@ Weaknesses found and not yet covered:
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
   specification does not bound.
-- `top_uc2_aligned` misses use case 2 with the streams aligned: 89.8 %
+- `top_uc2_aligned` misses use case 2 with the streams aligned: 89.7 %
   of read-data beats busy on the slowest port against the 90 % target
-  (90.3 % before this release). It was measured after the registered
-  `kd_l1d` request, which sends every miss to the crossbar one cycle
-  later, and the registered `kd_epoch` clear were merged. Which change
-  costs the margin, and what holds the ingress head in that test, have not
-  been analysed. The test is listed in `dv/known_failures.txt`.
+  (89.8 % on the last release, 90.3 % before the registered `kd_l1d`
+  request, which sends every miss to the crossbar one cycle later, and the
+  registered `kd_epoch` clear). What holds the ingress head in that test has
+  not been analysed. The test is listed in `dv/known_failures.txt`.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
   three cycles per slice. No measured target depends on it.
 - Some top-level tests hold a line's read or write response by raising the
