@@ -360,6 +360,7 @@ gates:
 # kd_core_group and kd_l2slice, kd_xbar, kd_csr and kd_top stay RTL.
 # kd_l2tag holds kd_l2action, kd_l2data holds kd_atomic, kd_mshr holds
 # kd_far and kd_l1d holds kd_l1_mshr and kd_l1_rspbuf. An empty
+# GATES_TOP_UNITS runs the RTL alone on the ASAP7 RAM wrappers, and an empty
 # GATES_TOP_RESYNTH keeps the netlists that are already there.
 # GATES_TOP_COMPARE runs each unit's RTL beside its netlist and prints the
 # outputs where they differ.

@@ -248,7 +248,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--compare", action="store_true",
                         help="run each unit's RTL beside its netlist and print differing outputs")
-    parser.add_argument("units", nargs="+", help="units run as netlists")
+    parser.add_argument("units", nargs="*",
+                        help="units run as netlists, none for the RTL with the ASAP7 RAMs")
     args = parser.parse_args()
 
     syn = pathlib.Path(args.syn).resolve()
