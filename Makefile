@@ -363,8 +363,10 @@ gates:
 # GATES_TOP_UNITS runs the RTL alone on the ASAP7 RAM wrappers, and an empty
 # GATES_TOP_RESYNTH keeps the netlists that are already there.
 # GATES_TOP_COMPARE runs each unit's RTL beside its netlist and prints the
-# outputs where they differ.
-GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2tag kd_l2data kd_mshr kd_evict kd_journal kd_epoch kd_axi
+# outputs where they differ. kd_mshr and kd_evict stay RTL by default,
+# because the AXI memory model of the testbench reads signals inside them
+# that no netlist keeps.
+GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2tag kd_l2data kd_journal kd_epoch kd_axi
 GATES_TOP_TEST    ?= reduced_allops_short
 GATES_TOP_WORK    ?= build/gates_top
 GATES_TOP_RESYNTH ?= 1
