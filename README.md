@@ -400,8 +400,8 @@ netlists in place of their RTL. The shells of `kd_core_group` and
 `kd_l2slice`, `kd_xbar`, `kd_csr` and `kd_top` stay RTL, and the macros are
 simulated with the models of `dv/macros`. The flops are simulated with the
 models of `dv/cells` in place of the platform models, whose sequential UDPs
-Verilator updates at once on the clock edge. With them a flop fed by
-another flop took the new value in the same cycle. A generated wrapper gives each
+Verilator updates at once on the clock edge. With them a flop fed by another
+flop took the new value in the same cycle. A generated wrapper gives each
 netlist the ports of its RTL module and stops the build when a parameter or
 port width differs from the synthesized one. The netlists carry no
 assertions, so the testbench checks and the reference model decide the
@@ -410,11 +410,38 @@ result. The epoch freshness checker reads signals inside `kd_l2tag` and
 watch the slice ports and stay in. `GATES_TOP_UNITS` selects the units run
 as netlists and `GATES_TOP_TEST` the test, by default `reduced_allops_short`
 (one kernel of 400 requests of every kind, with system releases and
-acquires, host writes, commands and injected errors). `GATES_TOP_COMPARE=1`
-also runs the RTL of each unit beside its netlist on the same inputs and
-prints each output that differs at a falling clock edge, at most eight
-times per output. Payloads may differ where the RTL leaves them undefined,
-so the comparison guides a search and does not decide the result.
+acquires, host writes, commands and injected errors). By default every unit
+but `kd_mshr` and `kd_evict` is run as a netlist. Those two stay RTL,
+because the AXI memory model of the testbench reads signals inside both
+units for its write-back order check. An empty `GATES_TOP_UNITS` runs the
+RTL alone on the ASAP7 RAM wrappers, which separates a RAM fault from a
+netlist fault. `GATES_TOP_COMPARE=1` also runs the RTL of each unit beside
+its netlist on the same inputs and prints each output that differs at a
+falling clock edge, at most eight times per output. Payloads may differ
+where the RTL leaves them undefined, so the comparison guides a search and
+does not decide the result.
+
+The following table gives the runs of `make gates-top` on this release. The
+build time and peak memory are those of the Verilator build as the test
+runner reports them, with two compile jobs under `nice` on the shared
+machine. Synthesis of the six units of the second row took about 5 minutes
+before it, and the whole target took 12 minutes 55 seconds. The units of the
+third row are the default.
+
+| `GATES_TOP_UNITS` | Netlist cells | Build | Peak memory | `reduced_allops_short` |
+|-------------------|---------------|-------|-------------|------------------------|
+| empty | none | 257 s | 3.4 GiB | passes in 4,472 cycles |
+| `kd_scope kd_l2tag kd_l2data kd_journal kd_epoch kd_axi` | 89,289 | 470 s | 3.4 GiB | passes in 4,472 cycles |
+| the six units and `kd_l1d` | 125,442 | 768 s | 3.4 GiB | passes in 4,472 cycles |
+| the six units and `kd_evict` | 147,487 | stops at elaboration after 16 s | 1.4 GiB | not run |
+
+The three netlist runs print the same log as the RTL run apart from run
+times. With `GATES_TOP_COMPARE=1` the six units differed from their RTL
+after reset in no valid or ready output, only in payloads (`fill_o` of
+`kd_axi` and `maint_op_o` of `kd_journal` from cycle 11, `wb_o` and
+`mask_o` of `kd_l2data` from cycle 98, `scan_ways_o` of `kd_l2tag` from
+cycle 198), and the test passed again in 4,472 cycles after a build of
+519 s.
 
 The following table gives the steps of one `bash .ci/run` on a clean clone
 of this release with an empty HOME and compiler cache, on the shared
@@ -449,18 +476,6 @@ longer builds or runs clean copies, which took 1,087 CPU seconds of its
 | Formal builds of the L1, CSR and both slice testbenches, and their 44 tests | `scripts/run_tests.py` from an empty cache, with and without coverage counters | 474 s of builds and 118 s of tests with counters, 475 s and 107 s without |
 
 ## Known issues
-
-Design faults found and not yet fixed:
-
-- The ASAP7 build of `kd_ram_1r1w` holds its read data only in the cycle
-  after the read, as the Kaduna-L2 Specification, section 1, states, but
-  `kd_mshr` reads a re-issued target's payload row once and shows it for as
-  long as `kd_l2tag` stalls it, and `kd_l2tag` uses its set row in P2
-  through a stall in the same way. With the ASAP7 RAM wrappers, and no
-  netlist, the RTL stops in cycle 187 of `reduced_allops_short` on
-  `TargetHeld_A` of `kd_mshr`. The behavioral RAM model holds its read data,
-  so every RTL test misses the fault. Until it is fixed, the design is not
-  correct on the macros it is laid out with, so it is not fit for release.
 
 Layout and synthesis targets not met, and blocks not laid out:
 
@@ -508,19 +523,14 @@ Layout and synthesis targets not met, and blocks not laid out:
   be registered before the entry update. The earlier 159.8 ps path through
   `kd_l2tag` to `kd_journal` is gone. The full `kd_top` has not been linked
   on this design.
-- `make gates-top` has not passed. Its first run hung with the platform
-  flop models, whose sequential UDPs Verilator updates at once, so a flop
-  fed by another flop takes the new value on the same edge (shown on a
-  two-flop shift register). The flops now come from `dv/cells`. The rerun
-  with `kd_scope`, `kd_l2tag`, `kd_l2data`, `kd_journal`, `kd_epoch` and
-  `kd_axi` as netlists (88,523 cells, 558 s and 3.3 GiB to build) stops in
-  cycle 187 of `reduced_allops_short` on `TargetHeld_A` of the RTL
-  `kd_mshr`, because of the RAM read fault listed first below. Compared
-  with their RTL after reset, the units differed in no valid or ready
-  output, only in payloads, among them `scan_ways_o` of `kd_l2tag` in cycle
-  181. The build with every unit as a netlist (431,000 cells) has not been
-  run. `reduced_allops_short` runs with `+wraps=0`, so it checks no epoch
-  wrap.
+- `make gates-top` has not run `kd_mshr` or `kd_evict` as netlists. The
+  AXI memory model of the top-level testbench reads `check_read`,
+  `pick_id_q` and `entry_q` of `kd_mshr` and `place`, `free_idx` and
+  `combine_idx` of `kd_evict`, which the netlists do not keep. The build
+  with `kd_evict` stops at elaboration on them, and `kd_mshr` (205,171
+  cells) has not been tried. The build with every unit as a netlist cannot
+  run for the same reason. `reduced_allops_short` runs with `+wraps=0`, so
+  it checks no epoch wrap.
 
 Proofs short of the case they must cover:
 
