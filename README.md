@@ -441,7 +441,9 @@ after reset in no valid or ready output, only in payloads (`fill_o` of
 `kd_axi` and `maint_op_o` of `kd_journal` from cycle 11, `wb_o` and
 `mask_o` of `kd_l2data` from cycle 98, `scan_ways_o` of `kd_l2tag` from
 cycle 198), and the test passed again in 4,472 cycles after a build of
-519 s.
+519 s. The build of the third row also passed the reduced seeds sweep0 to
+sweep7 of `scripts/sweep.py` (3,000 requests each, 65,090 to 70,569 cycles,
+with 4 or 5 epoch wraps each).
 
 The following table gives the steps of one `bash .ci/run` on a clean clone
 of this release with an empty HOME and compiler cache, on the shared
@@ -530,7 +532,7 @@ Layout and synthesis targets not met, and blocks not laid out:
   with `kd_evict` stops at elaboration on them, and `kd_mshr` (205,171
   cells) has not been tried. The build with every unit as a netlist cannot
   run for the same reason. `reduced_allops_short` runs with `+wraps=0`, so
-  it checks no epoch wrap.
+  only the eight sweep seeds above check epoch wraps on netlists.
 
 Proofs short of the case they must cover:
 
