@@ -532,7 +532,7 @@ Layout and synthesis targets not met, and blocks not laid out:
   with `kd_evict` stops at elaboration on them, and `kd_mshr` (205,171
   cells) has not been tried. The build with every unit as a netlist cannot
   run for the same reason. `reduced_allops_short` runs with `+wraps=0`, so
-  only the eight sweep seeds above check epoch wraps on netlists.
+  only the eight sweep seeds run beside it check epoch wraps on netlists.
 
 Proofs short of the case they must cover:
 
