@@ -14,6 +14,8 @@ abc pdr
 read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_journal_miter kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_mutant.sv kd_journal_miter.sv
 prep -top kd_journal_miter
 flatten
+# Undefined RAM read data and RAM contents start alike in both copies
+setundef -zero -init
 memory_map
 async2sync
 opt -fast
