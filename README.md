@@ -47,12 +47,15 @@ Built and tested:
 - An 8x4 request and 4x8 response crossbar with per-output ordered input
   buffers, a two-stage allocator and credit flow control
 - Four 512 KiB, 16-way L2 slices with tree PLRU, a 64-bit dirty byte mask per
-  line and a five-stage tag pipeline with replay
+  line and a five-stage tag pipeline with replay that never stalls: every op
+  takes its response credits at P0, and every unit offers its ops from a
+  register
 - 48 MSHRs per slice with ordered target lists, stores that allocate without a
   fetch, and fills merged under the dirty mask
 - A 32-entry write-back and write-combining buffer per slice with partial-line
   writes under WSTRB and forwarding of fresh lines to reads
-- Four 256-bit AXI4 master ports with out-of-order, interleaved read data
+- Four 256-bit AXI4 master ports with out-of-order, interleaved read data,
+  every channel output driven from a flop
 - A 1,024-entry dirty-line journal per slice that drives system releases,
   with an overflow tag walk, watermark drains, flush-all and invalidate-all
 - A 4-bit slice epoch per slice. A system acquire never stalls the slice. It
@@ -240,32 +243,23 @@ clean-clone run of `bash .ci/run` given below.
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the use case 2 and 3 tests, at most 517 per core and run under the backpressure and errors of `*_allops_*` | `make test` |
-| RTL lines and branches hit, all builds but `top_full` merged | at least 90 % each | 100 % and 100 % after 7 excluded lines (99.0 % and 98.5 % before) | `make coverage` |
-| Cover points of the test plan hit | every one | 123 of 123 | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most 2 waived | 38 killed and 5 proved equivalent of 43 standing rows, none survived or waived | `make mutants` |
+| RTL lines and branches hit, all builds but `top_full` merged | at least 90 % each | 100 % and 100 % after the excluded lines of `dv/coverage_exclusions.txt` (99.8 % and 99.6 % before) | `make coverage` |
+| Cover points of the test plan hit | every one | 130 of 130 | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most 2 waived | 37 killed and 5 proved equivalent of 42 standing rows, none survived or waived | `make mutants` |
 
 The system acquire latency runs from the fence's acceptance to its response,
 so it includes the wait for the core's own earlier loads. One of the acquire
 tests that must push the epoch onto the wrap guard does not reach it (see
 the known issues).
 
-The mutant figures combine three runs. A `make ci` on a tree that differed
-from this release only in `kd_axi` and `kd_evict` gave, for the rows of the
-other units, 26 killed and 3 equivalent. In it m027 failed to build while a
-layout run held most of the memory, and killed its test when it was run
-again alone. m002 erred because its miter did not yet read the new
-register-file wrapper of `kd_l1d`, and was proved equivalent once it did.
-The four `kd_journal` rows ran on their own and gave 3 killed and 1
-equivalent. The eight rows of `kd_axi` and `kd_evict`, run on this release
-afterwards, gave 8 killed. Nine rows of `kd_l2action`, `kd_l2tag`, `kd_mshr`
-and `kd_atomic` were then moved from the bring-up bench to the slice
-testbench of the formal build (`l2s_formal_random_b` and
-`l2s_formal_atomic_stress`), whose build needs 0.5 GiB instead of about
-4 GiB, and each was killed there by a failing check or the watchdog. m024
-survives those tests and stays on the bring-up bench. m041 has since moved
-from `formal_walk_drain_traffic` to `l2slice_release_formal` of the bring-up
-bench, where `ScanCounted_A` of `kd_journal` kills it. m042 survives that
-test and stays on `formal_release_bresp`.
+The mutant figures are from the CI run given below, where every row ran on
+its line in this release: 37 killed and 4 proved equivalent. The proof of
+m040 failed there, because the two copies of its miter started with different
+RAM contents and drew their undefined reads apart under the RAM model that
+no longer holds read data. With both resolved alike it passes
+(`formal/run_equiv.sh m040`), and the same miter fails with the killed m039
+planted instead. m024 is killed on the bring-up bench, m041 on
+`l2slice_release_formal` and m042 on `formal_release_bresp`.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in
 `formal/README.md`. The following table gives what each of the four required
@@ -335,8 +329,25 @@ better), and the total negative slack is -25,882 ps.
 
 Since that run, the line of the picked entry is selected by the registered
 one-hot grant of the MSHR arbiter through an AND-OR tree, so it no longer
-passes the decode and fanout of the entry index. The slice has not been
-linked again since that change.
+passes the decode and fanout of the entry index. The following table gives
+the slice linked again on this release, with `kd_l2tag`, `kd_axi`,
+`kd_evict`, `kd_mshr` and the slice shell synthesized afresh and the other
+units' netlists of the run above.
+
+| Design | Cells | Macros | Worst setup slack | Run time | Make target |
+|--------|-------|--------|-------------------|----------|-------------|
+| `kd_mshr` | 252,112 | 30 | -36.5 ps | 18 min | `make synth-hier SYNH_UNITS=kd_mshr SYNH_STEPS=units` |
+| `kd_l2tag` | 33,563 | 36 | +11.3 ps | 6 min | `make synth-hier SYNH_UNITS=kd_l2tag SYNH_STEPS=units` |
+| `kd_evict` | 63,280 | 12 | +99.2 ps | 16 min | `make synth-hier SYNH_UNITS=kd_evict SYNH_STEPS=units` |
+| `kd_axi` | 15,696 | 4 | +738.6 ps | 2 min | `make synth-hier SYNH_UNITS=kd_axi SYNH_STEPS=units` |
+| `kd_l2slice`, full build, units linked (286,207 um2) | 540,732 | 198 | +287.1 ps | 45 min with the five units | `make synth-hier SYNH_TOP=kd_l2slice` |
+
+The linked slice now has no failing path. Its worst paths start at
+`pick_grant_q` of `kd_mshr`, pass the `kd_evict` check and end at `entry_q`
+(+287.1 ps, 38 levels), followed by paths from `mshr_cmd_o` of `kd_l2tag`
+into `entry_q` (+294.1 ps). `kd_mshr` alone misses the generic port budgets
+of the unit synthesis by 36.5 ps, which the linked timing with real
+neighbours does not show.
 
 The largest units of the earlier linked run of the whole top are `kd_xbar`
 (457,527 cells), `kd_mshr` (228,755) and `kd_l1d` (94,990 to 97,864 per
@@ -465,35 +476,29 @@ with 4 or 5 epoch wraps each).
 
 The following table gives the steps of one `bash .ci/run` on a clean clone
 of this release with an empty HOME and compiler cache, on the shared
-eight-core machine while other builds and simulations ran beside it at a
-lower priority. It ran before the last changes, which only format five
-testbench files, name five cover points in the test plan, list
-`top_uc2_aligned` as a known failure and edit documents, so its lint,
-test and coverage steps failed on exactly those points.
+eight-core machine while two seed sweeps and a synthesis ran beside it at a
+lower priority. It ran on the tree before the last commits, and failed on
+exactly what they change: `l2slice_clear_window_sweep_formal`, whose sweep
+now runs at a second lead of its loads, `top_acq_parked_stream`, now listed
+as a known failure, three coverage exclusions that had moved from their
+lines, and the equivalence proof of m040, whose two copies now start with the
+same RAM contents. The changed test, the exclusions (on that run's coverage
+data) and the proof were run again alone and pass, with every other
+`l2slice_*` test.
 
 | Step | Wall | CPU |
 |------|------|-----|
-| `lint` | 173 s | 64 s |
-| `elab` | 695 s | 336 s |
-| `mutants` | 1,659 s | 4,063 s |
-| `test` (478 tests) | 949 s | 6,063 s |
-| `coverage` | 10 s | 10 s |
-| `formal`, beside the steps above | 1,447 s | 1,844 s |
-| Total | 3,486 s | 12,380 s |
+| `lint` | 72 s | 63 s |
+| `elab` | 361 s | 330 s |
+| `test` (491 tests) | 940 s | 5,178 s |
+| `coverage` | 7 s | 6 s |
+| `mutants` | 1,074 s | 2,949 s |
+| `formal`, beside the steps above | 341 s | 927 s |
+| Total | 2,454 s | 9,453 s |
 
-The steps changed since then were measured on this release alone, not in a
-whole `bash .ci/run`, on the same machine at a load average of about 20 and
-at nice 5. The following table gives them. In `make ci` the mutant step no
-longer builds or runs clean copies, which took 1,087 CPU seconds of its
-4,063 in the run above.
-
-| Step or part | Measured with | CPU |
-|--------------|---------------|-----|
-| `formal` | `make formal FORMAL_EQUIV=`, with `kd_fence_bound`, `kd_l1d_fill` and `kd_scope_bound` rerun by `FORMAL_PROOFS` | 1,098 s |
-| `kd_dirty_once`, task `walk` | the same run, bmc3 with Glucose | 174 s (312 s with the default solver) |
-| Mutants m039, m041 and m042 | `scripts/mutants_run.py --clean build/test/test_cpu.tsv` after `scripts/run_tests.py` built `l2slice_formal` and ran its tests | 332 s in three copies and none in clean runs, where that build took 306 s with none of its files in the cache |
-| Reduced builds of the L1 and bring-up testbenches | dropped, and their five tests run on `l1d_full` and `l2slice_full` | 354 s of builds in the run above, and 11 s of tests on this release instead of 8 s there |
-| Formal builds of the L1, CSR and both slice testbenches, and their 44 tests | `scripts/run_tests.py` from an empty cache, with and without coverage counters | 474 s of builds and 118 s of tests with counters, 475 s and 107 s without |
+In the test step the builds took 2,758 CPU seconds and the tests 2,419. In
+the mutant step the 37 mutant copies took 2,828 CPU seconds and the
+equivalence proofs 118.
 
 ## Known issues
 
@@ -541,14 +546,12 @@ Layout and synthesis targets not met, and blocks not laid out:
   no cut. So `make pnr` fails on the blocks not run. The paths from an input
   to an output that remain in each block, with their budgets, are listed in
   the Kaduna-L2 Specification, section 9.11, and every one has time.
-- The full-size slice, synthesized and linked by `make synth-hier
-  SYNH_TOP=kd_l2slice` on the pipeline that never stalls, misses setup by
-  137.1 ps from `pick_id_q` of `kd_mshr` through the `kd_evict` check of the
-  picked line and back into `entry_q` of `kd_mshr` (see the results). The
-  line of the picked entry is now selected by the registered one-hot grant,
-  which removes the decode and fanout of the entry index from that path.
-  The earlier 159.8 ps path through `kd_l2tag` to `kd_journal` is gone. The
-  full `kd_top` has not been linked on this design.
+- The full-size `kd_top` has not been linked on this design, because the
+  link needs about 12 GB. The full-size slice, linked by `make synth-hier
+  SYNH_TOP=kd_l2slice`, has +287.1 ps of worst setup slack after the MSHR
+  check line was moved onto the registered one-hot grant (it missed by 137.1
+  ps before). `kd_mshr` alone misses the generic port budgets of the unit
+  synthesis by 36.5 ps.
 - `make gates-top` has not run `kd_mshr` or `kd_evict` as netlists. The
   AXI memory model of the top-level testbench reads `check_read`,
   `pick_id_q` and `entry_q` of `kd_mshr` and `place`, `free_idx` and
@@ -608,28 +611,18 @@ Tests that fail or no longer reach their case:
 
 Weaknesses found and not yet covered:
 
-- CI took about 206 CPU minutes in its last whole run (12,380 s in the table
-  above), against the 150 aimed at, so a two-core machine would need well
-  over its 120-minute limit. Taking the clean mutant runs from `make test`
-  and the Glucose solver for the walk proof remove about 30 CPU minutes by
-  the figures above. Building `top_full` without coverage counters removes
-  about 16 more if its other tests gain as much as the three measured,
-  though those figures compare this release with the tree of that run.
-  Dropping the reduced builds of the L1 and bring-up testbenches removes
-  about 6 more, which still leaves about 154. The test step (6,063 s, of
-  which 3,253 s are builds) is the largest, and no whole `make ci` has been
-  run since. Most tests of `top_full` cannot move to `top_reduced`, because
-  the reduced build has one core and one slice. Run there, 10 of its tests
-  stop at once because they need two, four or eight cores, as do the two
-  IRIW tests. The four other litmus tests never finish, because the
-  testbench draws two distinct cores from one. `top_uc2`,
+- CI took 158 CPU minutes in its last whole run (9,453 s, see the CI table),
+  against the 150 aimed at, down from 206. On a two-core machine that is
+  about 80 minutes of its 120. The test step (5,178 s, of which 2,758 s are
+  builds) is the largest. Most tests of `top_full` cannot move to
+  `top_reduced`, because the reduced build has one core and one slice. Run
+  there, 10 of its tests stop at once because they need two, four or eight
+  cores, as do the two IRIW tests. The four other litmus tests never finish,
+  because the testbench draws two distinct cores from one. `top_uc2`,
   `top_uc2_aligned` and `top_uc6_overflow_full` miss counts that need the
   full size, and `top_sys_atomic_counter`, `top_sys_atomic_host_counter`,
   `top_acquire_during_fill_targets` and `top_refetch_after_join` fail their
-  checks with the other core of their case folded onto core 0 (seen with
-  the no-stall slice pipeline, not traced). The 51 that pass scale their
-  stimulus and minimum counts to one core and one slice, which drops the
-  requests of several cores or slices from most of them.
+  checks with the other core of their case folded onto core 0 (not traced).
   Leaving the coverage counters out of the formal unit builds saves no
   measurable time, so those builds keep them.
 - Mutants m014, m016 and m017 of `kd_evict` lost their lines when its
