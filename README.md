@@ -164,12 +164,16 @@ sweeps over generated seeds of the tree of this release, measured with
 | Build | Seeds | Requests per kernel | Failed | Make target |
 |-------|-------|---------------------|--------|-------------|
 | `top_formal` | sweep0 to sweep499 | 1,500 | 0 | `make sweep SWEEP_COUNT=500` |
-| `top_reduced` | sweep0 to sweep99 | 3,000 | 1, sweep79 (a testbench fault, listed below) | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
-| `top_full` | sweep0 to sweep23 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=24` |
+| `top_reduced` | sweep0 to sweep99 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
+| `top_full` | sweep0 to sweep49 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=50` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
-seeds failed. Each fault found is listed below with its directed test, and
-each traced seed is a named test in `dv/tb/tests_allops.list`.
+seeds failed. On the last release reduced sweep79 failed, and on the merge
+of the slice pipeline that never stalls formal sweep1 and reduced sweep41
+failed (sweep41 with the error log kind of sweep79, not reproduced since the
+binary that showed it was rebuilt). Each
+fault found is listed below with its directed test, and each traced seed is
+a named test in `dv/tb/tests_allops.list`.
 
 | Fault | Where | Seeds | Directed test |
 |-------|-------|-------|---------------|
@@ -205,9 +209,10 @@ The mix test (`+test=mix`) runs two kernels of random loads, stores and
 fences, with atomics and a slow far memory on some seeds, and
 `release_bresp_mix` runs release traffic with failed writes followed by a
 clean flush. Both are checked by the reference model and the slice
-checkers as above. The following table gives their sweeps on the tree with
-the slice pipeline that never stalls, together with the sweep of the random
-test of every operation on the full build.
+checkers as above. The following table gives their sweeps on the tree of
+this release. The same counts of the mix test also passed on the merge of
+the slice pipeline that never stalls before the timing revision and the RAM
+read fix.
 
 | Test | Build | Seeds | Requests per kernel | Failed | Make target |
 |------|-------|-------|---------------------|--------|-------------|
@@ -215,7 +220,6 @@ test of every operation on the full build.
 | `mix` | `top_reduced` | sweep0 to sweep99 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
 | `mix` | `top_full` | sweep0 to sweep49 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_full SWEEP_COUNT=50` |
 | `release_bresp_mix` | `top_formal` | sweep0 to sweep199 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=200` |
-| `allops` | `top_full` | sweep0 to sweep49 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=50` |
 
 Tests that are expected to fail are listed in `dv/known_failures.txt`. They
 run in every `make test` and are counted apart from the passing and failing
@@ -629,6 +633,10 @@ Weaknesses found and not yet covered:
   allocation pipeline gained a stage, and m032 of `kd_axi` when the W beat
   moved onto a register. They are marked gone, and only m032 has a
   replacement (m049).
+- The random test of every operation now fails the first read, write and far
+  atomic of each kernel, so its named seeds no longer replay the scenarios
+  in which they first failed. `formal_allops_sweep1_flush` no longer reaches
+  the pruned atomic record of its fault, which `ref_model_atomics` keeps.
 - `formal_far_atomic_twin_stores` passes with and without the reference
   model fix for a system atomic after two stores of one value, so only
   `reduced_allops_sweep37` shows that fix.
