@@ -10,7 +10,9 @@ package kd_pkg;
   // --------------------------------------------------------------------------
 
   // The configuration is chosen by a define, because packed struct widths in
-  // this package follow it. One RTL source serves every build.
+  // this package follow it. One RTL source serves every build. The layout of
+  // kd_mshr alone sets KD_LAYOUT_MSHRS, because the unit at 48 entries is far
+  // past one layout block.
   // verilog_format: off
 `ifdef KD_CFG_FORMAL
   localparam string       CFG_NAME        = "formal";
@@ -36,7 +38,11 @@ package kd_pkg;
   localparam int unsigned L1_MSHRS        = 16;
   localparam int unsigned L2_SETS         = 64;
   localparam int unsigned L2_WAYS         = 16;
+`ifdef KD_LAYOUT_MSHRS
+  localparam int unsigned L2_MSHRS        = `KD_LAYOUT_MSHRS;
+`else
   localparam int unsigned L2_MSHRS        = 48;
+`endif
   localparam int unsigned L2_TARGETS      = 8;
   localparam int unsigned WB_ENTRIES      = 32;
   localparam int unsigned JOURNAL_DEPTH   = 1024;
