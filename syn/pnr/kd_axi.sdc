@@ -35,10 +35,8 @@ kd_output near {rd_req_ready_o wr_req_ready_o}
 # Head register of the fill queue. kd_mshr keeps the near split for it.
 kd_output near {fill_valid_o fill_o*}
 
-# Registered write response into kd_evict, and the registered read error
-# into kd_mshr
+# Registered write response into kd_evict
 kd_output reg {wr_rsp_valid_o wr_rsp_o*}
-kd_output reg {rd_err_valid_o rd_err_id_o*}
 
 # Read error event from flops. kd_mshr picks the entry line by its id.
 kd_output reg {rd_err_valid_o rd_err_id_o*}
