@@ -3,6 +3,12 @@
 # Port budgets of kd_axi in the reduced slice
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# kd_axi clock tree before its timing repair (243.9 to 300.3 ps WC, 160.5 to
+# 202.3 ps BC)
+set kd_insertion_wc 272
+set kd_insertion_bc 181
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------
