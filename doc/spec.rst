@@ -57,6 +57,12 @@ packed structs in ``kd_pkg`` follow it. Every unit must elaborate in all three
 builds. The sizes of each build are listed in the Kaduna-L2 Interface
 Specification, section 1.1.
 
+The layout of ``kd_mshr`` adds the define ``KD_LAYOUT_MSHRS`` to the reduced
+build, which sets ``L2_MSHRS`` to 8, because the unit at 48 entries (about
+205,000 cells) is far past one layout block. Every entry is the same logic, so
+the block keeps every path of the unit, with a smaller fan-in on the entry
+selects and the arbiters.
+
 1.2 Primitives
 --------------
 
@@ -103,8 +109,8 @@ Port delays are given against a virtual clock that stands for the clock pins
 of the neighbouring units. The clock tree of ``kd_top`` must balance the
 clock pins of every unit, so a neighbour's flops are clocked together with the
 block's own. The source latency of the virtual clock is therefore the block's
-own clock insertion delay at the slow corner, measured on its routed clock
-tree midway between the earliest and the latest sink, and the same figure is the ideal latency of the block's clock until its
+own clock insertion delay at the slow corner, measured on its clock tree
+midway between the earliest and the latest sink, and the same figure is the ideal latency of the block's clock until its
 tree is built. The minimum output delay is the difference between the
 slow-corner and fast-corner insertion delays, so an output is checked for
 hold against a receiver clocked at the fast corner's latency. A block that has
