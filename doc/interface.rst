@@ -114,12 +114,15 @@ ready output is low, including ``axi_b_ready_o`` and ``far_rsp_ready_o``.
 ``PREADY`` and ``irq_o`` are low as well, so no port offers or accepts a
 transfer.
 
-When the internal reset ends, ``axi_b_ready_o`` and ``far_rsp_ready_o`` rise,
-the APB slave starts to accept transfers and each L2 slice writes every tag row
-invalid. ``core_req_ready_o`` stays low until every slice has finished. It
-rises no later than ``L2_SETS`` + 64 cycles after ``rst_ni`` rises, which is
-576 cycles in the full build, 68 in ``KD_CFG_FORMAL`` and 128 in
-``KD_CFG_REDUCED``. ``STATUS.INIT_BUSY`` reads as 1 until then.
+When the internal reset ends, each L2 slice writes every tag row invalid.
+``axi_b_ready_o``, ``far_rsp_ready_o`` and ``PREADY`` rise one cycle later, at
+the third rising edge of ``clk_i`` after ``rst_ni`` rises, and from then on
+the APB slave accepts transfers. An APB access phase that begins earlier is
+held with ``PREADY`` low until that edge. ``core_req_ready_o`` stays low until
+every slice has finished. It rises no later than ``L2_SETS`` + 64 cycles after
+``rst_ni`` rises, which is 576 cycles in the full build, 68 in
+``KD_CFG_FORMAL`` and 128 in ``KD_CFG_REDUCED``. ``STATUS.INIT_BUSY`` reads as
+1 until then.
 
 The first request accepted after reset sees an empty hierarchy. Every L1 and L2
 line is invalid, so a load returns the contents of memory. Every register takes
@@ -526,12 +529,13 @@ A reset drops every far request and response in flight (section 3.3).
 ----------
 
 The register block is an APB4 slave with a 12-bit address and 32-bit data. It
-has no wait states, so ``PREADY`` is high in every access phase once the
-internal reset has ended. ``PSTRB`` and ``PPROT`` are ignored, so every write
-writes the whole register. An access to an address that holds no register,
-including any address with ``PADDR[1:0]`` not zero, ends with ``PSLVERR`` high,
-reads as zero and has no effect. A write to a read-only register or field is ignored without
-an error, and reserved bits read as zero.
+has no wait states, so ``PREADY`` is high in every access phase from the third
+rising edge of ``clk_i`` after ``rst_ni`` rises (section 3.2). ``PSTRB`` and
+``PPROT`` are ignored, so every write writes the whole register. An access to
+an address that holds no register, including any address with ``PADDR[1:0]``
+not zero, ends with ``PSLVERR`` high, reads as zero and has no effect. A write
+to a read-only register or field is ignored without an error, and reserved bits
+read as zero.
 
 The following table defines the access types.
 
