@@ -61,7 +61,7 @@ each.
        advance, replaces the epoch compare.
      - ``top_epoch_wrap_slow_fill``, ``formal_epoch_wrap_slow_fill``,
        ``l2slice_acquire_fill_sweep``, ``make formal`` (``kd_epoch_fresh``,
-       bounded at 20 cycles)
+       unbounded by 2-induction)
    * - 5
      - A fill with a read error passes the L1 epoch and closed checks and is
        installed, so later hits return garbage without the error bit.
@@ -206,8 +206,10 @@ each.
        re-issued target takes a write-back credit and no maintenance op is
        taken, until the victims in flight have drained and the delayed
        advance has passed P3. The longest wait of an acquire is specified.
-     - ``l2slice_parked_acquire_stream``, ``top_acq_parked_stream``,
-       ``top_acq_evict_stream``
+     - ``l2slice_parked_acquire_stream``,
+       ``l2slice_parked_acquire_stream_formal``, ``top_acq_evict_stream``,
+       ``top_acq_parked_stream`` (listed as failing, because it parks only 2
+       of its 3 wanted acquires)
    * - 21
      - A fill reads its MSHR current bit as set at P4 in the cycle in which an
        acquire without an advance clears it. The fill installs data from
@@ -257,7 +259,9 @@ each.
      - Hang
      - Credits are taken at P0 only, and an op waiting for several reserves
        them against lower sources.
-     - ``top_flow_fill_reserve``, ``l2slice_fill_reserve``
+     - ``l2slice_fill_reserve``, ``l2slice_fill_reserve_formal``,
+       ``top_flow_fill_reserve`` (listed as failing, because its stimulus
+       never leaves a fill short of credits)
    * - 26
      - The behavioral ``kd_ram_1r1w`` held its last read data, but the
        register-file macros do not. The head of the slice response queue is
@@ -307,16 +311,16 @@ their targets.
    * - MSHR lifetime for streaming from memory
      - About 92 cycles, so 48 entries sustain 0.52 lines per cycle per slice
        against 0.45
-     - ``top_uc2`` (100.0 % read-data busy on every port against 90 %)
+     - ``top_uc2`` (98.4 % read-data busy on every port against 90 %)
    * - System release after 256 sparse writes
      - About 265 cycles from fence to completion against 400
-     - ``top_uc3_sparse_release`` (281 cycles from acceptance to completion)
+     - ``top_uc3_sparse_release`` (290 cycles from acceptance to completion)
    * - L1 data port in the L2-resident stream
      - About 90% busy
-     - ``l1d_directed`` measures one hit per cycle; ``top_uc1``
+     - ``l1d_directed`` (one hit per cycle), ``top_uc1``
    * - 48-entry MSHR address match
      - Fits one stage
-     - ``make synth SYN_DESIGN=kd_l2slice``: worst slice path +495 ps
+     - ``make synth SYN_DESIGN=kd_l2slice``: worst slice path +424 ps
        before placement
 
 3 Registered Epoch Clear
@@ -369,7 +373,8 @@ The following table gives the effect on each row.
    * - 20
      - The hold is unchanged. The answer of a parked acquire is offered one
        cycle later, after the pulse, so the longest wait grows by one cycle.
-     - ``l2slice_parked_acquire_stream``, ``top_acq_parked_stream``
+     - ``l2slice_parked_acquire_stream``, ``top_acq_parked_stream`` (listed
+       as failing)
    * - 21
      - The pulse of a no-advance acquire comes when the acquire is in P4, one
        cycle after the fill ahead of it has read its bit. ``kd_l2tag`` reads
