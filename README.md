@@ -72,11 +72,13 @@ Built and tested:
   48-bit counters (epoch advances per slice included), described in
   `sw/kd_regs.h`
 
-The ports and registers are specified in `doc/interface.rst`, the
-microarchitecture in `doc/spec.rst`, the review of the architecture in
-`doc/design_review.rst` and the test plan with its cover points in
-`doc/testplan.rst`. The protocol models are described in `doc/model.rst`, the
-reference model in `doc/refmodel.rst` and the proofs in `formal/README.md`.
+The ports and registers are specified in the Kaduna-L2 Interface
+Specification, the microarchitecture in the Kaduna-L2 Specification, the
+review of the architecture in the Kaduna-L2 Design Review and the test plan
+with its cover points in the Kaduna-L2 Test Plan. The protocol models are
+described in the Kaduna-L2 Protocol Models and the reference model in the
+Kaduna-L2 Reference Model, all of them under `doc`. The proofs are described
+in the Kaduna-L2 Formal Proofs under `formal`.
 
 ## Build and test
 
@@ -93,7 +95,7 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make coverage` | Merges the coverage of the last `make test` and reports lines, branches and cover points |
 | `make formal` | SymbiYosys proofs of `formal/proofs.list` and the mutant equivalence proofs |
 | `make mutants`| Planted one-line faults from `dv/mutants.tsv`, each in a copy      |
-| `make boundary-paths` | Writes the table of paths from an input to an output of each layout block, with their budgets (`doc/boundary_paths.rst`) |
+| `make boundary-paths` | Writes the table of paths from an input to an output of each layout block, with their budgets (Kaduna-L2 Specification, section 9.11) |
 | `make sweep`  | The random test of every operation on generated seeds of one build (outside CI) |
 | `make model`  | rumur models of the release and acquire protocol (outside CI)     |
 | `make synth`  | ASAP7 synthesis and slow-corner timing before placement (outside CI) |
@@ -265,8 +267,8 @@ no longer holds read data. With both resolved alike it passes
 planted instead. m024 is killed on the bring-up bench, m041 on
 `l2slice_release_formal` and m042 on `formal_release_bresp`.
 
-The proofs run on the `KD_CFG_FORMAL` build and are listed in
-`formal/README.md`. The following table gives what each of the four required
+The proofs run on the `KD_CFG_FORMAL` build and are listed in the Kaduna-L2
+Formal Proofs. The following table gives what each of the four required
 properties reached with `make formal`. A narrow scenario fixes the requests
 of a trace (for example one store, then a walk command), so that its depth
 exceeds the longest trace the scenario allows.
