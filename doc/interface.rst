@@ -639,12 +639,15 @@ before the ``CTRL`` write, the value of that write or of a later one.
 
 Writing 1 to ``CTRL.INVAL`` starts an invalidate-all. It writes back every
 dirty byte as a flush-all does, invalidates the L2 lines and then clears every
-L1. ``STATUS.INVAL_BUSY`` is set by the write and is cleared when all of this
-has finished. Consider a line that no core accessed while the command ran. A
-load of any scope accepted after ``INVAL_BUSY`` falls returns, for each byte of
-that line written by the host before the ``CTRL`` write, the host's value or the
-value of a later GPU write, provided that the host kept the rule of section
-6.4.
+L1. ``STATUS.INVAL_BUSY`` is set by the write and is cleared once every slice
+has finished and every L1 has been told to clear. An L1 may finish its clear
+later, because the clear can wait for a fill of its core that is still in
+flight, but no request of that core is accepted between the fall of
+``INVAL_BUSY`` and the end of the clear. Consider a line that no core accessed
+while the command ran. A load of any scope accepted after ``INVAL_BUSY`` falls
+returns, for each byte of that line written by the host before the ``CTRL``
+write, the host's value or the value of a later GPU write, provided that the
+host kept the rule of section 6.4.
 
 Requests from the cores are served normally while a command runs, and a byte
 written after the ``CTRL`` write may or may not be written back by it. A write
