@@ -242,7 +242,10 @@ each.
      - P0 holds an op that may use a bank in D0 for a cycle while the op in
        P2 may write that bank in D2. Ops that write without reading write in
        D0.
-     - ``l2slice_bank_write_sweep``
+     - ``l2slice_random``, ``l2slice_mix``, ``l2slice_acquire`` and
+       ``l2slice_release_random``, which fail with the hold removed
+       (``NoBankMeeting_A``, and a wrong load in ``l2slice_acquire`` once the
+       bank assertions are removed as well)
    * - 24
      - A stream of hits writes the response queue in every cycle, so a
        release or acquire answer that waits for a free queue write never
