@@ -37,31 +37,39 @@ def design_files():
     return ["-f", "rtl/kd_prim.f", "-f", "rtl/kd_ram_sim.f", "-f", "rtl/kd_units.f"]
 
 
-def netlist(unit, files, work):
-    path = os.path.join(work, unit + ".json")
-    script = "; ".join([
-        f"read_slang -DSYNTHESIS -DKD_CFG_REDUCED {' '.join(files)} --top {unit}",
-        f"hierarchy -top {unit}", "proc", "flatten", "opt_clean", f"write_json {path}"])
-    subprocess.run(["yosys", "-q", "-p", script], cwd=ROOT, check=True,
+# One read of the sources, then each unit from a saved copy
+def netlists(units, files, work):
+    script = [f"read_slang -DSYNTHESIS -DKD_CFG_REDUCED {' '.join(files)} "
+              + " ".join(f"--top {unit}" for unit in units), "design -save sources"]
+    for unit in units:
+        path = os.path.join(work, unit + ".json")
+        script += ["design -load sources", f"hierarchy -top {unit}", "proc", "flatten",
+                   "opt_clean", f"write_json {path}"]
+    subprocess.run(["yosys", "-q", "-p", "; ".join(script)], cwd=ROOT, check=True,
                    stdout=subprocess.DEVNULL)
-    with open(path) as handle:
-        return json.load(handle)["modules"][unit]
+    modules = {}
+    for unit in units:
+        with open(os.path.join(work, unit + ".json")) as handle:
+            modules[unit] = json.load(handle)["modules"][unit]
+    return modules
 
 
 def port_pairs(module):
-    # Bit drivers and readers of every combinational cell
+    # Output bits and readers of every combinational cell
+    outputs = []
     readers = collections.defaultdict(list)
     for cell in module["cells"].values():
         if SEQUENTIAL.match(cell["type"]):
             continue
         directions = cell["port_directions"]
-        outputs = [bit for port, bits in cell["connections"].items()
-                   if directions[port] == "output" for bit in bits if isinstance(bit, int)]
+        index = len(outputs)
+        outputs.append([bit for port, bits in cell["connections"].items()
+                        if directions[port] == "output" for bit in bits if isinstance(bit, int)])
         for port, bits in cell["connections"].items():
             if directions[port] == "input":
                 for bit in bits:
                     if isinstance(bit, int):
-                        readers[bit].append(outputs)
+                        readers[bit].append(index)
 
     # Nets that are the same bit under two names are one node already
     output_of = {}
@@ -75,7 +83,9 @@ def port_pairs(module):
     for name, port in module["ports"].items():
         if port["direction"] != "input" or name == "clk_i":
             continue
+        # A wide cell is entered once, not once per input bit
         seen = set()
+        entered = set()
         stack = [bit for bit in port["bits"] if isinstance(bit, int)]
         while stack:
             bit = stack.pop()
@@ -84,8 +94,10 @@ def port_pairs(module):
             seen.add(bit)
             if bit in output_of:
                 pairs.add((name, output_of[bit]))
-            for outputs in readers.get(bit, ()):
-                stack.extend(outputs)
+            for index in readers.get(bit, ()):
+                if index not in entered:
+                    entered.add(index)
+                    stack.extend(outputs[index])
     return pairs
 
 
@@ -132,9 +144,10 @@ def main():
     rows = []
     status = 0
     with tempfile.TemporaryDirectory() as work:
+        modules = netlists(units, files, work)
         for unit in units:
             classes = budgets(unit)
-            for source, sink in sorted(port_pairs(netlist(unit, files, work))):
+            for source, sink in sorted(port_pairs(modules[unit])):
                 begin = port_class(classes, "input", source)
                 end = port_class(classes, "output", sink)
                 if begin is None or end is None:
