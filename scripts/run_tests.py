@@ -22,9 +22,13 @@ BUILD_ROOT = os.environ.get("KD_BUILD_DIR") or os.path.join(ROOT, "build", "test
 
 # Common to every build: assertions on, random initial state for X and flops.
 # Warnings are left to make lint, so a width warning does not stop a test.
+# Verilator joins its .cpp files into one group per build job unless the
+# count is given. It is fixed, so that a mutant copy, which builds with one
+# job, writes the same files as make test and finds them in the compiler
+# cache. With one group the testbench coroutine also lost its -O0.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique",
+    "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "2",
     "+incdir+rtl", "lint/verilator.vlt",
 ]
 # C++ optimization of the design code when a build line gives no cxx= word.
