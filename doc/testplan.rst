@@ -56,7 +56,10 @@ about five times as much.
 
 Every test build carries Verilator line, branch and user coverage of the
 design, and toggle coverage is off. The testbench files are left out, so only
-the design under ``rtl`` and the cover points are counted. Each test writes
+the design under ``rtl`` and the cover points are counted. The builds
+``top_full``, ``top_formal`` and ``l2slice_formal`` are marked
+``coverage=no`` and carry no counters, because their tests hit no line,
+branch or cover point that the other builds miss. Each test writes
 its own coverage database, and ``make coverage`` merges them with
 ``verilator_coverage`` and reports the lines and branches of each design file
 and of the whole design, and every cover point as hit or missed. The

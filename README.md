@@ -89,7 +89,7 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make ci`     | `lint`, `elab`, `test`, `coverage` and `mutants`, with `formal` beside them, as in CI |
 | `make lint`   | Verilator `-Wall` and slang on each shipped build, and Verible     |
 | `make elab`   | Yosys reads the whole design and checks latches, loops and drivers, and the table of paths through units is current |
-| `make test`   | Self-checking unit and top-level tests on fixed seeds, built with coverage counters except the full top-level build |
+| `make test`   | Self-checking unit and top-level tests on fixed seeds, built with coverage counters except the builds marked `coverage=no` |
 | `make coverage` | Merges the coverage of the last `make test` and reports lines, branches and cover points |
 | `make formal` | SymbiYosys proofs of `formal/proofs.list` and the mutant equivalence proofs |
 | `make mutants`| Planted one-line faults from `dv/mutants.tsv`, each in a copy      |
@@ -105,12 +105,14 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 
 Builds compile their C++ at `-O1` unless their line in a test list gives
 another level (`cxx=-O0`). A build line with `coverage=no` leaves out the
-coverage counters, and its tests write no coverage data. The full top-level
-build `top_full` is the only such build. Without its data, the merged
-coverage of the last whole CI run kept every line, branch and cover point
-hit. Without counters, `top_full` took 681 CPU seconds to build on this
-release, and `top_reset`, `top_uc1` and `top_allops_harmattan` took 55
-seconds together, against 1,080 and 86 seconds with counters in that run.
+coverage counters, and its tests write no coverage data. The top-level
+builds `top_full` and `top_formal` and the formal slice bring-up build
+`l2slice_formal` are such builds. Without their data, the merged coverage of
+the last whole CI run kept every line, branch and cover point hit. Without
+counters, `top_full` took 681 CPU seconds to build on this release, and
+`top_reset`, `top_uc1` and `top_allops_harmattan` took 55 seconds together,
+against 1,080 and 86 seconds with counters in that run. Seven tests of
+`top_formal` took 24.5 CPU seconds without counters and 48.3 with them.
 When `ccache` is on the path, every build and
 every mutant copy share one compiler cache in `build/ccache`. In `make ci`
 the equivalence proofs run once, in the mutant step, which proves each
@@ -247,7 +249,7 @@ clean-clone run of `bash .ci/run` given below.
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the use case 2 and 3 tests, at most 517 per core and run under the backpressure and errors of `*_allops_*` | `make test` |
-| RTL lines and branches hit, all builds but `top_full` merged | at least 90 % each | 100 % and 100 % after the excluded lines of `dv/coverage_exclusions.txt` (99.8 % and 99.6 % before) | `make coverage` |
+| RTL lines and branches hit, all builds with counters merged | at least 90 % each | 100 % and 100 % after the excluded lines of `dv/coverage_exclusions.txt` (99.8 % and 99.6 % before) | `make coverage` |
 | Cover points of the test plan hit | every one | 130 of 130 | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most 2 waived | 37 killed and 5 proved equivalent of 42 standing rows, none survived or waived | `make mutants` |
 
