@@ -629,8 +629,8 @@ Weaknesses found and not yet covered:
   full size, and `top_sys_atomic_counter`, `top_sys_atomic_host_counter`,
   `top_acquire_during_fill_targets` and `top_refetch_after_join` fail their
   checks with the other core of their case folded onto core 0 (not traced).
-  Leaving the coverage counters out of the formal unit builds saves no
-  measurable time, so those builds keep them.
+  Leaving the coverage counters out of the smaller formal unit builds saves
+  no measurable time, so those builds keep them.
 - Mutants m014, m016 and m017 of `kd_evict` lost their lines when its
   allocation pipeline gained a stage, and m032 of `kd_axi` when the W beat
   moved onto a register. They are marked gone, and only m032 has a
