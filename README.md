@@ -121,9 +121,11 @@ equivalent row of its units in place of a test.
 In `make ci` the mutants run after `make test`. A mutant copy is built
 exactly as the test build of its row, coverage counters as there, so the
 results of `make test` serve as the clean runs of the mutant tests, and each
-copy finds the files that its fault leaves unchanged in the cache. A test
-that `make test` did not run still gets its clean run in a copy, as in
-`make mutants` alone.
+copy finds the files that its fault leaves unchanged in the cache. For this
+every build joins its generated C++ into two output groups whatever its job
+count, because Verilator would otherwise make one group in a copy, which
+builds with one job, and miss the cache. A test that `make test` did not run
+still gets its clean run in a copy, as in `make mutants` alone.
 
 `make sweep` runs the random test of every operation on `SWEEP_COUNT`
 generated seeds from `SWEEP_FIRST` (200 from 0 by default) on the build
