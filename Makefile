@@ -200,11 +200,13 @@ endif
 # once per core. kd_l2slice takes its index on a port, so one slice netlist
 # serves all four. OpenSTA needs about 12 GB to link the full top.
 SYNH_WORK             =  build/syn/kd_top_hier
-SYNH_LEAF_UNITS       ?= kd_xbar kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch
+SYNH_LEAF_UNITS       ?= kd_xbar kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch \
+                         kd_l2ingress kd_l2rspq
 SYNH_CORE_UNITS       ?= kd_l1d kd_scope
 SYNH_CORE_IDS         ?= 0 1 2 3 4 5 6 7
 SYNH_SHELLS           ?= kd_l2slice kd_top
-SYNH_BOXES_kd_l2slice ?= kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch
+SYNH_BOXES_kd_l2slice ?= kd_mshr kd_l2tag kd_l2data kd_evict kd_axi kd_journal kd_epoch \
+                         kd_l2ingress kd_l2rspq
 SYNH_BOXES_kd_top     ?= kd_xbar kd_l2slice $(SYNH_CORE_UNITS)
 SYNH_NETLISTS         =  $(SYNH_LEAF_UNITS) $(SYNH_SHELLS) \
                          $(foreach core,$(SYNH_CORE_IDS),$(addsuffix _core$(core),$(SYNH_CORE_UNITS)))
@@ -281,10 +283,12 @@ synth-hier:
 # kd_mshr holds kd_far and kd_l1d holds kd_l1_mshr and kd_l1_rspbuf. The
 # units of PNR_NOT_RUN are each far above the 25,000 cells that one run may
 # hold (kd_mshr has 205,171), have no cut set up yet, and make the report
-# fail as not run. The slice top's ingress and response queues (kd_l2slice
-# without its units) are among them.
-PNR_BLOCKS  ?= kd_epoch kd_scope kd_journal kd_axi kd_evict_p0 kd_evict_p1 kd_evict_p2
-PNR_NOT_RUN ?= kd_l2tag kd_l2data kd_mshr kd_l1d kd_l2slice
+# fail as not run. The slice shell (kd_l2slice) is not a block. It keeps the
+# wiring, the error events, the write-back credit counter and the far
+# response gate, which are left to the layout of kd_top.
+PNR_BLOCKS  ?= kd_epoch kd_scope kd_l2rspq kd_journal kd_l2ingress kd_axi \
+               kd_evict_p0 kd_evict_p1 kd_evict_p2
+PNR_NOT_RUN ?= kd_l2tag kd_l2data kd_mshr kd_l1d
 PNR_WORK   ?= build/pnr
 PNR_CORES  ?= 3
 PNR_RESPLIT ?= 1
@@ -366,7 +370,8 @@ gates:
 # outputs where they differ. kd_mshr and kd_evict stay RTL by default,
 # because the AXI memory model of the testbench reads signals inside them
 # that no netlist keeps.
-GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2tag kd_l2data kd_journal kd_epoch kd_axi
+GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2ingress kd_l2tag kd_l2data kd_l2rspq kd_journal \
+                     kd_epoch kd_axi
 GATES_TOP_TEST    ?= reduced_allops_short
 GATES_TOP_WORK    ?= build/gates_top
 GATES_TOP_RESYNTH ?= 1

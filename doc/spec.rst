@@ -29,11 +29,13 @@ Unit               Instances       Contents
 ``kd_l1_rspbuf``   1 per group     Response buffer, credits and target drain, inside
                                    ``kd_l1d``
 ``kd_xbar``        1               8x4 request and 4x8 response crossbars, credits
-``kd_l2slice``     4               Ingress, credit counters, response queue, error events
+``kd_l2slice``     4               Unit instances, write-back credit counter, error events
+``kd_l2ingress``   1 per slice     Ingress FIFO, issue and replay pointers, request credits
 ``kd_l2tag``       1 per slice     Tag array, tree PLRU, lookup stages P0 to P4,
                                    set-conflict check
 ``kd_l2action``    1 per slice     P3 action and replay decision
 ``kd_l2data``      1 per slice     Data and dirty-mask banks, byte merging, D0 to D2
+``kd_l2rspq``      1 per slice     Response queue and output register
 ``kd_mshr``        1 per slice     48 MSHRs, ordered target lists, fill merge,
                                    far-atomic sequence
 ``kd_far``         1 per slice     Far-atomic request and response channel, inside
@@ -97,7 +99,10 @@ the first read.
 Every unit runs on one clock of 1,876 ps (533 MHz). Setup is met at the slow
 corner of the ASAP7 library and hold at the fast corner. The units are laid
 out as separate blocks, and a path that crosses from one unit into another is
-split at one point of the cycle that both blocks' port delays share.
+split at one point of the cycle that both blocks' port delays share. The slice
+top is not a block, because it holds the units. Its own logic (the error
+events, the write-back credit counter and the far response gate) is left to
+the layout of ``kd_top``.
 
 Port delays are given against a virtual clock that stands for the clock pins
 of the neighbouring units. The clock tree of ``kd_top`` must balance the
@@ -493,9 +498,10 @@ drains in turn.
 5 L2 Slice
 ==========
 
-The slice top (``kd_l2slice``) holds the ingress FIFO, the ingress and
-write-back credit counters, the response queue and the error event registers.
-The lookup stages P0 to P4 are in ``kd_l2tag``, which places the P3 decision
+The slice top (``kd_l2slice``) joins the slice units and holds the
+write-back credit counter and the error event registers. The ingress FIFO and
+its request credits are in ``kd_l2ingress``, and the response queue and the
+slice output register are in ``kd_l2rspq``. The lookup stages P0 to P4 are in ``kd_l2tag``, which places the P3 decision
 in a combinational unit of its own (``kd_l2action``). The data stages D0 to D2
 are in ``kd_l2data``, and the MSHRs with their target lists are in
 ``kd_mshr``. Ops are of three kinds (``kd_l2_source_e``): core requests from
@@ -1685,6 +1691,56 @@ Port                                                      Dir      Description
 ``err_valid_o``, ``err_kind_o``, ``err_addr_o``           out      Error event (``kd_err_e``, ``paddr_t``)
 ========================================================  =======  ==================================================
 
+The ingress FIFO is a unit of its own (``kd_l2ingress``). Its issue pointer
+picks the request offered to P0, and its oldest entry is the one that the next
+pass of P3 frees. The following table lists its ports.
+
+=====================  ===  ===============  ====================================================
+Port                   Dir  Type             Description
+=====================  ===  ===============  ====================================================
+``init_done_i``        in   logic            Tag initialization finished, the first
+                                             ``INGRESS_DEPTH`` credits are returned
+``req_valid_i``        in   logic            Request from the crossbar, never refused
+``req_i``              in   ``kd_xreq_t``    Request
+``req_credit_o``       out  logic            Pulse per freed entry, the slice's
+                                             ``req_credit_o``
+``core_valid_o``       out  logic            An unissued request waits, to ``kd_l2tag`` and
+                                             ``kd_journal``
+``core_ready_i``       in   logic            Request taken into P1
+``core_op_o``          out  ``kd_l2_op_t``   Request at the issue pointer, with its slot
+``replay_i``           in   logic            Move the issue pointer back to the oldest entry
+``core_pass_i``        in   logic            The oldest entry has passed P3 and is freed
+``core_pass_slot_i``   in   ``slot_t``       Slot of that op, checked against the oldest entry
+``pass_addr_o``        out  ``line_addr_t``  Line of the oldest entry
+``pass_amo_bad_o``     out  logic            The oldest entry is a malformed atomic, logged as
+                                             ``ERR_REQUEST`` when it passes
+=====================  ===  ===============  ====================================================
+
+The response queue and the slice output register form ``kd_l2rspq``. The
+answers of ``kd_journal`` and ``kd_epoch`` take turns with the queue side at
+the output register, and a ``kd_journal`` answer goes ahead of a ``kd_epoch``
+answer. The following table lists its ports.
+
+=====================  ===  ===============  ====================================================
+Port                   Dir  Type             Description
+=====================  ===  ===============  ====================================================
+``data_rsp_valid_i``   in   logic            Response of ``kd_l2data``, never refused
+``data_rsp_i``         in   ``kd_xrsp_t``    Response
+``ack_valid_i``        in   logic            An answer of ``kd_journal`` is offered
+``ack_ready_o``        out  logic            That answer is taken into the output register
+``ack_i``              in   ``kd_xrsp_t``    Answer of ``kd_journal``
+``acq_ack_valid_i``    in   logic            An answer of ``kd_epoch`` is offered
+``acq_ack_ready_o``    out  logic            That answer is taken into the output register
+``acq_ack_i``          in   ``kd_xrsp_t``    Answer of ``kd_epoch``
+``rsp_credit_o``       out  logic            A response left the queue side for the output
+                                             register, to ``kd_l2tag``
+``rsp_credits_i``      in   ``rsp_count_t``  Response credits held by ``kd_l2tag``, for the
+                                             room check of the queue
+``rsp_valid_o``        out  logic            Output register valid, the slice's ``rsp_valid_o``
+``rsp_ready_i``        in   logic            Response taken by the crossbar
+``rsp_o``              out  ``kd_xrsp_t``    Output register
+=====================  ===  ===============  ====================================================
+
 9.4 Slice Lookup Pipeline
 -------------------------
 
@@ -1721,7 +1777,7 @@ Port                 Dir  Type              Description
 ``delayed_op_i``     in   ``kd_l2_op_t``    Delayed advance op (``SOURCE_EPOCH``)
 ===================  ===  ================  ==============================================
 
-The ingress in ``kd_l2slice`` is controlled by the ports in the following
+The ingress (``kd_l2ingress``) is controlled by the ports in the following
 table. A replay rewinds the issue pointer to the oldest entry.
 
 ======================  ===  ==========  ==============================================

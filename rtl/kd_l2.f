@@ -14,4 +14,6 @@ rtl/l2/kd_l2data.sv
 rtl/l2/kd_evict.sv
 rtl/l2/kd_axi.sv
 rtl/l2/kd_journal.sv
+rtl/l2/kd_l2ingress.sv
+rtl/l2/kd_l2rspq.sv
 rtl/l2/kd_l2slice.sv

@@ -21,7 +21,8 @@ SPLIT = {
 
 # Top-level files and the units that they join
 TOPS = {
-    "rtl/l2/kd_l2slice.sv": ("kd_l2tag", "kd_l2data", "kd_epoch", "kd_mshr", "kd_evict", "kd_axi", "kd_journal"),
+    "rtl/l2/kd_l2slice.sv": ("kd_l2ingress", "kd_l2tag", "kd_l2data", "kd_l2rspq", "kd_epoch", "kd_mshr",
+                             "kd_evict", "kd_axi", "kd_journal"),
     "rtl/top/kd_core_group.sv": ("kd_scope", "kd_l1d"),
 }
 

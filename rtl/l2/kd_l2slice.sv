@@ -1,9 +1,7 @@
 // ============================================================================
 // kd_l2slice.sv
-// L2 slice top with ingress, response queue and memory
+// L2 slice top, unit instances and error events
 // ============================================================================
-
-`include "kd_assert.svh"
 
 module kd_l2slice
   import kd_pkg::*;
@@ -60,109 +58,36 @@ module kd_l2slice
   output paddr_t  err_addr_o
 );
 
-  // verilog_format: off
-  localparam int unsigned PtrW     = SLOT_W + 1;
-  localparam int unsigned OwedW    = $clog2(2 * INGRESS_DEPTH + 1);
-
-  typedef logic [PtrW-1:0] ptr_t;
-  typedef logic [OwedW-1:0] owed_t;
-
-  localparam ptr_t IngressFull  = ptr_t'(INGRESS_DEPTH);
-  localparam owed_t InitCredits = owed_t'(INGRESS_DEPTH);
-  // verilog_format: on
-
   // --------------------------------------------------------------------------
   // Ingress
   // --------------------------------------------------------------------------
 
-  // Entries are kept until their request passes P3. A replay moves the issue
-  // pointer back to the oldest entry.
-  kd_xreq_t  [INGRESS_DEPTH-1:0] ingress_q;
-  l2_set_t   [INGRESS_DEPTH-1:0] ingress_set_q;
-  logic      [INGRESS_DEPTH-1:0] ingress_write_q;
-  ptr_t                          head_q;
-  ptr_t                          issue_q;
-  ptr_t                          tail_q;
-  logic                          core_valid;
-  logic                          core_ready;
-  kd_l2_op_t                     core_op;
-  kd_xreq_t                      issue_req;
-  logic                          replay;
-  logic                          core_pass;
-  slot_t                         core_pass_slot;
-  logic                          tag_init_done;
+  logic       core_valid;
+  logic       core_ready;
+  kd_l2_op_t  core_op;
+  logic       replay;
+  logic       core_pass;
+  slot_t      core_pass_slot;
+  logic       tag_init_done;
+  line_addr_t pass_addr;
+  logic       pass_amo_bad;
 
-  always_ff @(posedge clk_i) begin
-    if (req_valid_i) begin
-      ingress_q[slot_t'(tail_q)]       <= req_i;
-      ingress_set_q[slot_t'(tail_q)]   <= set_of(req_i.addr);
-      ingress_write_q[slot_t'(tail_q)] <= may_write_d2(req_i.op, req_i.scope, req_i.be);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q  <= '0;
-      issue_q <= '0;
-      tail_q  <= '0;
-    end else begin
-      if (req_valid_i) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (core_pass) begin
-        head_q <= head_q + 1'b1;
-      end
-      if (replay) begin
-        issue_q <= head_q;
-      end else if (core_valid && core_ready) begin
-        issue_q <= issue_q + 1'b1;
-      end
-    end
-  end
-
-  assign issue_req  = ingress_q[slot_t'(issue_q)];
-  assign core_valid = (issue_q != tail_q);
-
-  always_comb begin
-    core_op            = '0;
-    core_op.source     = SOURCE_CORE;
-    core_op.set        = ingress_set_q[slot_t'(issue_q)];
-    core_op.credits    = target_count_t'(1);
-    core_op.bank_write = ingress_write_q[slot_t'(issue_q)];
-    core_op.op         = issue_req.op;
-    core_op.scope      = issue_req.scope;
-    core_op.amo        = issue_req.amo;
-    core_op.size       = issue_req.size;
-    core_op.src        = issue_req.src;
-    core_op.tag        = issue_req.tag;
-    core_op.addr       = issue_req.addr;
-    core_op.be         = issue_req.be;
-    core_op.data       = issue_req.data;
-    core_op.compare    = issue_req.compare;
-    core_op.slot       = slot_t'(issue_q);
-  end
-
-  // --------------------------------------------------------------------------
-  // Ingress credits
-  // --------------------------------------------------------------------------
-
-  owed_t owed_q;
-  logic  seeded_q;
-  logic  seed;
-
-  assign seed         = tag_init_done && !seeded_q;
-  assign req_credit_o = (owed_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q   <= '0;
-      seeded_q <= 1'b0;
-    end else begin
-      owed_q   <= owed_q + (seed ? InitCredits : owed_t'(0)) + owed_t'(core_pass)
-          - owed_t'(req_credit_o);
-      seeded_q <= seeded_q || seed;
-    end
-  end
+  kd_l2ingress u_ingress (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .init_done_i     (tag_init_done),
+    .req_valid_i     (req_valid_i),
+    .req_i           (req_i),
+    .req_credit_o    (req_credit_o),
+    .core_valid_o    (core_valid),
+    .core_ready_i    (core_ready),
+    .core_op_o       (core_op),
+    .replay_i        (replay),
+    .core_pass_i     (core_pass),
+    .core_pass_slot_i(core_pass_slot),
+    .pass_addr_o     (pass_addr),
+    .pass_amo_bad_o  (pass_amo_bad)
+  );
 
   assign init_done_o = tag_init_done;
 
@@ -309,7 +234,6 @@ module kd_l2slice
   logic         data_rsp_valid;
   kd_xrsp_t     data_rsp;
   logic         wb_alloc_valid;
-  rsp_count_t   rsp_count;
   kd_wb_alloc_t wb_alloc;
   logic         mask_valid;
   mshr_id_t     mask_id;
@@ -346,110 +270,23 @@ module kd_l2slice
     .rel_tag_o   (release_tag)
   );
 
-  // Every data-stage response has a credit from P0, so the queue always has
-  // room. A response passes the queue when the queue is empty.
-  localparam int unsigned RspPtrW = $clog2(RSP_DEPTH);
-
-  typedef logic [RspPtrW-1:0] rsp_ptr_t;
-
-  logic       queue_push;
-  logic       queue_empty;
-  logic       queue_pop;
-  logic       queue_read;
-  logic       queue_reread;
-  rsp_ptr_t   queue_raddr;
-  kd_xrsp_t   queue_head;
-  rsp_ptr_t   queue_wptr_q;
-  rsp_ptr_t   queue_rptr_q;
-  rsp_count_t queue_stored_q;
-  logic       queue_head_valid_q;
-  logic       side_valid;
-  kd_xrsp_t   side_rsp;
-  logic       answer_valid;
-  kd_xrsp_t   answer;
-  logic       out_valid_q;
-  kd_xrsp_t   out_q;
-  logic       out_load;
-  logic       take_answer;
-  logic       answer_turn_q;
-
-  assign queue_empty   = !queue_head_valid_q && (queue_stored_q == '0);
-  assign side_valid    = queue_head_valid_q || (queue_empty && data_rsp_valid);
-  assign side_rsp      = queue_head_valid_q ? queue_head : data_rsp;
-  assign answer_valid  = ack_valid || acq_ack_valid;
-  assign answer        = ack_valid ? ack : acq_ack;
-
-  // Answers of kd_journal and kd_epoch take turns with the queue side
-  assign out_load      = !out_valid_q || rsp_ready_i;
-  assign take_answer   = answer_valid && (!side_valid || answer_turn_q);
-  assign ack_ready     = out_load && take_answer;
-  assign acq_ack_ready = out_load && take_answer && !ack_valid;
-  assign queue_pop     = out_load && !take_answer && queue_head_valid_q;
-  assign queue_push    = data_rsp_valid && !(out_load && !take_answer && queue_empty);
-  assign rsp_credit    = out_load && !take_answer && side_valid;
-
-  // Queue in a register file. Its read register is the queue head, so the
-  // next entry is read in the cycle of a pop. The RAM keeps its read data for
-  // one cycle only, so the head row is read again in every cycle that the
-  // head stays. An entry written in this cycle is not counted yet, so a row
-  // is never read and written together.
-  assign queue_read    = (queue_stored_q != '0) && (!queue_head_valid_q || queue_pop);
-  assign queue_reread  = queue_head_valid_q && !queue_pop;
-  assign queue_raddr   = queue_reread ? queue_rptr_q - 1'b1 : queue_rptr_q;
-  assign rsp_count     = queue_stored_q + rsp_count_t'(queue_head_valid_q);
-
-  kd_ram_1r1w #(
-    .WIDTH($bits(kd_xrsp_t)),
-    .DEPTH(RSP_DEPTH)
-  ) u_rsp_queue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (queue_read || queue_reread),
-    .raddr_i(queue_raddr),
-    .rdata_o(queue_head),
-    .we_i   (queue_push),
-    .waddr_i(queue_wptr_q),
-    .wdata_i(data_rsp)
+  kd_l2rspq u_rspq (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .data_rsp_valid_i(data_rsp_valid),
+    .data_rsp_i      (data_rsp),
+    .ack_valid_i     (ack_valid),
+    .ack_ready_o     (ack_ready),
+    .ack_i           (ack),
+    .acq_ack_valid_i (acq_ack_valid),
+    .acq_ack_ready_o (acq_ack_ready),
+    .acq_ack_i       (acq_ack),
+    .rsp_credit_o    (rsp_credit),
+    .rsp_credits_i   (rsp_credits),
+    .rsp_valid_o     (rsp_valid_o),
+    .rsp_ready_i     (rsp_ready_i),
+    .rsp_o           (rsp_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wptr_q       <= '0;
-      queue_rptr_q       <= '0;
-      queue_stored_q     <= '0;
-      queue_head_valid_q <= 1'b0;
-    end else begin
-      queue_wptr_q   <= queue_wptr_q + rsp_ptr_t'(queue_push);
-      queue_rptr_q   <= queue_rptr_q + rsp_ptr_t'(queue_read);
-      queue_stored_q <= queue_stored_q + rsp_count_t'(queue_push) - rsp_count_t'(queue_read);
-      if (queue_read) begin
-        queue_head_valid_q <= 1'b1;
-      end else if (queue_pop) begin
-        queue_head_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q   <= 1'b0;
-      out_q         <= '0;
-      answer_turn_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= answer_valid || side_valid;
-      if (take_answer) begin
-        out_q <= answer;
-      end else if (side_valid) begin
-        out_q <= side_rsp;
-      end
-      if (answer_valid || side_valid) begin
-        answer_turn_q <= !take_answer;
-      end
-    end
-  end
-
-  assign rsp_valid_o = out_valid_q;
-  assign rsp_o       = out_q;
 
   // --------------------------------------------------------------------------
   // Slice epoch and scrubber
@@ -716,27 +553,12 @@ module kd_l2slice
 
   typedef logic [EventKinds-1:0] event_vec_t;
 
-  kd_xop_e      pass_op;
-  line_addr_t   pass_addr;
-  kd_amo_e      pass_amo;
-  byte_mask_t   pass_be;
-  kd_amo_size_e pass_size;
-  logic         pass_amo_ok;
-  logic         pass_amo_bad;
-  event_vec_t   event_new;
-  event_vec_t   event_wait_q;
-  event_vec_t   event_send;
-  line_addr_t   event_addr   [EventKinds];
-  line_addr_t   event_addr_q [EventKinds];
-  kd_err_e      event_kind   [EventKinds];
-
-  assign pass_op       = ingress_q[slot_t'(head_q)].op;
-  assign pass_addr     = ingress_q[slot_t'(head_q)].addr;
-  assign pass_amo      = ingress_q[slot_t'(head_q)].amo;
-  assign pass_be       = ingress_q[slot_t'(head_q)].be;
-  assign pass_size     = ingress_q[slot_t'(head_q)].size;
-  assign pass_amo_ok   = amo_op_ok(pass_amo) && amo_be_ok(pass_be, pass_size);
-  assign pass_amo_bad  = (pass_op == XOP_ATOMIC) && !pass_amo_ok;
+  event_vec_t event_new;
+  event_vec_t event_wait_q;
+  event_vec_t event_send;
+  line_addr_t event_addr   [EventKinds];
+  line_addr_t event_addr_q [EventKinds];
+  kd_err_e    event_kind   [EventKinds];
 
   assign event_new[0]  = rd_err_valid;
   assign event_addr[0] = rd_err_addr;
@@ -784,33 +606,5 @@ module kd_l2slice
   end
 
   assign err_valid_o = (event_wait_q != '0);
-
-  // --------------------------------------------------------------------------
-  // Unused
-  // --------------------------------------------------------------------------
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_inputs;
-  assign unused_inputs = ^{core_pass_slot};
-  // verilator lint_on UNUSEDSIGNAL
-
-  // --------------------------------------------------------------------------
-  // Assertions
-  // --------------------------------------------------------------------------
-
-  `KD_ASSERT(IngressRoom_A, req_valid_i |-> (tail_q - head_q) < IngressFull)
-  `KD_ASSERT(IngressOrder_A,
-             ((issue_q - head_q) <= (tail_q - head_q)) && ((tail_q - head_q) <= IngressFull))
-  `KD_ASSERT(RetireInOrder_A, core_pass |-> core_pass_slot == slot_t'(head_q))
-  `KD_ASSERT(ReplayFromHead_A, replay |-> core_pass_slot == slot_t'(head_q))
-  `KD_ASSERT(NoRequestBeforeCredit_A, !seeded_q |-> !req_valid_i)
-  `KD_ASSERT(CreditsBounded_A, owed_q <= InitCredits)
-  `KD_ASSERT(ResponseHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
-  `KD_ASSERT(ResponseQueueRoom_A, queue_push |-> 32'(rsp_count) < RSP_DEPTH)
-  `KD_ASSERT(QueueRowApart_A,
-             queue_push && (queue_read || queue_reread) |-> queue_wptr_q != queue_raddr)
-  `KD_ASSERT(ResponseCreditsFree_A, 32'(rsp_credits) + 32'(rsp_count) <= RSP_DEPTH)
-  `KD_ASSERT(AnswerTurn_A,
-             answer_valid && !take_answer && out_load |=> take_answer || !answer_valid || !out_load)
 
 endmodule

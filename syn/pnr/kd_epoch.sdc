@@ -33,7 +33,7 @@ kd_input logic writeback_alloc_i
 # From kd_journal, the invalidate pulse of kd_csr passed through
 kd_input near clear_current_i
 
-# Response queue room of the slice top behind a journal acknowledgement
+# Output register select of kd_l2rspq behind a journal acknowledgement
 kd_input mid ack_ready_i
 
 # ----------------------------------------------------------------------------

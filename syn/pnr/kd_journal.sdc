@@ -28,8 +28,10 @@ kd_input near {scan_set_i* scan_ways_i*}
 kd_input logic {release_valid_i maint_done_i}
 kd_input reg   {release_src_i* release_tag_i*}
 
-# Ingress pointer compare and output register select of the slice top
-kd_input near {core_waiting_i ack_ready_i}
+# Ingress pointer compare of kd_l2ingress, and the output register select of
+# kd_l2rspq, which also waits on the crossbar ready
+kd_input near core_waiting_i
+kd_input mid  ack_ready_i
 
 # Write-back credit counter of the slice and kd_evict entry flags
 kd_input reg  wb_credits_i*
@@ -48,11 +50,11 @@ kd_output near {walk_busy_o mshr_clear_o}
 
 # Into the P0 arbitration of kd_l2tag: the op from the offer queue, and its
 # valid after the credit compare and the turn taken with the ingress valid of
-# the slice top, which has crossed one boundary already
+# kd_l2ingress, which has crossed one boundary already
 kd_output reg  maint_op_o*
 kd_output mid  maint_valid_o
 
-# Acknowledgement into the output register select of the slice top
+# Acknowledgement into the output register select of kd_l2rspq
 kd_output near ack_valid_o
 kd_output late ack_o*
 

@@ -25,7 +25,7 @@ kd_input reg {dop_valid_i dop_i* probe_addr_i*}
 # Answer of the kd_l2tag P1 probe, registered in P2
 kd_output answer probe_hit_o
 
-# Response into the queue select of the slice top
+# Response into the queue select of kd_l2rspq
 kd_output near {rsp_valid_o rsp_o*}
 
 # D2 results at the end of a fill's hold, with their data from the D2 registers

@@ -21,7 +21,7 @@ kd_input reg clear_current_i
 # Op sources, each offered from a register with its set formed: kd_mshr
 # fills, targets and far ops and kd_journal maintenance ops. The fill offer
 # is the head of a two-place queue and the target valid a state decode. The
-# ingress head is picked by the issue pointer in the slice top, and the
+# ingress entry is picked by the issue pointer of kd_l2ingress, and the
 # scrubber is decoded from flops. The maintenance valid takes its turn with
 # the ingress valid in kd_journal.
 kd_input reg    {target_op_i* far_valid_i far_op_i*}
@@ -47,7 +47,7 @@ kd_input near  mshr_free_i*
 # Write-back credit counter of the slice
 kd_input near wb_credit_avail_i
 
-# Response credit returned by the output register select of the slice top
+# Response credit returned by the output register select of kd_l2rspq
 kd_input mid rsp_credit_i
 
 # ----------------------------------------------------------------------------

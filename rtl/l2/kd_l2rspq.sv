@@ -1,0 +1,163 @@
+// ============================================================================
+// kd_l2rspq.sv
+// Slice response queue and output register
+// ============================================================================
+
+`include "kd_assert.svh"
+
+module kd_l2rspq
+  import kd_pkg::*;
+  import kd_l2_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic     data_rsp_valid_i,
+  input kd_xrsp_t data_rsp_i,
+
+  input  logic     ack_valid_i,
+  output logic     ack_ready_o,
+  input  kd_xrsp_t ack_i,
+  input  logic     acq_ack_valid_i,
+  output logic     acq_ack_ready_o,
+  input  kd_xrsp_t acq_ack_i,
+
+  output logic       rsp_credit_o,
+  input  rsp_count_t rsp_credits_i,
+
+  output logic     rsp_valid_o,
+  input  logic     rsp_ready_i,
+  output kd_xrsp_t rsp_o
+);
+
+  localparam int unsigned RspPtrW = $clog2(RSP_DEPTH);
+
+  typedef logic [RspPtrW-1:0] rsp_ptr_t;
+
+  // --------------------------------------------------------------------------
+  // Output select
+  // --------------------------------------------------------------------------
+
+  // Every data-stage response has a credit from P0, so the queue always has
+  // room. A response passes the queue when the queue is empty.
+  logic       queue_push;
+  logic       queue_empty;
+  logic       queue_pop;
+  logic       queue_read;
+  logic       queue_reread;
+  rsp_ptr_t   queue_raddr;
+  kd_xrsp_t   queue_head;
+  rsp_ptr_t   queue_wptr_q;
+  rsp_ptr_t   queue_rptr_q;
+  rsp_count_t queue_stored_q;
+  logic       queue_head_valid_q;
+  rsp_count_t rsp_count;
+  logic       side_valid;
+  kd_xrsp_t   side_rsp;
+  logic       answer_valid;
+  kd_xrsp_t   answer;
+  logic       out_valid_q;
+  kd_xrsp_t   out_q;
+  logic       out_load;
+  logic       take_answer;
+  logic       answer_turn_q;
+
+  assign queue_empty     = !queue_head_valid_q && (queue_stored_q == '0);
+  assign side_valid      = queue_head_valid_q || (queue_empty && data_rsp_valid_i);
+  assign side_rsp        = queue_head_valid_q ? queue_head : data_rsp_i;
+  assign answer_valid    = ack_valid_i || acq_ack_valid_i;
+  assign answer          = ack_valid_i ? ack_i : acq_ack_i;
+
+  // Answers of kd_journal and kd_epoch take turns with the queue side
+  assign out_load        = !out_valid_q || rsp_ready_i;
+  assign take_answer     = answer_valid && (!side_valid || answer_turn_q);
+  assign ack_ready_o     = out_load && take_answer;
+  assign acq_ack_ready_o = out_load && take_answer && !ack_valid_i;
+  assign queue_pop       = out_load && !take_answer && queue_head_valid_q;
+  assign queue_push      = data_rsp_valid_i && !(out_load && !take_answer && queue_empty);
+  assign rsp_credit_o    = out_load && !take_answer && side_valid;
+
+  // --------------------------------------------------------------------------
+  // Queue
+  // --------------------------------------------------------------------------
+
+  // Queue in a register file. Its read register is the queue head, so the
+  // next entry is read in the cycle of a pop. The RAM keeps its read data for
+  // one cycle only, so the head row is read again in every cycle that the
+  // head stays. An entry written in this cycle is not counted yet, so a row
+  // is never read and written together.
+  assign queue_read      = (queue_stored_q != '0) && (!queue_head_valid_q || queue_pop);
+  assign queue_reread    = queue_head_valid_q && !queue_pop;
+  assign queue_raddr     = queue_reread ? queue_rptr_q - 1'b1 : queue_rptr_q;
+  assign rsp_count       = queue_stored_q + rsp_count_t'(queue_head_valid_q);
+
+  kd_ram_1r1w #(
+    .WIDTH($bits(kd_xrsp_t)),
+    .DEPTH(RSP_DEPTH)
+  ) u_rsp_queue (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (queue_read || queue_reread),
+    .raddr_i(queue_raddr),
+    .rdata_o(queue_head),
+    .we_i   (queue_push),
+    .waddr_i(queue_wptr_q),
+    .wdata_i(data_rsp_i)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_wptr_q       <= '0;
+      queue_rptr_q       <= '0;
+      queue_stored_q     <= '0;
+      queue_head_valid_q <= 1'b0;
+    end else begin
+      queue_wptr_q   <= queue_wptr_q + rsp_ptr_t'(queue_push);
+      queue_rptr_q   <= queue_rptr_q + rsp_ptr_t'(queue_read);
+      queue_stored_q <= queue_stored_q + rsp_count_t'(queue_push) - rsp_count_t'(queue_read);
+      if (queue_read) begin
+        queue_head_valid_q <= 1'b1;
+      end else if (queue_pop) begin
+        queue_head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output register
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      out_q         <= '0;
+      answer_turn_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= answer_valid || side_valid;
+      if (take_answer) begin
+        out_q <= answer;
+      end else if (side_valid) begin
+        out_q <= side_rsp;
+      end
+      if (answer_valid || side_valid) begin
+        answer_turn_q <= !take_answer;
+      end
+    end
+  end
+
+  assign rsp_valid_o = out_valid_q;
+  assign rsp_o       = out_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  `KD_ASSERT(ResponseHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
+  `KD_ASSERT(ResponseQueueRoom_A, queue_push |-> 32'(rsp_count) < RSP_DEPTH)
+  `KD_ASSERT(QueueRowApart_A,
+             queue_push && (queue_read || queue_reread) |-> queue_wptr_q != queue_raddr)
+  `KD_ASSERT(ResponseCreditsFree_A, 32'(rsp_credits_i) + 32'(rsp_count) <= RSP_DEPTH)
+  `KD_ASSERT(AnswerTurn_A,
+             answer_valid && !take_answer && out_load |=> take_answer || !answer_valid || !out_load)
+
+endmodule

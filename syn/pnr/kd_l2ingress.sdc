@@ -1,0 +1,39 @@
+# ============================================================================
+# kd_l2ingress.sdc
+# Port budgets of kd_l2ingress in the reduced slice
+# ============================================================================
+
+source $::env(KD_BUDGET_TCL)
+
+# ----------------------------------------------------------------------------
+# Inputs
+# ----------------------------------------------------------------------------
+
+# Reset from the synchronizer flop in kd_top
+kd_input reg rst_ni
+
+# Registered request of the crossbar
+kd_input reg {req_valid_i req_i*}
+
+# From kd_l2tag: the P0 grant and the P3 replay and pass, and the flags and
+# slot from its registers
+kd_input late {core_ready_i replay_i core_pass_i}
+kd_input reg  {init_done_i core_pass_slot_i*}
+
+# ----------------------------------------------------------------------------
+# Outputs
+# ----------------------------------------------------------------------------
+
+# Into the P0 arbitration of kd_l2tag and the drain turn of kd_journal: the
+# pointer compare, and the entry picked by the issue pointer
+kd_output near   core_valid_o
+kd_output lookup core_op_o*
+
+# Credit pulse to the crossbar, a compare of the owed count
+kd_output near req_credit_o
+
+# Oldest entry and its atomic check, registered by the error events of the
+# slice top behind the P3 pass
+kd_output logic {pass_addr_o* pass_amo_bad_o}
+
+kd_check_ports

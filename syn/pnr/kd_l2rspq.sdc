@@ -1,0 +1,41 @@
+# ============================================================================
+# kd_l2rspq.sdc
+# Port budgets of kd_l2rspq in the reduced slice
+# ============================================================================
+
+source $::env(KD_BUDGET_TCL)
+
+# ----------------------------------------------------------------------------
+# Inputs
+# ----------------------------------------------------------------------------
+
+# Reset from the synchronizer flop in kd_top
+kd_input reg rst_ni
+
+# Response of kd_l2data, written into the queue or passed to the output
+# register
+kd_input near {data_rsp_valid_i data_rsp_i*}
+
+# Answers of kd_journal and kd_epoch: the valids decoded from flops, the
+# payloads only registered here
+kd_input near {ack_valid_i acq_ack_valid_i}
+kd_input late {ack_i* acq_ack_i*}
+
+# Response credits held by kd_l2tag, read by the credit check alone
+kd_input reg rsp_credits_i*
+
+# Ready of the crossbar input buffer, decoded from its count
+kd_input near rsp_ready_i
+
+# ----------------------------------------------------------------------------
+# Outputs
+# ----------------------------------------------------------------------------
+
+# Output register select: the response credit to kd_l2tag and the answer
+# readies, a few gates behind the valids and the crossbar ready
+kd_output mid {rsp_credit_o ack_ready_o acq_ack_ready_o}
+
+# Output register to the crossbar
+kd_output reg {rsp_valid_o rsp_o*}
+
+kd_check_ports

@@ -459,7 +459,8 @@ build time and peak memory are those of the Verilator build as the test
 runner reports them, with two compile jobs under `nice` on the shared
 machine. Synthesis of the six units of the second row took about 5 minutes
 before it, and the whole target took 12 minutes 55 seconds. The units of the
-third row are the default.
+third row were the default before `kd_l2ingress` and `kd_l2rspq` were added
+to it, and those two have not been run as netlists.
 
 | `GATES_TOP_UNITS` | Netlist cells | Build | Peak memory | `reduced_allops_short` |
 |-------------------|---------------|-------|-------------|------------------------|
@@ -544,8 +545,8 @@ Layout and synthesis targets not met, and blocks not laid out:
 - `kd_evict` is cut into three parts. The first failed setup by about 146
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
-- `kd_l2tag`, `kd_l2data`, `kd_mshr` and the slice top's queues have not
-  been laid out, on this design or before. `kd_mshr` had 205,141 cells in the
+- `kd_l2tag`, `kd_l2data`, `kd_mshr`, `kd_l2ingress` and `kd_l2rspq` have
+  not been laid out, on this design or before. `kd_mshr` had 205,141 cells in the
   reduced build when last synthesized, far beyond one layout block, and has
   no cut. So `make pnr` fails on the blocks not run. The paths from an input
   to an output that remain in each block, with their budgets, are listed in
