@@ -353,6 +353,24 @@ into `entry_q` (+294.1 ps). `kd_mshr` alone misses the generic port budgets
 of the unit synthesis by 36.5 ps, which the linked timing with real
 neighbours does not show.
 
+The ingress and the response queue of the slice top have since moved into
+units of their own, `kd_l2ingress` and `kd_l2rspq`, which the slice shell
+instances beside the others. The following table gives both synthesized
+alone in the full build against the generic port budgets. The slice has not
+been linked again since.
+
+| Design | Cells | Macros | Worst setup slack | Run time | Make target |
+|--------|-------|--------|-------------------|----------|-------------|
+| `kd_l2ingress` | 72,386 | 0 | +601.2 ps | 9 min | `make synth-hier SYNH_UNITS=kd_l2ingress SYNH_STEPS=units` |
+| `kd_l2rspq` | 5,337 | 12 | +476.8 ps | 3 min | `make synth-hier SYNH_UNITS=kd_l2rspq SYNH_STEPS=units` |
+
+The worst path of `kd_l2ingress` runs from its head pointer to
+`pass_amo_bad_o`, and that of `kd_l2rspq` from `data_rsp_valid_i` to
+`acq_ack_ready_o`. In the reduced build `kd_l2ingress` synthesizes to 66,264
+cells, because its 16 requests are held in flops behind two read selects, so
+it is cut in three layout blocks like `kd_evict`. `kd_l2rspq` has 4,971 cells
+and 12 macros there.
+
 The largest units of the earlier linked run of the whole top are `kd_xbar`
 (457,527 cells), `kd_mshr` (228,755) and `kd_l1d` (94,990 to 97,864 per
 core). The whole chain takes about 2.5 to 3 hours on one stream and 12 GB for
@@ -546,7 +564,8 @@ Layout and synthesis targets not met, and blocks not laid out:
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
 - `kd_l2tag`, `kd_l2data`, `kd_mshr`, `kd_l2ingress` and `kd_l2rspq` have
-  not been laid out, on this design or before. `kd_mshr` had 205,141 cells in the
+  not been laid out, on this design or before. The cut of `kd_l2ingress` in
+  three parts has not been run. `kd_mshr` had 205,141 cells in the
   reduced build when last synthesized, far beyond one layout block, and has
   no cut. So `make pnr` fails on the blocks not run. The paths from an input
   to an output that remain in each block, with their budgets, are listed in
