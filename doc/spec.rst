@@ -501,8 +501,9 @@ drains in turn.
 The slice top (``kd_l2slice``) joins the slice units and holds the
 write-back credit counter and the error event registers. The ingress FIFO and
 its request credits are in ``kd_l2ingress``, and the response queue and the
-slice output register are in ``kd_l2rspq``. The lookup stages P0 to P4 are in ``kd_l2tag``, which places the P3 decision
-in a combinational unit of its own (``kd_l2action``). The data stages D0 to D2
+slice output register are in ``kd_l2rspq``. The lookup stages P0 to P4 are in
+``kd_l2tag``, which places the P3 decision in a combinational unit of its own
+(``kd_l2action``). The data stages D0 to D2
 are in ``kd_l2data``, and the MSHRs with their target lists are in
 ``kd_mshr``. Ops are of three kinds (``kd_l2_source_e``): core requests from
 the ingress, fills from memory or from a write-back forward, and MSHR targets
