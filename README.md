@@ -438,6 +438,8 @@ an unknown control output bit.
 | `kd_journal` | 3,185 | 8 | 4 | 4 | 0 |
 | `kd_epoch` | 2,426 | 0 | 9 | 12 | 0 |
 | `kd_axi` | 14,973 | 4 | 9 | 9 | 0 |
+| `kd_l2ingress` | 66,264 | 0 | 2 | 2 | 0 |
+| `kd_l2rspq` | 4,971 | 12 | 4 | 4 | 0 |
 
 The cell counts are of the synthesized netlist before buffering and
 placement, so they differ from the layout figures. The `kd_l1d` row is of
