@@ -530,7 +530,11 @@ A reset drops every far request and response in flight (section 3.3).
 
 The register block is an APB4 slave with a 12-bit address and 32-bit data. It
 has no wait states, so ``PREADY`` is high in every access phase from the third
-rising edge of ``clk_i`` after ``rst_ni`` rises (section 3.2). ``PSTRB`` and
+rising edge of ``clk_i`` after ``rst_ni`` rises (section 3.2). A read returns
+the register as it stood in the cycle before the transfer ends, and a write
+takes effect at the end of its access phase. ``PRDATA`` leaves a flop, so
+``PSLVERR`` is the only output that follows ``PSEL`` and ``PENABLE`` in the
+same cycle. ``PSTRB`` and
 ``PPROT`` are ignored, so every write writes the whole register. An access to
 an address that holds no register, including any address with ``PADDR[1:0]``
 not zero, ends with ``PSLVERR`` high, reads as zero and has no effect. A write
@@ -547,7 +551,8 @@ RW      Read and write
 W1C     Writing 1 clears the bit and writing 0 has no effect
 CMD     Writing 1 starts a command, and the bit reads as zero
 CNT     Low word of a counter. A read returns bits 31:0 and copies bits 47:32 into the
-        counter's high word, and any write clears the whole counter
+        counter's high word, both in the cycle before the transfer ends, and any write
+        clears the whole counter
 CNTH    High word of a counter. A read returns in bits 15:0 the copy of bits 47:32
         taken by the last read of the low word
 ======  ==============================================================================

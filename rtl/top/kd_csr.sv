@@ -120,11 +120,14 @@ module kd_csr
   logic                                         active_q;
 
   // APB access
+  logic                                         sample;
   logic                                         access;
   logic                                         write_access;
-  logic                                         read_access;
+  logic                                         read_sample;
   logic                                         mapped;
+  logic                                         mapped_q;
   apb_data_t                                    read_value;
+  apb_data_t                                    read_data_q;
   logic           [Counters-1:0]                low_hit;
   logic           [Counters-1:0]                high_hit;
 
@@ -195,9 +198,10 @@ module kd_csr
   // Address decode
   // --------------------------------------------------------------------------
 
+  assign sample       = apb_i.psel && !access;
   assign access       = active_q && apb_i.psel && apb_i.penable;
   assign write_access = access && apb_i.pwrite && mapped;
-  assign read_access  = access && !apb_i.pwrite && mapped;
+  assign read_sample  = sample && !apb_i.pwrite && mapped;
 
   for (genvar index = 0; index < Counters; index++) begin : g_counter_decode
     localparam apb_addr_t LowAddress = counter_address(index);
@@ -245,9 +249,21 @@ module kd_csr
   // PSTRB and PPROT are ignored, so every write writes the whole register
   assign unused_inputs = ^{apb_i.pstrb, apb_i.pprot};
 
+  // A read is taken in every cycle of the transfer but its last, whose address
+  // holds until it ends, so the read data and the decode leave flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q <= '0;
+      mapped_q    <= 1'b1;
+    end else if (sample) begin
+      read_data_q <= mapped ? read_value : '0;
+      mapped_q    <= mapped;
+    end
+  end
+
   assign apb_o.pready = active_q;
-  assign apb_o.prdata = mapped ? read_value : '0;
-  assign apb_o.pslverr = access && !mapped;
+  assign apb_o.prdata = read_data_q;
+  assign apb_o.pslverr = access && !mapped_q;
 
   // --------------------------------------------------------------------------
   // Journal thresholds and interrupt enable
@@ -515,7 +531,7 @@ module kd_csr
           high_copy_q[index] <= '0;
         end else begin
           counter_q[index] <= counter_next[index];
-          if (read_access && low_hit[index]) begin
+          if (read_sample && low_hit[index]) begin
             high_copy_q[index] <= counter_q[index][COUNTER_W-1:APB_DATA_W];
           end
         end

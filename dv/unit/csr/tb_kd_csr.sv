@@ -869,7 +869,9 @@ module tb_kd_csr;
     check(apb_slverr == !mapped, $sformatf(
           "read %s: expected PSLVERR %b, seen %b", reg_name(addr), !mapped, apb_slverr));
     if (!mapped) check_word(apb_rdata, '0, $sformatf("read %s", reg_name(addr)));
-    else judge_read(addr, apb_cycle, apb_rdata);
+    // The slave takes a read in the cycle before the transfer ends
+    else
+      judge_read(addr, apb_cycle - 1, apb_rdata);
   endtask
 
   task automatic serve_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
