@@ -3,6 +3,12 @@
 # Port budgets of kd_l2data with kd_atomic in the reduced slice
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# kd_l2data clock tree before its timing repair (536.8 to 838.2 ps WC, 370.3
+# to 691.9 ps BC)
+set kd_insertion_wc 687
+set kd_insertion_bc 531
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------

@@ -3,6 +3,12 @@
 # Port budgets of kd_l2tag with kd_l2action in the reduced slice
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# kd_l2tag clock tree before its timing repair (425.5 to 561.5 ps WC, 269.1
+# to 407.3 ps BC)
+set kd_insertion_wc 493
+set kd_insertion_bc 338
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------

@@ -3,6 +3,12 @@
 # Port budgets of kd_mshr with kd_far in the reduced slice
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# kd_mshr clock tree before its timing repair (345.9 to 449.3 ps WC,
+# 238.6 to 310.6 ps BC, at 8 entries)
+set kd_insertion_wc 398
+set kd_insertion_bc 275
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------
