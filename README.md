@@ -164,14 +164,21 @@ write and far errors, host writes between kernels, system fences, commands
 and threshold changes. The reference model gives the legal values of every
 load and atomic and of every byte written to memory, and the slice checkers
 of `formal/` run bound into every slice. The following table gives the
-sweeps over generated seeds of the tree of this release, measured with
-`make sweep`.
+sweeps over generated seeds, measured with `make sweep`. The last release
+ran the first seeds of each build, and the next ranges ran on its binaries
+in this release. This release changed the RTL in two ways since: the slice
+ingress and response queue moved into units of their own, which Yosys
+proved equivalent to the slice before the move (`equiv_simple` on the
+formal build, every one of 34,417 equivalence cells proved), and the
+register block takes an APB read in the cycle before the transfer ends. The
+last rows ran on the tree of this release.
 
-| Build | Seeds | Requests per kernel | Failed | Make target |
-|-------|-------|---------------------|--------|-------------|
-| `top_formal` | sweep0 to sweep499 | 1,500 | 0 | `make sweep SWEEP_COUNT=500` |
-| `top_reduced` | sweep0 to sweep99 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
-| `top_full` | sweep0 to sweep49 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=50` |
+| Tree | Build | Seeds | Requests per kernel | Failed | Make target |
+|------|-------|-------|---------------------|--------|-------------|
+| Last release | `top_formal` | sweep0 to sweep999 | 1,500 | 0 | `make sweep SWEEP_COUNT=1000` |
+| Last release | `top_reduced` | sweep0 to sweep199 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=200` |
+| Last release | `top_full` | sweep0 to sweep89 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=90` |
+| This release | `top_formal` | sweep0 to sweep199 | 1,500 | 0 | `make sweep SWEEP_COUNT=200` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
 seeds failed. On the last release reduced sweep79 failed, and on the merge
@@ -215,17 +222,18 @@ The mix test (`+test=mix`) runs two kernels of random loads, stores and
 fences, with atomics and a slow far memory on some seeds, and
 `release_bresp_mix` runs release traffic with failed writes followed by a
 clean flush. Both are checked by the reference model and the slice
-checkers as above. The following table gives their sweeps on the tree of
-this release. The same counts of the mix test also passed on the merge of
-the slice pipeline that never stalls before the timing revision and the RAM
-read fix.
+checkers as above. The following table gives their sweeps on the last
+release and on the tree of this release, as for the random test of every
+operation.
 
-| Test | Build | Seeds | Requests per kernel | Failed | Make target |
-|------|-------|-------|---------------------|--------|-------------|
-| `mix` | `top_formal` | sweep0 to sweep499 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_COUNT=500` |
-| `mix` | `top_reduced` | sweep0 to sweep99 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
-| `mix` | `top_full` | sweep0 to sweep49 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_full SWEEP_COUNT=50` |
-| `release_bresp_mix` | `top_formal` | sweep0 to sweep199 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=200` |
+| Tree | Test | Build | Seeds | Requests per kernel | Failed | Make target |
+|------|------|-------|-------|---------------------|--------|-------------|
+| Last release | `mix` | `top_formal` | sweep0 to sweep799 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_COUNT=800` |
+| Last release | `mix` | `top_reduced` | sweep0 to sweep99 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
+| Last release | `mix` | `top_full` | sweep0 to sweep49 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_full SWEEP_COUNT=50` |
+| Last release | `release_bresp_mix` | `top_formal` | sweep0 to sweep399 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=400` |
+| This release | `mix` | `top_formal` | sweep0 to sweep99 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_COUNT=100` |
+| This release | `release_bresp_mix` | `top_formal` | sweep0 to sweep49 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=50` |
 
 Tests that are expected to fail are listed in `dv/known_failures.txt`. They
 run in every `make test` and are counted apart from the passing and failing
@@ -377,10 +385,38 @@ cells, because its 16 requests are held in flops behind two read selects, so
 it is cut in three layout blocks like `kd_evict`. `kd_l2rspq` has 4,971 cells
 and 12 macros there.
 
-The largest units of the earlier linked run of the whole top are `kd_xbar`
-(457,527 cells), `kd_mshr` (228,755) and `kd_l1d` (94,990 to 97,864 per
-core). The whole chain takes about 2.5 to 3 hours on one stream and 12 GB for
-the link of the full top.
+The whole full-size top has been linked again on this release, with every
+unit synthesized afresh, before the ingress and the response queue moved
+out of the slice shell (the move was proved equivalent, see the random test
+of every operation above). The following table gives the units and the
+linked top. The unit areas are those of synthesis, macros included, before
+buffering. The unit slacks are against the generic port budgets of the
+synthesis constraints, and the run times were measured with three streams
+and two layouts sharing the machine.
+
+| Design | Cells | Macros | Area (um2) | Worst setup slack | Run time | Make target |
+|--------|-------|--------|------------|-------------------|----------|-------------|
+| `kd_xbar` | 457,527 | 0 | 57,278 | +433.6 ps | 59 min | `make synth-hier SYNH_UNITS=kd_xbar SYNH_STEPS=units` |
+| `kd_mshr` | 252,112 | 30 | 36,833 | -36.5 ps | 58 min | `make synth-hier SYNH_UNITS=kd_mshr SYNH_STEPS=units` |
+| `kd_l2data` | 94,365 | 96 | 206,510 | +443.3 ps | 14 min | `make synth-hier SYNH_UNITS=kd_l2data SYNH_STEPS=units` |
+| `kd_evict` | 63,280 | 12 | 8,868 | +99.2 ps | 16 min | `make synth-hier SYNH_UNITS=kd_evict SYNH_STEPS=units` |
+| `kd_l1d`, per core | 39,057 to 40,507 | 16 | 12,161 to 12,251 | +486.0 to +610.2 ps | 4 to 11 min | `make synth-hier SYNH_UNITS=kd_l1d_core0 SYNH_STEPS=units` |
+| `kd_l2tag` | 33,563 | 36 | 14,027 | +11.3 ps | 9 min | `make synth-hier SYNH_UNITS=kd_l2tag SYNH_STEPS=units` |
+| `kd_axi` | 15,696 | 4 | 3,168 | +738.6 ps | 3 min | `make synth-hier SYNH_UNITS=kd_axi SYNH_STEPS=units` |
+| `kd_journal` | 4,904 | 8 | 2,754 | +571.4 ps | 2 min | `make synth-hier SYNH_UNITS=kd_journal SYNH_STEPS=units` |
+| `kd_epoch` | 3,544 | 0 | 347 | +635.2 ps | 1 min | `make synth-hier SYNH_UNITS=kd_epoch SYNH_STEPS=units` |
+| `kd_scope`, per core | 2,113 | 0 | 201 | +607.5 ps | 1 min | `make synth-hier SYNH_UNITS=kd_scope_core0 SYNH_STEPS=units` |
+| `kd_top`, full build, units linked | 2,966,965 | 920 | 1,308,045 | +287.1 ps | 6 min and 10.5 GB for the link | `make synth-hier` |
+
+The linked top has no failing path. Its worst paths are those of the linked
+slice above, from `pick_grant_q` of `kd_mshr` through the `kd_evict` check
+to `entry_q` (+287.1 ps, 38 levels, the same in all four slices). The first
+link of this run missed by 54.3 ps from `PADDR` to `PRDATA` through the read
+select of `kd_csr`, a path through the whole top from one APB port to
+another. The register block now takes a read in the cycle before the
+transfer ends, so `PRDATA` leaves a flop (Kaduna-L2 Interface Specification,
+section 9.1), and the second link, with `kd_top` synthesized again, has no
+APB path among its 20 worst endpoints.
 
 The layout runs the reduced build (one L1 and one 64 KiB slice) unit by unit
 through the OpenROAD flow for ASAP7, each unit with its own configuration and
@@ -571,19 +607,33 @@ Layout and synthesis targets not met, and blocks not laid out:
 - `kd_evict` is cut into three parts. The first failed setup by about 146
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
-- `kd_l2tag`, `kd_l2data`, `kd_mshr`, `kd_l2ingress` and `kd_l2rspq` have
-  not been laid out, on this design or before. The cut of `kd_l2ingress` in
-  three parts has not been run. `kd_mshr` had 205,141 cells in the
-  reduced build when last synthesized, far beyond one layout block, and has
-  no cut. So `make pnr` fails on the blocks not run. The paths from an input
-  to an output that remain in each block, with their budgets, are listed in
-  the Kaduna-L2 Specification, section 9.11, and every one has time.
-- The full-size `kd_top` has not been linked on this design, because the
-  link needs about 12 GB. The full-size slice, linked by `make synth-hier
-  SYNH_TOP=kd_l2slice`, has +287.1 ps of worst setup slack after the MSHR
-  check line was moved onto the registered one-hot grant (it missed by 137.1
-  ps before). `kd_mshr` alone misses the generic port budgets of the unit
-  synthesis by 36.5 ps.
+- `kd_l2tag`, `kd_l2data` and `kd_mshr` failed their first layout at
+  clock-tree synthesis, against the virtual clock of a block not yet routed
+  (140 ps at WC, 75 ps at BC). `kd_mshr` is laid out at 8 of its 48 entries
+  (Kaduna-L2 Specification, section 1.1). The following table gives the
+  figures at the end of the timing repair of that step, which stopped each
+  run when the hold repair reached the flow's buffer limit.
+
+  | Block | Cells after synthesis | WC setup, failing endpoints | Worst endpoint | Hold after repair | Insertion delay WC / BC |
+  |-------|-----------------------|-----------------------------|----------------|-------------------|-------------------------|
+  | `kd_l2tag` | 26,324 | -385.5 ps, 1,816 | `scrub_done_set_o` | -252.4 ps | 425.5 to 561.5 / 269.1 to 407.3 ps |
+  | `kd_l2data` | 40,692 | -594.4 ps, 1,252 | `rsp_o` | -264.2 ps | 536.8 to 838.2 / 370.3 to 691.9 ps |
+  | `kd_mshr`, 8 entries | 49,788 | -219.0 ps, 2,475 | `far_op_o` | -170.1 ps | 345.9 to 449.3 / 238.6 to 310.6 ps |
+
+  The insertion delays were measured on each block's clock tree built again
+  with the timing repair skipped, and are now in the block SDCs. They are two
+  to five times the 140 ps that the budgets assumed, so the outputs lost the
+  difference at WC and the inputs gained a hold requirement of the same size
+  at BC. The second layouts, against the measured delays, have not finished.
+  The clock tree of `kd_l2data` spreads its sinks over 301 ps at WC, which
+  its internal paths must also absorb.
+- `kd_l2ingress` and `kd_l2rspq` have not been laid out, and the cut of
+  `kd_l2ingress` in three parts has not been run. So `make pnr` fails on the
+  blocks not run. The paths from an input to an output that remain in each
+  block, with their budgets, are listed in the Kaduna-L2 Specification,
+  section 9.11, and every one has time.
+- `kd_mshr` alone misses the generic port budgets of the unit synthesis by
+  36.5 ps, which the linked full-size top, at +287.1 ps, does not show.
 - `make gates-top` has not run `kd_mshr` or `kd_evict` as netlists. The
   AXI memory model of the top-level testbench reads `check_read`,
   `pick_id_q` and `entry_q` of `kd_mshr` and `place`, `free_idx` and
@@ -693,8 +743,17 @@ Weaknesses found and not yet covered:
   of read-data beats busy on the slowest port against the 90 % target
   (89.8 % on the last release, 90.3 % before the registered `kd_l1d`
   request, which sends every miss to the crossbar one cycle later, and the
-  registered `kd_epoch` clear). What holds the ingress head in that test has
-  not been analysed. The test is listed in `dv/known_failures.txt`.
+  registered `kd_epoch` clear). The test is listed in
+  `dv/known_failures.txt`. Counters added to a run of the test for its
+  analysis (not kept) showed that P0 is the limit: every streamed line takes
+  two P0 slots, one for the request and one for its fill. Over 20,000 cycles
+  on the slowest slice the ingress head issued in 46.4 % of cycles, lost P0
+  to a fill in 44.8 %, and was held by the set-conflict check in 8.4 %,
+  because the folded streams still meet in one set of a slice a few lines
+  apart. The ingress was never empty, and memory never held an AR back. A
+  change that lets a core request or fill of another line follow one in P4
+  of the same set reached 93.7 % on that test, but it is not part of this
+  release, because its seed sweeps and proofs have not been run in full.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
   three cycles per slice. No measured target depends on it.
 - Some top-level tests hold a line's read or write response by raising the
