@@ -179,6 +179,8 @@ last rows ran on the tree of this release.
 | Last release | `top_reduced` | sweep0 to sweep199 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=200` |
 | Last release | `top_full` | sweep0 to sweep89 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=90` |
 | This release | `top_formal` | sweep0 to sweep199 | 1,500 | 0 | `make sweep SWEEP_COUNT=200` |
+| This release | `top_reduced` | sweep0 to sweep29 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=30` |
+| This release | `top_full` | sweep0 to sweep15 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=16` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
 seeds failed. On the last release reduced sweep79 failed, and on the merge
@@ -271,12 +273,10 @@ tests that must push the epoch onto the wrap guard does not reach it (see
 the known issues).
 
 The mutant figures are from the CI run given below, where every row ran on
-its line in this release: 37 killed and 4 proved equivalent. The proof of
-m040 failed there, because the two copies of its miter started with different
-RAM contents and drew their undefined reads apart under the RAM model that
-no longer holds read data. With both resolved alike it passes
-(`formal/run_equiv.sh m040`), and the same miter fails with the killed m039
-planted instead. m024 is killed on the bring-up bench, m041 on
+its line in this release: 37 killed (m018, m019 and m020 on their moved
+lines after the run) and 5 proved equivalent. The miter of m040 starts both
+copies with the same RAM contents and resolves their undefined reads alike,
+and the same miter fails with the killed m039 planted instead. m024 is killed on the bring-up bench, m041 on
 `l2slice_release_formal` and m042 on `formal_release_bresp`.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in the Kaduna-L2
@@ -436,9 +436,11 @@ to the latest clock sink.
 | `kd_scope` | 826 | 0 | not recorded | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_scope` |
 | `kd_journal` | 2,316 | 8 | not recorded | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_journal` |
 | `kd_epoch` | 551 | 0 | 65.9 um2 (die 2,687 um2) | +44.0 / +42.4 ps | +244.1 / +8.2 ps | 0 | 64 to 75 / 35 to 43 ps | 18 min | 2.1 GB | `make pnr PNR_BLOCKS=kd_epoch` |
+| `kd_axi` | 15,852 | 4 | 3,382.0 um2 (die 8,327.7 um2) | +96.7 / +42.1 ps | +344.9 / -3.4 ps | 0 | 204 to 254 / 118 to 175 ps | 163 min | 6.0 GB | `make pnr PNR_BLOCKS=kd_axi` |
 
-`make gates` found every control output known after reset in these three
-netlists, started from unknown state in Icarus.
+`make gates` found every control output known after reset in the first three
+of these netlists, started from unknown state in Icarus. The routed `kd_axi`
+has not had the check, and its synthesized netlist passed it (see below).
 
 The `kd_scope` and `kd_journal` figures are from their first layout, against
 a virtual clock of 100 ps. The `kd_epoch` figures are from its third layout,
@@ -543,29 +545,30 @@ with 4 or 5 epoch wraps each).
 
 The following table gives the steps of one `bash .ci/run` on a clean clone
 of this release with an empty HOME and compiler cache, on the shared
-eight-core machine while two seed sweeps and a synthesis ran beside it at a
-lower priority. It ran on the tree before the last commits, and failed on
-exactly what they change: `l2slice_clear_window_sweep_formal`, whose sweep
-now runs at a second lead of its loads, `top_acq_parked_stream`, now listed
-as a known failure, three coverage exclusions that had moved from their
-lines, and the equivalence proof of m040, whose two copies now start with the
-same RAM contents. The changed test, the exclusions (on that run's coverage
-data) and the proof were run again alone and pass, with every other
-`l2slice_*` test.
+eight-core machine while four layouts and a seed sweep ran beside it at a
+lower priority, so its wall time is longer than on an idle machine. It
+passed with 487 tests and 4 known failures. It ran on the tree before the
+last commits, which change no file that CI reads but the mutant table, whose
+rows m018, m019 and m020 had lost their lines to the registered APB read. In
+that run they were marked gone. On their new lines they were run again
+alone with `scripts/mutants_run.py` and all three were killed, in 156 CPU
+seconds, which the total below does not include.
 
 | Step | Wall | CPU |
 |------|------|-----|
-| `lint` | 72 s | 63 s |
-| `elab` | 361 s | 330 s |
-| `test` (491 tests) | 940 s | 5,178 s |
-| `coverage` | 7 s | 6 s |
-| `mutants` | 1,074 s | 2,949 s |
-| `formal`, beside the steps above | 341 s | 927 s |
-| Total | 2,454 s | 9,453 s |
+| `lint` | 148 s | 54 s |
+| `elab` | 499 s | 331 s |
+| `test` (487 tests and 4 known failures) | 2,542 s | 5,004 s |
+| `coverage` | 3 s | 2 s |
+| `mutants` | 1,392 s | 1,955 s |
+| `formal`, beside the steps above | 545 s | 949 s |
+| Total | 4,584 s | 8,295 s |
 
-In the test step the builds took 2,758 CPU seconds and the tests 2,419. In
-the mutant step the 37 mutant copies took 2,828 CPU seconds and the
-equivalence proofs 118.
+In the test step the builds took 3,095 CPU seconds and the tests 1,907. In
+the mutant step the 37 mutant copies took 1,816 CPU seconds and the
+equivalence proofs 136. With the three rows above the run comes to about
+8,450 CPU seconds (141 minutes), which on a two-core machine is about 71
+minutes of the 120 allowed.
 
 ## Known issues
 
@@ -593,17 +596,19 @@ Layout and synthesis targets not met, and blocks not laid out:
   not finished a layout with it. The second layout, before the registered boundary, failed at the
   same step by 390.9 ps, and the first, of the design before the register
   files (89,731 cells, cut into four parts), by 246.7 ps.
-- `kd_axi` misses setup at clock-tree synthesis. Its layout failed by about
-  158 ps at that step and was stopped. The outputs lost about 280 ps between
-  placement and clock-tree synthesis, which points to a clock insertion delay
-  well above the 100 ps latency of the virtual clock in the block budgets.
-  A second layout, of a revision with the fill queue head on a one-hot
-  pointer that is not part of this release, failed the same way (528
-  endpoints, -151.3 ps while the repair ran). The budgets now give the
-  virtual clock the block's own insertion delay, and the flops the same
-  ideal latency before the clock tree is built, and AR, AW, W and `RREADY`
-  now leave from output registers, but `kd_axi` has not been laid out again
-  since.
+- `kd_axi` misses hold at the fast corner by 3.4 ps. Its layout on this
+  release routed with no DRC violation and met setup at both corners
+  (+96.7 ps WC) and hold at WC, but three outputs that leave flops with no
+  logic (`rd_err_valid_o`, `rd_req_ready_o`, `m_axi_ar_o`) miss BC hold by
+  2.3 to 3.4 ps against the minimum output delay. That delay comes from the
+  insertion delays in its SDC (272 ps WC and 181 ps BC, measured on its clock
+  tree before timing repair), while the routed tree has 229 ps and 146 ps
+  midway, so the routed block has not been timed against its own routed
+  figures. The first layout of this release, against the 140 ps virtual
+  clock of a block not yet routed, failed at clock-tree synthesis (520
+  endpoints, -79.0 ps on `fill_o`, which leaves the fill queue register file
+  through a read select) and was stopped. The two layouts before, on older
+  revisions, failed at the same step by about 158 and 151 ps.
 - `kd_evict` is cut into three parts. The first failed setup by about 146
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
@@ -693,20 +698,22 @@ Tests that fail or no longer reach their case:
 
 Weaknesses found and not yet covered:
 
-- CI took 158 CPU minutes in its last whole run (9,453 s, see the CI table),
-  against the 150 aimed at, down from 206. On a two-core machine that is
-  about 80 minutes of its 120. The test step (5,178 s, of which 2,758 s are
-  builds) is the largest. Most tests of `top_full` cannot move to
-  `top_reduced`, because the reduced build has one core and one slice. Run
-  there, 10 of its tests stop at once because they need two, four or eight
-  cores, as do the two IRIW tests. The four other litmus tests never finish,
-  because the testbench draws two distinct cores from one. `top_uc2`,
-  `top_uc2_aligned` and `top_uc6_overflow_full` miss counts that need the
-  full size, and `top_sys_atomic_counter`, `top_sys_atomic_host_counter`,
+- CI is close to its CPU aim: about 141 CPU minutes in its last whole run
+  with the three moved mutant rows added (see the CI table), against the
+  150 aimed at. The test step (5,004 s, of which 3,095 s are builds) is the
+  largest. Most tests of `top_full` cannot move to `top_reduced`, because
+  the reduced build has one core and one slice. Run there, 10 of its tests
+  stop at once because they need two, four or eight cores, as do the two
+  IRIW tests. The four other litmus tests never finish, because the
+  testbench draws two distinct cores from one. `top_uc2`, `top_uc2_aligned`
+  and `top_uc6_overflow_full` miss counts that need the full size, and
+  `top_sys_atomic_counter`, `top_sys_atomic_host_counter`,
   `top_acquire_during_fill_targets` and `top_refetch_after_join` fail their
   checks with the other core of their case folded onto core 0 (not traced).
-  Leaving the coverage counters out of the smaller formal unit builds saves
-  no measurable time, so those builds keep them.
+- The bank hold at P0 (design review row 23) has no cover point and no
+  mutant row of its own. Removed from a copy of the RTL outside the project,
+  16 of the 35 `l2slice_full` tests fail on `NoBankMeeting_A`, and 13 with
+  that assertion and `NoReadUnderWrite_A` removed as well.
 - Mutants m014, m016 and m017 of `kd_evict` lost their lines when its
   allocation pipeline gained a stage, and m032 of `kd_axi` when the W beat
   moved onto a register. They are marked gone, and only m032 has a
