@@ -603,8 +603,12 @@ Layout and synthesis targets not met, and blocks not laid out:
   2.3 to 3.4 ps against the minimum output delay. That delay comes from the
   insertion delays in its SDC (272 ps WC and 181 ps BC, measured on its clock
   tree before timing repair), while the routed tree has 229 ps and 146 ps
-  midway, so the routed block has not been timed against its own routed
-  figures. The first layout of this release, against the 140 ps virtual
+  midway. Timed again against those routed figures with the sign-off script,
+  the same routed block has +53.7 / -0.9 ps at WC and +301.9 / +31.6 ps at
+  BC. The WC hold miss is the write data of the first-beat register file,
+  fed from `m_axi_r_i` through one buffer, against the 50 ps hold time of the
+  macro, whose clock pin is among the latest sinks of the tree. A layout
+  with the routed figures in its SDC has not been run. The first layout of this release, against the 140 ps virtual
   clock of a block not yet routed, failed at clock-tree synthesis (520
   endpoints, -79.0 ps on `fill_o`, which leaves the fill queue register file
   through a read select) and was stopped. The two layouts before, on older
