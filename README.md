@@ -633,7 +633,13 @@ Layout and synthesis targets not met, and blocks not laid out:
   with the timing repair skipped, and are now in the block SDCs. They are two
   to five times the 140 ps that the budgets assumed, so the outputs lost the
   difference at WC and the inputs gained a hold requirement of the same size
-  at BC. The second layouts, against the measured delays, have not finished.
+  at BC. The second layout of `kd_mshr`, against the measured delays,
+  passed clock-tree synthesis with -155.5 ps of WC setup left on `info_o`
+  (the entry view that `kd_l2tag` reads in P2) and stopped at global
+  routing with congestion, at the default utilization of 40 %. The second
+  layouts of `kd_l2tag` and `kd_l2data` have not finished. After clock-tree
+  synthesis `kd_l2tag` had -86.9 ps on `stamp_o` and `kd_l2data` -29.0 ps on
+  `rsp_o`.
   The clock tree of `kd_l2data` spreads its sinks over 301 ps at WC, which
   its internal paths must also absorb.
 - `kd_l2ingress` and `kd_l2rspq` have not been laid out, and the cut of
