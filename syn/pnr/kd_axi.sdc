@@ -4,10 +4,9 @@
 # ============================================================================
 
 # Clock insertion delay, midway between the earliest and latest sink of the
-# kd_axi clock tree before its timing repair (243.9 to 300.3 ps WC, 160.5 to
-# 202.3 ps BC)
-set kd_insertion_wc 272
-set kd_insertion_bc 181
+# routed kd_axi clock tree (204 to 254 ps WC, 118 to 175 ps BC)
+set kd_insertion_wc 229
+set kd_insertion_bc 146
 
 source $::env(KD_BUDGET_TCL)
 
