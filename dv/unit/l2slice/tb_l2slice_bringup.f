@@ -4,6 +4,7 @@
 // ============================================================================
 
 -f dv/unit/l2slice/l2slice.f
++incdir+dv/unit/l2slice
 dv/unit/l2slice/tb_l2slice_bringup.sv
 formal/kd_dirty_once_sva.sv
 formal/kd_slice_order_sva.sv

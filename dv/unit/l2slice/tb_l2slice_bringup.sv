@@ -179,6 +179,9 @@ module tb_l2slice_bringup;
   logic        release_open     [      CORES];
   logic        error_since      [      CORES];
   int unsigned releases_done;
+  longint      release_entered  [  src_tag_t];
+  longint      last_release;
+  longint      longest_release;
   int unsigned releases_err;
   int unsigned bresp_errors;
   int unsigned walk_writes;
@@ -267,9 +270,12 @@ module tb_l2slice_bringup;
       credits_returned <= credits_returned + 1;
     end
     if (rst_n && pending.size() != 0 && credits_returned != credits_used) begin
+      kd_xreq_t next;
+      next = pending.pop_front();
+      if (next.op == XOP_SYS_REL) release_entered[next.tag] = cycle + 1;
       credits_used++;
       req_valid <= 1'b1;
-      req       <= pending.pop_front();
+      req       <= next;
       sent++;
     end else begin
       req_valid <= 1'b0;
@@ -335,12 +341,17 @@ module tb_l2slice_bringup;
 
   task automatic send(kd_xop_e op, kd_scope_e scope, line_addr_t line, byte_mask_t be,
                       line_data_t data, kd_amo_e amo = AMO_ADD, kd_amo_size_e size = AMO_SIZE_32,
-                      amo_data_t compare = '0);
+                      amo_data_t compare = '0, int source = -1);
     kd_xreq_t request;
     expect_t  entry;
     src_tag_t tag;
     while (pending.size() > 1) begin
       @(posedge clk);
+    end
+
+    // The source follows the tag, so tags are skipped up to the wanted core
+    if (source >= 0) begin
+      while ((next_tag + 1) % CORES != source) next_tag++;
     end
     tag = src_tag_t'(next_tag);
     next_tag++;
@@ -457,16 +468,17 @@ module tb_l2slice_bringup;
     @(posedge clk);
   endtask
 
-  task automatic load(line_addr_t line, kd_scope_e scope = SCOPE_WG);
-    send(XOP_READ, scope, line, '0, '0);
+  task automatic load(line_addr_t line, kd_scope_e scope = SCOPE_WG, int source = -1);
+    send(XOP_READ, scope, line, '0, '0, AMO_ADD, AMO_SIZE_32, '0, source);
   endtask
 
-  task automatic store(line_addr_t line, byte_mask_t be, kd_scope_e scope = SCOPE_WG);
+  task automatic store(line_addr_t line, byte_mask_t be, kd_scope_e scope = SCOPE_WG,
+                       int source = -1);
     line_data_t data;
     for (int unsigned word = 0; word < LINE_W / 32; word++) begin
       data[word*32+:32] = $urandom();
     end
-    send(XOP_WRITE, scope, line, be, data);
+    send(XOP_WRITE, scope, line, be, data, AMO_ADD, AMO_SIZE_32, '0, source);
   endtask
 
   // A core has one acquire at a slice at a time, as kd_scope sends them. The
@@ -566,6 +578,11 @@ module tb_l2slice_bringup;
   // Memory must hold that store's value or the value of a later store.
   function automatic void check_release(src_tag_t tag, core_id_t core, logic err);
     releases_done++;
+    if (release_entered.exists(tag)) begin
+      last_release = cycle - release_entered[tag];
+      if (last_release > longest_release) longest_release = last_release;
+      release_entered.delete(tag);
+    end
     release_open[core] = 1'b0;
     error_since[core]  = 1'b0;
     if (err) begin
@@ -1070,12 +1087,15 @@ module tb_l2slice_bringup;
     logic                 bad;
     longint               due;
     int unsigned          beat;
+    line_addr_t           line;
   } read_t;
 
-  read_t       reads     [$];
+  read_t       reads       [          $];
   logic        read_hold;
+  logic        held_lines  [line_addr_t];
+  logic        r_valid_all;
   int unsigned read_pick;
-  logic        read_busy [logic [AXI_RID_W-1:0]];
+  logic        read_busy   [logic         [AXI_RID_W-1:0]];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1099,6 +1119,7 @@ module tb_l2slice_bringup;
         entry.bad        = bad_lines.exists(line_addr_t'(ar.addr >> OFFSET_W));
         entry.due        = cycle + longint'($urandom_range(read_lat_max, read_lat_min));
         entry.beat       = 0;
+        entry.line       = line_addr_t'(ar.addr >> OFFSET_W);
         reads.push_back(entry);
         reads_issued++;
       end
@@ -1117,12 +1138,15 @@ module tb_l2slice_bringup;
         int unsigned choice;
         ready_count = 0;
         foreach (reads[index]) begin
-          if (reads[index].due <= cycle && !read_hold) ready_count++;
+          if (reads[index].due <= cycle && !read_hold && !held_lines.exists(reads[index].line))
+            ready_count++;
         end
-        if (ready_count != 0 && $urandom_range(3) != 0) begin
+        if (ready_count != 0 && (r_valid_all || $urandom_range(3) != 0)) begin
           choice = $urandom_range(ready_count - 1);
           foreach (reads[index]) begin
-            if (reads[index].due <= cycle && !read_hold) begin
+            if (reads[index].due <= cycle && !read_hold && !held_lines.exists(
+                    reads[index].line
+                )) begin
               if (choice == 0) begin
                 read_pick = index;
               end
@@ -2366,6 +2390,8 @@ module tb_l2slice_bringup;
     end
   endtask
 
+  `include "tb_l2slice_bringup_p0.svh"
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -2402,82 +2428,110 @@ module tb_l2slice_bringup;
     if (!$value$plusargs("max_release=%d", max_release)) max_release = 0;
     if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 20;
     if (!$value$plusargs("step=%d", step_cycles)) step_cycles = 8;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+    if (!$value$plusargs("maint_wait=%d", maint_wait_limit)) maint_wait_limit = 8;
+    if (!$value$plusargs("max_maint_wait=%d", max_maint_wait)) max_maint_wait = 0;
     if (!$value$plusargs("limit=%d", journal_limit))
       journal_limit = journal_count_t'(JOURNAL_DEPTH);
     if (!$value$plusargs("watermark=%d", journal_watermark)) journal_watermark = '0;
-    verbose = $test$plusargs("verbose");
+    verbose     = $test$plusargs("verbose");
+    r_valid_all = $test$plusargs("r_valid_all");
     void'($urandom(seed));
 
-    cycle                = 0;
-    errors               = 0;
-    next_tag             = 0;
-    credits_returned     = 0;
-    credits_used         = 0;
-    sent                 = 0;
-    received             = 0;
-    hits                 = 0;
-    misses               = 0;
-    write_backs          = 0;
-    replays              = 0;
-    reads_issued         = 0;
-    forwards             = 0;
-    joins                = 0;
-    reissues             = 0;
-    target_wait          = 0;
-    longest_stall        = 0;
-    rsp_hold             = 1'b0;
-    conflicts            = 0;
-    refetches            = 0;
-    read_errors          = 0;
-    request_errors       = 0;
-    counted              = 0;
-    host_writes          = 0;
-    acquires_done        = 0;
-    read_hold            = 1'b0;
-    port_held            = 1'b0;
-    port_pulse           = 1'b0;
-    reserve_line         = '0;
-    release_started      = 1'b0;
-    fill_issued          = 1'b0;
-    release_pops         = 0;
-    pops_at_fill         = 0;
-    fill_credits         = 0;
-    release_cycle        = 0;
-    fill_cycle           = 0;
-    fill_short_cycles    = 0;
-    core_reserved_cycles = 0;
-    credits_at_release   = 0;
-    watch_fill           = 1'b0;
-    watch_mshr           = '0;
-    fill_stage_seen      = '{default: 0};
-    clear_stage_seen     = '{default: 0};
-    window_seen          = '{default: '{default: '{default: 0}}};
-    advances             = 0;
-    advance_pulses       = 0;
-    acquire_advances     = 0;
-    delayed_advances     = 0;
-    clears               = 0;
-    parks                = 0;
-    floor_parks          = 0;
-    victim_parks         = 0;
-    answered_parked      = 0;
-    wait_started         = 0;
-    longest_wait         = 0;
-    urgent_cycles        = 0;
-    hold_cycles          = 0;
-    held_takes           = 0;
-    passes               = 0;
-    pass_started         = 0;
-    longest_pass         = 0;
-    last_pass            = 0;
-    req                  = '0;
-    flush_req            = 1'b0;
-    inval_req            = 1'b0;
-    releases_done        = 0;
-    releases_err         = 0;
-    bresp_errors         = 0;
-    walk_writes          = 0;
-    walks                = 0;
+    cycle                  = 0;
+    errors                 = 0;
+    next_tag               = 0;
+    credits_returned       = 0;
+    credits_used           = 0;
+    sent                   = 0;
+    received               = 0;
+    hits                   = 0;
+    misses                 = 0;
+    write_backs            = 0;
+    replays                = 0;
+    reads_issued           = 0;
+    forwards               = 0;
+    joins                  = 0;
+    reissues               = 0;
+    target_wait            = 0;
+    longest_stall          = 0;
+    rsp_hold               = 1'b0;
+    conflicts              = 0;
+    refetches              = 0;
+    read_errors            = 0;
+    request_errors         = 0;
+    counted                = 0;
+    host_writes            = 0;
+    acquires_done          = 0;
+    read_hold              = 1'b0;
+    port_held              = 1'b0;
+    port_pulse             = 1'b0;
+    reserve_line           = '0;
+    release_started        = 1'b0;
+    fill_issued            = 1'b0;
+    release_pops           = 0;
+    pops_at_fill           = 0;
+    fill_credits           = 0;
+    release_cycle          = 0;
+    fill_cycle             = 0;
+    fill_short_cycles      = 0;
+    core_reserved_cycles   = 0;
+    credits_at_release     = 0;
+    watch_fill             = 1'b0;
+    watch_mshr             = '0;
+    fill_stage_seen        = '{default: 0};
+    clear_stage_seen       = '{default: 0};
+    window_seen            = '{default: '{default: '{default: 0}}};
+    advances               = 0;
+    advance_pulses         = 0;
+    acquire_advances       = 0;
+    delayed_advances       = 0;
+    clears                 = 0;
+    parks                  = 0;
+    floor_parks            = 0;
+    victim_parks           = 0;
+    answered_parked        = 0;
+    wait_started           = 0;
+    longest_wait           = 0;
+    urgent_cycles          = 0;
+    hold_cycles            = 0;
+    held_takes             = 0;
+    passes                 = 0;
+    pass_started           = 0;
+    longest_pass           = 0;
+    last_pass              = 0;
+    req                    = '0;
+    flush_req              = 1'b0;
+    inval_req              = 1'b0;
+    releases_done          = 0;
+    last_release           = 0;
+    p0_watch               = 1'b0;
+    p0_step_errors         = 0;
+    follow_seen            = '{default: '{default: '{default: '{default: 0}}}};
+    maint_wait             = 0;
+    longest_maint_wait     = 0;
+    maint_long_waits       = 0;
+    urgent_fill_offers     = 0;
+    urgent_writer_offers   = 0;
+    urgent_fill_takes      = 0;
+    urgent_writer_takes    = 0;
+    urgent_set_takes       = 0;
+    set_field_differs      = '{default: 0};
+    release_before_p0      = 1'b0;
+    set0_internal_taken    = -100;
+    maint_open             = 1'b0;
+    maint_set              = 0;
+    release_short_cycles   = 0;
+    release_core_takes     = 0;
+    release_drain_ops      = 0;
+    release_internal_waits = 0;
+    release_watch          = 1'b0;
+    fresh_tag              = 0;
+    longest_release        = 0;
+    releases_err           = 0;
+    bresp_errors           = 0;
+    walk_writes            = 0;
+    walks                  = 0;
     foreach (release_open[core]) release_open[core] = 1'b0;
     foreach (acquire_open[core]) acquire_open[core] = 1'b0;
     foreach (error_since[core]) error_since[core] = 1'b0;
@@ -2516,6 +2570,10 @@ module tb_l2slice_bringup;
       "inval":                  test_walk(1'b1);
       "release_random":         test_release_random();
       "fill_reserve":           test_fill_reserve();
+      "wb_credit_starve":       test_wb_credit_starve();
+      "urgent_walk":            test_urgent_walk();
+      "release_behind_fills":   test_release_behind_fills();
+      "follow_sweep":           test_follow_sweep();
       default:                  fail($sformatf("unknown test %s", test_name));
     endcase
     sweep();
@@ -2585,7 +2643,9 @@ module tb_l2slice_bringup;
   end
 
   initial begin
-    #(10 * WatchdogCycles);
+    longint watchdog_cycles;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = WatchdogCycles;
+    #(10 * watchdog_cycles);
     $display("TEST FAILED: watchdog, %0d responses missing", expected.size());
     foreach (expected[tag]) begin
       $display("  waiting for tag %0d", tag);
