@@ -297,6 +297,49 @@ each.
      - ``kd_evict`` clears its current bits from the registered clear in its
        own cycle, and an entry placed in that cycle is not current.
      - ``l2slice_acquire_formal``, ``l2slice_clear_window_sweep_formal``
+   * - 29
+     - A stream of core stores that evict dirty victims takes each
+       write-back credit at P3 as it returns. A way op of a drain is offered
+       only while the credits exceed every op in P1 to P3, so it is never
+       offered, the drain never advances and a system release is never
+       answered.
+     - Hang
+     - A way op at the head of the journal's offer queue reserves the
+       credits, so core requests and re-issued targets that need one are
+       replayed or sent back. Only ops marked at P0 as possible takers count
+       ahead of it, and its credit-short cycles count toward ``MAINT_WAIT``.
+     - ``l2slice_wb_credit_starve_formal``, ``top_release_under_stream``
+   * - 30
+     - A drain or walk op ranks below fills and re-issued targets and waits on
+       the set-conflict check. Fills and targets of its set, or writers of
+       its bank, keep coming while MSHRs refill, so the op waits as long as
+       they do and no release bound can be stated.
+     - Hang
+     - After ``MAINT_WAIT`` cycles the op is urgent. It ranks below the
+       delayed advance only, and P0 issues no other op of its set, no writer
+       of its bank and no fill that answers more than one load, so it issues
+       within ``URGENT_WAIT`` cycles.
+     - ``l2slice_urgent_walk_formal``
+   * - 31
+     - A system release carries the slice number as its address and waited
+       on the set-conflict check of that set (set 0). It also ranks below
+       the internal ops, so fills and targets of set 0 hold it for as long as
+       they come.
+     - Hang
+     - A system release has no set at P0, like a system acquire, and reads no
+       tag row.
+     - ``l2slice_release_behind_fills_formal``
+   * - 32
+     - With eight streams aligned on one set of every slice, each streamed
+       line takes two P0 slots of that set (request and fill). The
+       set-conflict check held the ingress head in 8.4 % of cycles on the
+       slowest slice, and use case 2 with aligned streams reached 89.7 %
+       read-data busy against 90 %.
+     - Missed target
+     - An op waits at P0 only while an older op of its set is in P1 to P3.
+       Every P4 update is seen by the next P1 lookup, and write-backs still
+       in the data stage are matched there.
+     - ``top_uc2_aligned``, ``l2slice_follow_sweep_formal``
 
 2 Budgets Checked
 =================

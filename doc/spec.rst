@@ -585,7 +585,8 @@ Priority  Source                                        Note
 1         Delayed epoch advance (section 5.9.3)
 2         Fills (from ``kd_axi`` or forwarded)
 3         Re-issued MSHR targets, far-atomic results
-4         Release drain and walk operations             Held under the write-back hold
+4         Release drain and walk operations             Held under the write-back hold.
+                                                        Second while urgent (section 5.2.4)
 5         Core requests from the ingress FIFO
 6         Scrubber                                      Takes turns with core requests while
                                                         urgent (section 5.9.5)
@@ -619,18 +620,21 @@ source uses its ready only to move its own state, and never passes it on to a
 third unit in the same cycle.
 
 The set-conflict check holds an op in P0 while an older op that may write the
-same set is in P1 to P4. A load counts as such a writer until P4 has decided
-that it hit, because a load that misses allocates its MSHR only in P4. A store
-to the line that followed it closely would otherwise find no MSHR, be applied
-before the fill and be answered before the load (Kaduna-L2 Protocol Models,
-section 7.7). ``kd_l2tag`` counts every op in P1 to P4 as a writer, which
-meets this rule. A system acquire and the delayed advance of section 5.9.3
+same set is in P1 to P3. An op in P4 does not hold it, because every update
+that P4 makes is seen by the P1 lookup of the next cycle (section 5.2.3). A
+load counts as a writer until P4 has decided that it hit, because a load that
+misses allocates its MSHR only in P4. A store to the line that followed it
+closely would otherwise find no MSHR, be applied before the fill and be
+answered before the load (Kaduna-L2 Protocol Models, section 7.7).
+``kd_l2tag`` counts every op in P1 to P3 as a writer, which meets this rule.
+
+A system acquire, a system release and the delayed advance of section 5.9.3
 read and write no set, so they neither wait on the check nor count as
-writers. They do not read the tag row either, because their P1 may meet the
-P4 write of the same set, and no lookup result of theirs is used. An
-acquire's address is the slice number, which can also be a line address with
-an open MSHR, so the MSHR lookup may hit for it while no way matches. Every
-check on lookup results therefore covers only ops that have a set.
+writers. They do not read the tag row either, because no lookup result of
+theirs is used. The address of an acquire or a release is the slice number,
+which can also be a line address with an open MSHR, so the MSHR lookup may
+hit for it while no way matches. Every check on lookup results therefore
+covers only ops that have a set.
 
 The victim is the first invalid way, or else the tree-PLRU choice among the
 unlocked ways. A way is locked while an MSHR holds it or a write-back read of
@@ -653,13 +657,17 @@ write the same bank in D2. The following ops count as such writers at P0:
 - a fill with a nonzero merge mask.
 
 A load is never a writer, so the all-load stream of use case 1 is never held.
-Ops of the same set are at least five cycles apart (set-conflict check), so
-the early write of a write-only op never passes an older access to its row.
+Ops of the same set are at least four cycles apart (set-conflict check). The
+older op then writes its bank in D2 no later than the cycle before the
+younger op reaches D0, so the early write of a write-only op never passes an
+older access to its row.
 
-The slice holds a ``kd_credit`` counter for the write-back buffer and takes one
-credit at P3 for any op that may allocate a write-back. A core request that
-finds no credit is replayed. Under the write-back hold of section 5.9.3 a core
-request or re-issued target finds no credit even when one is left.
+The slice holds a ``kd_credit`` counter for the write-back buffer
+(``WB_ENTRIES`` credits), and an op that allocates a write-back takes one
+credit at P3. A core request that finds no credit is replayed, and a
+re-issued target that finds none goes back to its entry (``MSHR_RETRY``).
+Section 5.2.4 gives the cases in which a core request or a re-issued target
+finds no credit even when one is left.
 
 5.2.1 Response Credits
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -712,6 +720,99 @@ acquire answered at once included. Only scrub ops and the delayed advance pass
 P0 in those cycles. A read-modify-write fill writes its bank in its first D2
 cycle.
 
+5.2.3 Same-Set Follow
+~~~~~~~~~~~~~~~~~~~~~
+
+An op may enter P0 in the cycle in which the older op of its set is in P4, so
+two ops of one set issue at least four cycles apart. The follower reads the
+tag row in P1 of the next cycle, after P4 has written it. Every unit that the
+lookup reads must therefore show the P4 update of the older op from that
+cycle on. The following table lists each P4 update and where the follower
+sees it.
+
+=================================  ====================  ====================================================
+P4 update                          Unit                  Seen by the follower
+=================================  ====================  ====================================================
+Tag row and PLRU                   ``kd_l2tag``          Written at the end of P4, read by the P1 of the next
+                                                         cycle. The register file never sees the read and the
+                                                         write of one row in the same cycle
+J bit                              ``kd_l2tag``          Part of the tag row
+MSHR allocate, join, fill close    ``kd_mshr``           Entry registers written at the end of P4. The address
+and pop                                                  match and the lock vector of P1 and the entry view of
+                                                         P2 are formed from them
+Way locks                          ``kd_mshr``           Formed from the entry registers, as above
+Free vector                        ``kd_mshr``           Formed from the entry registers. P3 also masks the
+                                                         entry that P4 allocates in the same cycle
+Write-back credit                  ``kd_l2slice``        Taken at P3, so the counter is already updated
+Journal append                     ``kd_journal``        Not read by the lookup. The J bit in the row is
+Write-back entry                   ``kd_evict``          Forwarded (see below)
+=================================  ====================  ====================================================
+
+A write-back is decided at P3 and reaches ``kd_evict`` only from D2, and
+``kd_evict`` places it in the first of its allocation stages, so the entry
+becomes visible to the lookup four cycles after P4. The data stage forwards
+the write-backs in flight instead. It compares the line of the op in P1 with
+the eviction address of the ops in D0, D1 and D2 (``wb_pending_i``), and a
+hit counts as a write-back entry that cannot forward (section 5.5, rule 4).
+The older op is in D0 when its follower is in P1, and its entry is visible
+from the cycle after D2, so the lookup sees the write-back in every cycle. No
+op has to wait for P4 to empty.
+
+5.2.4 Write-Back Credits and the Maintenance Wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A way op of a drain or walk (``MAINT_DRAIN``, ``MAINT_FLUSH`` or
+``MAINT_INVAL``) is never replayed, so ``kd_journal`` offers it only when the
+credits held exceed the ops ahead of it that may still take one. P0 marks
+each op that it issues as a possible taker. The mark is set for a way op, and
+for a core request or re-issued target when no way op is reserved (see
+below). ``ops_ahead_o`` counts the marked ops in P1 to P3. An unmarked op
+finds no credit at P3.
+
+A way op reserves the write-back credits from the cycle in which it reaches
+the head of the offer queue of ``kd_journal`` until P0 takes it
+(``wb_reserve_o``). While it is reserved, a core request or re-issued target
+finds no credit at P3, whether it was marked or not, so credits that return
+with write responses reach the way op. A core request or re-issued target
+also finds no credit under the write-back hold of section 5.9.3.
+
+A maintenance op at the head of the offer queue counts the cycles in which it
+is not taken, including the cycles in which it lacks a credit and is not
+offered. After ``MAINT_WAIT`` (8) such cycles it becomes urgent
+(``maint_urgent_o``), and it stays urgent until P0 takes it. While an urgent
+op is offered, it ranks below the delayed advance only, and P0 issues none of
+the following ops:
+
+- an op of its set,
+- a writer of its bank, as listed in section 5.2,
+- a fill that answers more than one load.
+
+The set is then free of older ops after at most 3 cycles and its bank after at
+most 2. A fill that issued before the op became urgent keeps the data stage
+for at most ``L2_TARGETS`` minus 1 cycles. An urgent op that is offered is
+therefore taken within ``URGENT_WAIT`` = max(3, ``L2_TARGETS`` - 1) cycles.
+Fills held meanwhile wait in the fill offer queue of ``kd_mshr``, which holds
+the AXI R channel. A scrub op of its set is held too.
+
+A maintenance op is not taken while the write-back hold of a parked acquire
+is on (section 5.9.3). Those cycles do not count, and an urgent op held that
+way holds nothing, because the scrubber must still pass every set to end the
+hold. The following table gives the resulting longest waits, counted from the
+cycle in which the op reaches the head of the offer queue, with a write-back
+credit free and no hold.
+
+===============================================  ==========================  ============  ==========
+Wait                                             Rule                        Formal build  Full build
+===============================================  ==========================  ============  ==========
+Urgent op, offered, to P0                        ``URGENT_WAIT``             3             7
+Maintenance op at the head to P0                 ``MAINT_WAIT`` +            11            15
+                                                 ``URGENT_WAIT``
+===============================================  ==========================  ============  ==========
+
+A way op that lacks a credit becomes urgent in the same way. It is taken at
+most ``URGENT_WAIT`` cycles after a credit returns, or ``MAINT_WAIT`` plus
+``URGENT_WAIT`` cycles after it reached the head, whichever is later.
+
 5.3 Ingress and Replay
 ----------------------
 
@@ -719,8 +820,8 @@ Core requests wait in the ingress FIFO (``INGRESS_DEPTH``, 16 entries) and
 retire in arrival order. A core request that cannot complete at P3 is
 replayed. It and every younger core request in the pipeline are cancelled, and
 the ingress re-issues them from its head. The causes are MSHRs full, target
-list full, write-back credits short (or held, section 5.9.3) and every way of
-the set locked. A system acquire is never replayed. Internal ops are never
+list full, write-back credits short (or held or reserved, section 5.2.4) and
+every way of the set locked. A system acquire is never replayed. Internal ops are never
 cancelled, so fills keep freeing MSHRs while core requests wait.
 
 The ingress keeps an entry until its request passes P3, the last replay point,
@@ -957,7 +1058,8 @@ fewer releases fall back to the walk.
 
 A system release (``XOP_SYS_REL``) passes the ingress and P0 to P3 like any
 core request, with no state change, and goes down the data stage as an op
-with no bank access and no response. At D2 it is handed to ``kd_journal`` with
+with no bank access and no response. It has no set at P0 (section 5.2), so it
+waits on no set-conflict check. At D2 it is handed to ``kd_journal`` with
 its core and tag. Because the data stage is in order, the write-back of every
 older op has reached ``kd_evict`` by then. A core has at most one release open
 at a slice (section 3.5), so ``kd_journal`` keeps one waiting bit and one tag
@@ -1026,12 +1128,13 @@ check like any op. It is not taken while the write-back hold of a parked
 acquire is on (section 5.9.3), which delays a pass by at most the 11 cycles
 of that hold for each delayed advance. ``kd_journal`` forms each op into a
 two-entry offer queue and counts it as in flight from the cycle it enters.
-The op is never replayed, so a way op at the head of that queue is offered
-only when the write-back credit count is larger than the number of ops in P1
-to P3 (``ops_ahead_o``), each of which may take one credit before it. Scan ops
-need no credit. In the cycle after ``kd_l2tag`` takes a maintenance op,
-``kd_journal`` offers nothing if a core request waits at the ingress, so core
-requests keep at least every other pipeline slot during a pass.
+A way op at the head of that queue reserves the write-back credits and is
+offered only when the credits held exceed the marked ops in P1 to P3
+(``ops_ahead_o``). Scan ops need no credit. An op that waits at the head
+becomes urgent after ``MAINT_WAIT`` cycles (section 5.2.4). In the cycle after
+``kd_l2tag`` takes a maintenance op, ``kd_journal`` offers nothing if a core
+request waits at the ingress, so core requests keep at least every other
+pipeline slot during a pass that is not urgent.
 
 The budget for 64 lines per slice is about 10 cycles to reach the slices, one
 pipeline op and one or two W beats per line, 32 write ids at 80 cycles of
@@ -1039,6 +1142,63 @@ response latency, and the last response, which comes to about 280 cycles
 against the 400 required. In the slice bring-up bench, 64 partially written
 lines with 80 cycles of write latency and ready always high are released in
 252 cycles from the release entering the slice to its acknowledgement.
+
+5.7.1 Release Bound
+~~~~~~~~~~~~~~~~~~~
+
+The bound of a system release under free traffic is the sum of the parts that
+the following table lists. It is counted from the cycle in which the release
+is written into the ingress to the cycle in which its acknowledgement is on
+``rsp_valid_o``. It assumes that no system acquire is parked and no flush or
+invalidate is commanded during the release, that every memory response comes
+L = 80 cycles after its request handshake (the AR handshake, or
+the last W beat of a write), and that every AXI ready and the response port
+ready are held high. Every other request and the journal contents are free.
+The formulas use ``URGENT_WAIT`` and the maintenance wait M = ``MAINT_WAIT`` +
+``URGENT_WAIT`` of section 5.2.4, and these terms:
+
+- T_wb = 2 ``WB_ENTRIES`` + 2 (L + 8), in which every entry
+  occupied in ``kd_evict`` at a given cycle has retired. Two W beats per
+  entry are sent one per cycle, and an entry held behind another of its line
+  waits for that one's response first.
+- T_head = T_wb + L + 2 ``L2_TARGETS`` + 20, the longest wait
+  of a core request at the head of the ingress for an MSHR, a target place,
+  an unlocked way or a write-back credit. Each of them is freed by an entry
+  whose read may wait for a write-back, whose fill takes one memory latency
+  and whose targets are re-issued behind it. The replay loop and the
+  response credits add at most 20 cycles.
+- T_pass(N, W, S) = N (M + 2) + ceil((W + 2 N + S (M + 2)) / ``WB_ENTRIES``)
+  T_wb + 8 + T_wb, for a pass of N maintenance ops, W of them way ops and S of
+  them scans. Each op waits at most M cycles at the head and one cycle to
+  refill it. The credit term covers the way ops and the core requests that
+  may take a credit while no way op is at the head. The last op reaches D2 in
+  8 cycles, and the entries of the snapshot retire within T_wb.
+
+A drain of the full journal has N = W = ``JOURNAL_DEPTH`` and S = 0. A walk has
+S = ``L2_SETS`` and W = ``L2_SETS`` x ``L2_WAYS``, N = S + W. The larger of
+the two is the pass bound. The following table gives the parts.
+
+====================================  ==============================================  ============  ==========
+Part                                  Rule                                            Formal build  Full build
+====================================  ==============================================  ============  ==========
+Wait at the ingress and P0            (``INGRESS_DEPTH`` - 1) T_head +                4,521         6,041
+                                      (``L2_MSHRS`` + ``INGRESS_DEPTH`` - 1)
+                                      (``L2_TARGETS`` + 3) + 8
+Pass already running                  Pass bound                                      4,212         405,496
+Journal pass or tag walk              Pass bound                                      4,212         405,496
+Answer                                ``CORES`` + 2                                   4             10
+Release bound                         Sum                                             12,949        817,043
+====================================  ==============================================  ============  ==========
+
+The internal ops that rank above the release are bounded by the MSHRs that
+may be open while it waits, each with one fill, one far result, one refetch
+and its targets, which gives the second term of the first row. In the formal
+build a walk (12 ops) is the larger pass, and in the full build a walk (8,704
+ops) is too. A drain of the full journal of the full build has a pass bound
+of 40,696 cycles. A release into an idle slice of the formal build is
+answered within 16 cycles, which the proof of ``kd_release_bound`` checks
+(Kaduna-L2 Formal Proofs, section 3). The figures are bounds built from
+the parts, and no test drives a release to them.
 
 5.8 Flush and Invalidate Walks
 ------------------------------
@@ -1413,8 +1573,8 @@ An atomic that finds the line absent, partial or stale allocates an MSHR with
 a read, as a load does, and one that finds an MSHR for its line joins the
 list. Its target is re-issued when its turn comes and is performed on the
 entry's line in the same way. An op to a set waits in P0 while an older op of
-the set is in P1 to P4, so atomics to one line from different cores are
-taken, and answered, one every 5 cycles (section 5.11).
+the set is in P1 to P3, so atomics to one line from different cores are
+taken, and answered, one every 4 cycles (section 5.11).
 
 5.10.2 System Atomics
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1483,7 +1643,11 @@ MSHR allocation (P4) to AR handshake          4
 Last R beat to MSHR free (fill at P4)         6
 MSHR free to reallocation                     2
 Core request taken in P0 to ``rsp_valid_o``   8 for a hit
-Atomics to one line, response to response     5
+Atomics to one line, response to response     4
+Ops of one set, P0 to P0                      4 at least
+Urgent maintenance op offered to P0           ``URGENT_WAIT`` at most
+Maintenance op at the offer head to P0        ``MAINT_WAIT`` + ``URGENT_WAIT``
+                                              at most, with a credit free
 ============================================  ==================================
 
 6 Register Block
@@ -1776,6 +1940,8 @@ Port                 Dir  Type              Description
 ``maint_valid_i``    in   logic             A drain or walk op is offered by ``kd_journal``
 ``maint_ready_o``    out  logic             Maintenance op taken into P1
 ``maint_op_i``       in   ``kd_l2_op_t``    Kind (``maint``), set in ``addr``, and ``way``
+``maint_urgent_i``   in   logic             The offered maintenance op is urgent
+                                            (section 5.2.4)
 ``core_valid_i``     in   logic             The ingress holds an unissued request
 ``core_ready_o``     out  logic             Request taken into P1
 ``core_op_i``        in   ``kd_l2_op_t``    Request with its ingress slot
@@ -1830,6 +1996,8 @@ Port                     Dir  Type               Description
 ``wb_pending_i``         in   logic              An eviction of the line is in D0 to D2
 ``wb_credit_avail_i``    in   logic              At least one write-back credit is held
 ``wb_credit_take_o``     out  logic              One credit is spent this cycle
+``wb_reserve_i``         in   logic              A way op reserves the credits, core requests
+                                                 and targets find none (section 5.2.4)
 =======================  ===  =================  ==============================================
 
 The remaining outputs of ``kd_l2tag`` feed the data stage, the journal and the
@@ -1858,7 +2026,8 @@ Port                    Dir  Type               Description
 ``scan_valid_o``        out  logic              A scan op has passed P4
 ``scan_set_o``          out  ``l2_set_t``       Set of that scan
 ``scan_ways_o``         out  ``way_vec_t``      Ways of the set that need a way op
-``ops_ahead_o``         out  ``ops_ahead_t``    Ops in P1 to P3
+``ops_ahead_o``         out  ``ops_ahead_t``    Ops in P1 to P3 marked as possible
+                                                write-back credit takers
 ======================  ===  =================  ==============================================
 
 9.5 Slice Data Stage
@@ -1959,7 +2128,12 @@ Port                                                     Dir   Description
 ``maint_valid_o``, ``maint_ready_i``, ``maint_op_o``     out   Maintenance op to ``kd_l2tag``, from the
                                                                offer queue
 ``core_waiting_i``                                       in    The ingress holds an unissued request
-``ops_ahead_i``                                          in    Ops in P1 to P3
+``ops_ahead_i``                                          in    Marked ops in P1 to P3 (section 5.2.4)
+``wb_hold_i``                                            in    Write-back hold of a parked acquire
+``wb_reserve_o``                                         out   A way op at the head of the offer queue
+                                                               reserves the write-back credits
+``maint_urgent_o``                                       out   Registered, the op at the head has waited
+                                                               ``MAINT_WAIT`` cycles
 ``wb_credits_i``                                         in    Write-back credits held
 ``scan_valid_i``, ``scan_set_i``, ``scan_ways_i``        in    Scan result from P4
 ``maint_done_i``                                         in    A maintenance op has left D2
