@@ -101,10 +101,10 @@ module kd_epoch_fv
     if (source != SOURCE_FILL) begin
       narrowed.credits = target_count_t'(1);
     end
-    narrowed.data = '0;
+    narrowed.data    = '0;
     narrowed.compare = '0;
-    narrowed.tag = '0;
-    narrowed.src = '0;
+    narrowed.tag     = '0;
+    narrowed.src     = '0;
     return narrowed;
   endfunction
 
@@ -131,6 +131,7 @@ module kd_epoch_fv
     .maint_valid_i     (1'b0),
     .maint_ready_o     (maint_ready),
     .maint_op_i        ('0),
+    .maint_urgent_i    (1'b0),
     .core_valid_i      (core_valid_i),
     .core_ready_o      (core_ready),
     .core_op_i         (core_op),
@@ -169,6 +170,7 @@ module kd_epoch_fv
     .wb_pending_i      (wb_pending_i),
     .wb_credit_avail_i (wb_credit_avail_i),
     .wb_credit_take_o  (wb_credit_take),
+    .wb_reserve_i      (1'b0),
     .rsp_credit_i      (rsp_credit_i),
     .rsp_credits_o     (),
     .dop_valid_o       (dop_valid),

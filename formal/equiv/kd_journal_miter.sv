@@ -24,6 +24,7 @@ module kd_journal_miter
   input logic                                      core_waiting_i,
   input ops_ahead_t                                ops_ahead_i,
   input logic           [$clog2(WB_ENTRIES+1)-1:0] wb_credits_i,
+  input logic                                      wb_hold_i,
   input logic                                      scan_valid_i,
   input l2_set_t                                   scan_set_i,
   input way_vec_t                                  scan_ways_i,
@@ -39,6 +40,8 @@ module kd_journal_miter
     logic      mshr_clear;
     logic      maint_valid;
     kd_l2_op_t maint_op;
+    logic      wb_reserve;
+    logic      maint_urgent;
     logic      ack_valid;
     kd_xrsp_t  ack;
   } outputs_t;
@@ -70,9 +73,12 @@ module kd_journal_miter
     .maint_valid_o      (gold.maint_valid),
     .maint_ready_i      (maint_ready_i),
     .maint_op_o         (gold.maint_op),
+    .wb_reserve_o       (gold.wb_reserve),
+    .maint_urgent_o     (gold.maint_urgent),
     .core_waiting_i     (core_waiting_i),
     .ops_ahead_i        (ops_ahead_i),
     .wb_credits_i       (wb_credits_i),
+    .wb_hold_i          (wb_hold_i),
     .scan_valid_i       (scan_valid_i),
     .scan_set_i         (scan_set_i),
     .scan_ways_i        (scan_ways_i),
@@ -104,9 +110,12 @@ module kd_journal_miter
     .maint_valid_o      (gate.maint_valid),
     .maint_ready_i      (maint_ready_i),
     .maint_op_o         (gate.maint_op),
+    .wb_reserve_o       (gate.wb_reserve),
+    .maint_urgent_o     (gate.maint_urgent),
     .core_waiting_i     (core_waiting_i),
     .ops_ahead_i        (ops_ahead_i),
     .wb_credits_i       (wb_credits_i),
+    .wb_hold_i          (wb_hold_i),
     .scan_valid_i       (scan_valid_i),
     .scan_set_i         (scan_set_i),
     .scan_ways_i        (scan_ways_i),

@@ -34,6 +34,9 @@ module kd_journal
   input  logic                                  core_waiting_i,
   input  ops_ahead_t                            ops_ahead_i,
   input  logic       [$clog2(WB_ENTRIES+1)-1:0] wb_credits_i,
+  input  logic                                  wb_hold_i,
+  output logic                                  wb_reserve_o,
+  output logic                                  maint_urgent_o,
   input  logic                                  scan_valid_i,
   input  l2_set_t                               scan_set_i,
   input  way_vec_t                              scan_ways_i,
@@ -342,10 +345,10 @@ module kd_journal
   // --------------------------------------------------------------------------
 
   // Ops are formed into a two-entry queue and offered from it, so the ready
-  // of kd_l2tag only pops that queue. Way ops go in ahead of scans. A
-  // write-back op at the head is offered only when every op ahead of it may
-  // take a credit and one is still left, because maintenance ops are never
-  // replayed. After each maintenance op a waiting core request gets a turn.
+  // of kd_l2tag only pops that queue. Way ops go in ahead of scans. A way op
+  // is never replayed, so at the head it reserves the write-back credits and
+  // is offered only when one is left beyond every marked op ahead of it.
+  // After each maintenance op a waiting core request gets a turn.
   logic      way_offer;
   logic      use_way;
   logic      push;
@@ -398,6 +401,7 @@ module kd_journal
   assign maint_valid_o = head_valid && !yield && (credit_ok || !head_writes);
   assign maint_op_o    = head_op;
   assign accept        = maint_valid_o && maint_ready_i;
+  assign wb_reserve_o  = head_valid && head_writes;
 
   assign offer_pop     = push && use_way && !walk_q;
   assign result_pop    = push && use_way && walk_q && head_last;
@@ -425,6 +429,39 @@ module kd_journal
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Maintenance wait
+  // --------------------------------------------------------------------------
+
+  // The head counts every cycle it is not taken, short of a credit or not,
+  // except under the write-back hold, which the scrubber must be free to end
+  typedef logic [MAINT_WAIT_W-1:0] wait_count_t;
+
+  wait_count_t head_wait_q;
+  logic        head_urgent_q;
+  logic        waiting;
+
+  assign waiting = head_valid && !accept && !wb_hold_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_wait_q   <= '0;
+      head_urgent_q <= 1'b0;
+    end else if (!head_valid || accept) begin
+      head_wait_q   <= '0;
+      head_urgent_q <= 1'b0;
+    end else if (waiting) begin
+      if (head_wait_q != wait_count_t'(MAINT_WAIT)) begin
+        head_wait_q <= head_wait_q + 1'b1;
+      end
+      if (head_wait_q == wait_count_t'(MAINT_WAIT - 1)) begin
+        head_urgent_q <= 1'b1;
+      end
+    end
+  end
+
+  assign maint_urgent_o = head_urgent_q;
 
   // Every op of the pass has left D2, so its write-back is in kd_evict
   assign settle = (state_q == PASS_OPS) && (inflight_q == '0)
@@ -509,5 +546,8 @@ module kd_journal
              release_valid_i |-> ((wait_q | serve_q | ack_q) & arrive_vec) == '0)
   `KD_ASSERT(OpsOnlyInPass_A, maint_valid_o |-> state_q == PASS_OPS)
   `KD_ASSERT(AcksAfterPass_A, (ack_q & (wait_q | serve_q)) == '0)
+  `KD_ASSERT(UrgentAtHead_A, maint_urgent_o |-> head_valid)
+  `KD_ASSERT(UrgentAfterWait_A, maint_urgent_o |-> head_wait_q == wait_count_t'(MAINT_WAIT))
+  `KD_ASSERT(ReserveOnWayOp_A, wb_reserve_o |-> head_valid && head_writes)
 
 endmodule

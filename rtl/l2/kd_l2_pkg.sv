@@ -27,6 +27,9 @@ package kd_l2_pkg;
   localparam int unsigned PAYLOAD_ADDR_W = $clog2(PAYLOAD_ROWS);
   localparam int unsigned RSP_DEPTH      = 16;
   localparam int unsigned RSP_COUNT_W    = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned MAINT_WAIT     = 8;
+  localparam int unsigned URGENT_WAIT    = (L2_TARGETS > 4) ? L2_TARGETS - 1 : 3;
+  localparam int unsigned MAINT_WAIT_W   = $clog2(MAINT_WAIT + 1);
   // verilog_format: on
 
   typedef logic [BANK_W-1:0] bank_t;

@@ -152,6 +152,8 @@ module kd_l2slice
   kd_l2_op_t     delayed_op;
   logic          delayed_pass;
   logic          wb_hold;
+  logic          wb_reserve;
+  logic          maint_urgent;
   epoch_t        epoch;
   logic          clear_current;
 
@@ -174,6 +176,7 @@ module kd_l2slice
     .maint_valid_i     (maint_valid),
     .maint_ready_o     (maint_ready),
     .maint_op_i        (maint_op),
+    .maint_urgent_i    (maint_urgent),
     .core_valid_i      (core_valid),
     .core_ready_o      (core_ready),
     .core_op_i         (core_op),
@@ -212,6 +215,7 @@ module kd_l2slice
     .wb_pending_i      (wb_pending),
     .wb_credit_avail_i (wb_credit_avail),
     .wb_credit_take_o  (wb_credit_take),
+    .wb_reserve_i      (wb_reserve),
     .rsp_credit_i      (rsp_credit),
     .rsp_credits_o     (rsp_credits),
     .dop_valid_o       (dop_valid),
@@ -529,6 +533,9 @@ module kd_l2slice
     .core_waiting_i     (core_valid),
     .ops_ahead_i        (ops_ahead),
     .wb_credits_i       (wb_credit_count),
+    .wb_hold_i          (wb_hold),
+    .wb_reserve_o       (wb_reserve),
+    .maint_urgent_o     (maint_urgent),
     .scan_valid_i       (scan_valid),
     .scan_set_i         (scan_set),
     .scan_ways_i        (scan_ways),

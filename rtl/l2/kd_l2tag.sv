@@ -28,6 +28,7 @@ module kd_l2tag
   input  logic      maint_valid_i,
   output logic      maint_ready_o,
   input  kd_l2_op_t maint_op_i,
+  input  logic      maint_urgent_i,
   input  logic      core_valid_i,
   output logic      core_ready_o,
   input  kd_l2_op_t core_op_i,
@@ -70,6 +71,7 @@ module kd_l2tag
   input  logic         wb_pending_i,
   input  logic         wb_credit_avail_i,
   output logic         wb_credit_take_o,
+  input  logic         wb_reserve_i,
 
   input  logic       rsp_credit_i,
   output rsp_count_t rsp_credits_o,
@@ -180,10 +182,11 @@ module kd_l2tag
   assign p3_set    = p3_op_q.set;
   assign scrub_set = set_of(scrub_op_i.addr);
 
-  // A system acquire and the delayed advance read and write no set, so they
-  // neither wait for nor hold one
+  // System acquires and releases and the delayed advance read and write no
+  // set, so they neither wait for nor hold one
   function automatic logic setless(kd_l2_source_e source, kd_xop_e op);
-    return (source == SOURCE_EPOCH) || (source == SOURCE_CORE && op == XOP_SYS_ACQ);
+    return (source == SOURCE_EPOCH)
+        || (source == SOURCE_CORE && op inside {XOP_SYS_ACQ, XOP_SYS_REL});
   endfunction
 
   assign p1_busy = p1_valid_q && !setless(p1_op_q.source, p1_op_q.op);
@@ -191,10 +194,10 @@ module kd_l2tag
   assign p3_busy = p3_valid_q && !setless(p3_op_q.source, p3_op_q.op);
   assign p4_busy = p4_valid_q && !p4_setless_q;
 
-  // An older op in P1 to P4 may still write the set
+  // An older op in P1 to P3 may still write the set. The P4 update of an
+  // older op is seen by the P1 read of the next cycle, so P4 holds nothing.
   function automatic logic set_busy(l2_set_t set);
-    return (p1_busy && p1_set == set) || (p2_busy && p2_set == set)
-        || (p3_busy && p3_set == set) || (p4_busy && p4_set_q == set);
+    return (p1_busy && p1_set == set) || (p2_busy && p2_set == set) || (p3_busy && p3_set == set);
   endfunction
 
   // The op issued two cycles ago writes its bank in D2 in the cycle that an
@@ -212,14 +215,34 @@ module kd_l2tag
     return !set_busy(set) && !(uses_bank(source, op) && bank_busy(bank_t'(set)));
   endfunction
 
+  // An urgent maintenance op keeps new ops of its set, writers of its bank
+  // and fills that hold D2 for more than a cycle out of P0
+  logic    urgent;
+  l2_set_t urgent_set;
+  logic    fill_single;
+
+  assign urgent      = maint_valid_i && maint_urgent_i && !wb_hold_i;
+  assign urgent_set  = maint_op_i.set;
+  assign fill_single = (fill_op_i.credits <= target_count_t'(1));
+
+  function automatic logic urgent_block(l2_set_t set, logic has_set, logic bank_write,
+                                        logic long_fill);
+    return urgent && ((has_set && set == urgent_set)
+        || (bank_write && bank_t'(set) == bank_t'(urgent_set)) || long_fill);
+  endfunction
+
   always_comb begin
-    fill_clear = op_clear(fill_op_i.source, fill_op_i.op, fill_op_i.set);
-    target_clear = op_clear(target_op_i.source, target_op_i.op, target_op_i.set);
-    far_clear = op_clear(far_op_i.source, far_op_i.op, far_op_i.set);
+    fill_clear = op_clear(fill_op_i.source, fill_op_i.op, fill_op_i.set) &&
+        !urgent_block(fill_op_i.set, 1'b1, fill_op_i.bank_write, !fill_single);
+    target_clear = op_clear(target_op_i.source, target_op_i.op, target_op_i.set) &&
+        !urgent_block(target_op_i.set, 1'b1, target_op_i.bank_write, 1'b0);
+    far_clear = op_clear(far_op_i.source, far_op_i.op, far_op_i.set) &&
+        !urgent_block(far_op_i.set, 1'b1, far_op_i.bank_write, 1'b0);
     maint_clear = op_clear(maint_op_i.source, maint_op_i.op, maint_op_i.set);
-    core_clear = op_clear(core_op_i.source, core_op_i.op, core_op_i.set) ||
-        setless(core_op_i.source, core_op_i.op);
-    scrub_clear = !set_busy(scrub_set);
+    core_clear = (op_clear(core_op_i.source, core_op_i.op, core_op_i.set) ||
+                  setless(core_op_i.source, core_op_i.op)) && !urgent_block(
+        core_op_i.set, !setless(core_op_i.source, core_op_i.op), core_op_i.bank_write, 1'b0);
+    scrub_clear = !set_busy(scrub_set) && !(urgent && scrub_set == urgent_set);
   end
 
   // --------------------------------------------------------------------------
@@ -276,6 +299,8 @@ module kd_l2tag
     if (init_done_o) begin
       if (delayed_valid_i) begin
         delayed_go = 1'b1;
+      end else if (urgent && maint_clear && !data_hold) begin
+        maint_go = 1'b1;
       end else if (fill_valid_i && fill_clear && fill_fits && !data_hold) begin
         fill_go = 1'b1;
       end else if (target_valid_i && target_clear && one_fits && !reserve && !data_hold) begin
@@ -319,6 +344,21 @@ module kd_l2tag
   end
 
   assign credits_take = accept ? rsp_count_t'(p0_op.credits) : '0;
+
+  // Write-back credit takers
+  //
+  // An op issued now may take a write-back credit at P3 only if it is marked
+  // here. Core requests and targets issued while a way op reserves the
+  // credits are left unmarked, so the journal counts only marked ops ahead.
+  logic p0_take;
+  logic p1_take_q;
+  logic p2_take_q;
+  logic p3_take_q;
+  logic p3_credit_open;
+
+  assign p0_take = (maint_go && maint_op_i.maint inside {MAINT_DRAIN, MAINT_FLUSH, MAINT_INVAL})
+      || (!wb_reserve_i && (target_go
+      || (core_go && !(core_op_i.op inside {XOP_SYS_ACQ, XOP_SYS_REL}))));
 
   // Credits come back from ops cancelled by a replay, from ops that give
   // fewer responses than they took credits for, and from the queue
@@ -379,8 +419,10 @@ module kd_l2tag
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
       p1_op_q    <= '0;
+      p1_take_q  <= 1'b0;
     end else begin
       p1_valid_q <= accept;
+      p1_take_q  <= p0_take;
       if (accept) begin
         p1_op_q <= p0_op;
       end
@@ -397,8 +439,10 @@ module kd_l2tag
       p2_wb_hit_q     <= 1'b0;
       p2_wb_pending_q <= 1'b0;
       p2_wb_q         <= '0;
+      p2_take_q       <= 1'b0;
     end else begin
       p2_valid_q      <= p1_valid_q && !p1_cancel;
+      p2_take_q       <= p1_take_q && !p1_cancel;
       p2_op_q         <= p1_op_q;
       p2_mshr_hit_q   <= mshr_lookup_hit_i;
       p2_mshr_id_q    <= mshr_lookup_id_i;
@@ -473,8 +517,10 @@ module kd_l2tag
       p3_info_q   <= '0;
       p3_row_q    <= '0;
       p3_plru_q   <= '0;
+      p3_take_q   <= 1'b0;
     end else begin
       p3_valid_q               <= p2_valid_q && !p2_cancel;
+      p3_take_q                <= p2_take_q && !p2_cancel;
       p3_op_q                  <= p2_op_q;
       p3_lookup_q.hit          <= p2_hit;
       p3_lookup_q.hit_way      <= p2_hit_way;
@@ -524,6 +570,9 @@ module kd_l2tag
     .valid_o(alloc_found)
   );
 
+  // Under a reservation only the way op itself sees the credits
+  assign p3_credit_open = p3_take_q && (p3_op_q.source == SOURCE_MAINT || !wb_reserve_i);
+
   kd_l2action u_action (
     .slice_id_i       (slice_id_i),
     .epoch_i          (epoch_i),
@@ -532,7 +581,7 @@ module kd_l2tag
     .info_i           (p3_info_q),
     .alloc_found_i    (alloc_found),
     .alloc_id_i       (alloc_id),
-    .wb_credit_avail_i(wb_credit_avail_i),
+    .wb_credit_avail_i(wb_credit_avail_i && p3_credit_open),
     .wb_hold_i        (wb_hold_i),
     .acquire_park_i   (acquire_park_i),
     .row_i            (p3_row_q),
@@ -667,10 +716,10 @@ module kd_l2tag
   // Maintenance results
   // --------------------------------------------------------------------------
 
-  // A maintenance op offered now reaches P3 behind at most these ops
+  // A way op offered now reaches P3 behind at most these credit takers
   always_comb begin
-    ops_ahead_o = ops_ahead_t'(p1_valid_q) + ops_ahead_t'(p2_valid_q);
-    ops_ahead_o = ops_ahead_o + ops_ahead_t'(p3_valid_q);
+    ops_ahead_o = ops_ahead_t'(p1_valid_q && p1_take_q) + ops_ahead_t'(p2_valid_q && p2_take_q);
+    ops_ahead_o = ops_ahead_o + ops_ahead_t'(p3_valid_q && p3_take_q);
   end
 
   always_comb begin
@@ -761,5 +810,36 @@ module kd_l2tag
       DelayedAlone_A,
       p3_valid_q && p3_op_q.source == SOURCE_EPOCH |-> !action.tag_write && !action.cmd_valid && !action.dop_valid && !action.take_wb)
   `KD_ASSERT(TagRowApart_A, p1_busy && tag_we |-> tag_waddr != p1_set)
+
+  // Urgent maintenance wait
+  localparam int unsigned UrgentCountW = $clog2(URGENT_WAIT + 2);
+
+  logic [UrgentCountW-1:0] urgent_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_wait_q <= '0;
+    end else if (urgent && !maint_go) begin
+      if (urgent_wait_q <= UrgentCountW'(URGENT_WAIT)) begin
+        urgent_wait_q <= urgent_wait_q + 1'b1;
+      end
+    end else begin
+      urgent_wait_q <= '0;
+    end
+  end
+
+  `KD_ASSERT(UrgentIssued_A, urgent_wait_q <= UrgentCountW'(URGENT_WAIT))
+  `KD_ASSERT(UrgentFirst_A, urgent && maint_clear && !data_hold |-> maint_go || delayed_go)
+  `KD_ASSERT(UrgentSetKept_A, urgent && accept && !maint_go && !setless(p0_op.source, p0_op.op
+                              ) |-> p0_op.set != urgent_set)
+  `KD_ASSERT(
+      UrgentBankKept_A,
+      urgent && accept && !maint_go && p0_op.bank_write |-> bank_t'(p0_op.set) != bank_t'(urgent_set))
+  `KD_ASSERT(
+      ReservedCreditKept_A,
+      wb_credit_take_o && p3_op_q.source inside {SOURCE_CORE, SOURCE_TARGET} |-> !wb_reserve_i && p3_take_q)
+  `KD_ASSERT(TakerMarked_A, wb_credit_take_o |-> p3_take_q)
+  `KD_ASSERT(ReleaseSetless_A,
+             p1_valid_q && p1_op_q.source == SOURCE_CORE && p1_op_q.op == XOP_SYS_REL |-> !p1_busy)
 
 endmodule
