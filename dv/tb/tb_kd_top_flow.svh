@@ -83,9 +83,15 @@ function automatic line_addr_t flow_slice_line(int unsigned number);
   return line_in_set(FlowStreamSlice, (number * 5) % L2_SETS, 64'h7_8000 + 64'(number));
 endfunction
 
-function automatic void flow_pool(ref line_addr_t lines[$]);
+// With spread set, the pool also holds that many lines of every other slice
+function automatic void flow_pool(ref line_addr_t lines[$], input int unsigned spread = 0);
   for (int unsigned set = 0; set < FlowPoolSets; set++) begin
     lines.push_back(line_in_set(FlowStreamSlice, set, FlowPoolTag));
+  end
+  for (int unsigned slice = 0; slice < SLICES; slice++) begin
+    for (int unsigned set = 0; set < spread && slice != FlowStreamSlice; set++) begin
+      lines.push_back(line_in_set(slice, set % L2_SETS, FlowPoolTag));
+    end
   end
 endfunction
 
@@ -98,11 +104,11 @@ endfunction
 // Loads every pool line once and every near line at workgroup scope, then
 // streams from the given cores until stopped
 task automatic start_hit_streams(int unsigned first_core, int unsigned near_percent,
-                                 ref kd_tb_hit_stream streams[CORES]);
+                                 ref kd_tb_hit_stream streams[CORES], input int unsigned spread = 0);
   line_addr_t pool[$];
   line_addr_t near[$];
   kd_tb_op_t  ops [CORES][$];
-  flow_pool(pool);
+  flow_pool(pool, spread);
   foreach (pool[position]) begin
     ops[first_core+position%(CORES-first_core)].push_back(load_op(pool[position], SCOPE_DEV));
   end
@@ -513,6 +519,12 @@ end
 // Every other core streams hits to one slice, half of them served by its
 // own L1. Core 0 fills a miss's list with leading loads of that slice and
 // fences. The loads and the fence must be answered within the bound.
+//
+// The L1 gives its own hits the core port ahead of buffered slice
+// responses, so before each list the streaming cores may send only slice
+// loads for feed cycles and then only L1 hits for hold cycles. With spread
+// the streams also load lines of the other slices, whose responses compete
+// with the streamed slice for each core's crossbar output.
 task automatic test_flow_fill_reserve(int unsigned rounds);
   kd_tb_hit_stream    streams [CORES];
   kd_tb_record_stream record;
@@ -524,6 +536,10 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
   longint             hits_at_start;
   int unsigned        fences;
   int unsigned        first;
+  int unsigned        near;
+  int unsigned        feed;
+  int unsigned        hold;
+  int unsigned        hold_near;
 
   if (CORES < 2) begin
     env.fail("flow_fill_reserve needs two cores");
@@ -533,7 +549,11 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
     env.fail($sformatf("flow_fill_reserve streams from 1 to %0d cores", CORES - 1));
   end
   memory_latency(FlowLatency);
-  start_hit_streams(first, plusarg_or("near", 50), streams);
+  near      = plusarg_or("near", 50);
+  feed      = plusarg_or("feed", 0);
+  hold      = plusarg_or("hold", 0);
+  hold_near = plusarg_or("hold_near", 100);
+  start_hit_streams(first, near, streams, plusarg_or("spread", 0));
 
   longest = 0;
   for (int unsigned round = 0; round < rounds; round++) begin
@@ -543,6 +563,17 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
       ops.push_back(load_op(line, SCOPE_DEV));
     end
     ops.push_back(fence_op(FENCE_ACQREL, SCOPE_DEV));
+    // Back up the streamed slice
+    if (hold != 0) begin
+      for (int unsigned core = first; core < CORES; core++) begin
+        streams[core].near_percent = 0;
+      end
+      repeat (feed) @(negedge clk_i);
+      for (int unsigned core = first; core < CORES; core++) begin
+        streams[core].near_percent = hold_near;
+      end
+    end
+
     fences  = env.fences_answered;
     hits_at_start  = responses_except(0);
     started = env.cycle;
@@ -551,6 +582,11 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
     env.streams[0] = record;
     do begin
       @(negedge clk_i);
+      if (hold != 0 && env.cycle - started == int'(hold)) begin
+        for (int unsigned core = first; core < CORES; core++) begin
+          streams[core].near_percent = near;
+        end
+      end
       if (env.cycle - started > fill_reserve_bound()) begin
         env.fail($sformatf("round %0d: %0d of %0d loads and %0d fences answered after %0d cycles",
                            round, record.answers.size(), L2_TARGETS,
@@ -559,6 +595,11 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
     end while (!core_quiet(
         0
     ));
+    if (hold != 0) begin
+      for (int unsigned core = first; core < CORES; core++) begin
+        streams[core].near_percent = near;
+      end
+    end
     cycles = env.cycle - started;
     $display("[%0d] round %0d: %0d loads of 0x%09h and the fence answered in %0d cycles, %0d hits meanwhile",
              env.cycle, round, L2_TARGETS, line, cycles, responses_except(0) - hits_at_start);
@@ -588,6 +629,110 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
 endtask
 
 // --------------------------------------------------------------------------
+// Release under streaming misses and evicting stores
+// --------------------------------------------------------------------------
+
+localparam int unsigned ReleaseStreamSet = 9;
+localparam int unsigned EvictStreamSet = 5;
+
+// Core 0 stores sparse bytes of lines in one set of every slice and
+// releases, while the first half of the other cores stream aligned load
+// misses and the rest stream full-line stores that evict dirty lines of
+// another set of every slice. Each release must be answered within the
+// bound, with the other cores making progress meanwhile.
+task automatic test_release_under_stream(int unsigned rounds);
+  kd_tb_random         random;
+  kd_tb_sweep_stream   sweeps   [CORES];
+  kd_tb_evictor_stream evictors [CORES];
+  kd_tb_record_stream  record;
+  kd_tb_op_t           ops      [$];
+  int unsigned         bound;
+  int unsigned         per_slice;
+  int unsigned         middle;
+  int                  cycles;
+  int                  longest;
+  longint              others_at_start;
+  int unsigned         stores_at_start;
+  int unsigned         stores_during;
+  int unsigned         answered;
+
+  if (CORES < 3) begin
+    env.fail("release_under_stream needs three cores");
+  end
+  random    = random_for(6300);
+  bound     = plusarg_or("release_bound", Uc3Target);
+  per_slice = plusarg_or("lines", 4);
+  middle    = 1 + (CORES - 1) / 2;
+  memory_latency(FlowLatency);
+
+  // Streams
+  for (int unsigned core = 1; core < middle; core++) begin
+    sweeps[core]      = new(SweepBase + line_addr_t'(core) * SweepStride, SCOPE_DEV);
+    env.streams[core] = sweeps[core];
+  end
+  for (int unsigned core = middle; core < CORES; core++) begin
+    evictors[core] = new(random_for(6310 + core), 64'h7_0000 + 64'(core) * 64'h1_0000, env.cycle,
+                         plusarg_or("evict_gap", 1));
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      evictors[core].add_set(slice, EvictStreamSet);
+    end
+    env.streams[core] = evictors[core];
+  end
+  repeat (plusarg_or("warm_up", 1000)) @(negedge clk_i);
+
+  longest  = 0;
+  answered = env.releases.size();
+  for (int unsigned round = 0; round < rounds; round++) begin
+    ops.delete();
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      for (int unsigned line = 0; line < per_slice; line++) begin
+        ops.push_back(store_op(
+                      line_in_set(slice, ReleaseStreamSet, 64'h5_a000 + 64'(round * 16 + line)),
+                      SCOPE_SYS, sparse_mask(random), random.line_data()));
+      end
+    end
+    run_on(0, ops, record);
+
+    others_at_start = responses_except(0);
+    stores_at_start = 0;
+    for (int unsigned core = middle; core < CORES; core++) begin
+      stores_at_start += evictors[core].count;
+    end
+    run_on(0, '{fence_op(FENCE_REL, SCOPE_SYS)}, record);
+    cycles        = last_release_cycles();
+    stores_during = 0;
+    for (int unsigned core = middle; core < CORES; core++) begin
+      stores_during += evictors[core].count;
+    end
+    stores_during -= stores_at_start;
+    $display(
+        "[%0d] round %0d: release of %0d lines answered in %0d cycles, %0d other responses and %0d evicting stores meanwhile",
+        env.cycle, round, SLICES * per_slice, cycles, responses_except(0) - others_at_start,
+        stores_during);
+    longest = (cycles > longest) ? cycles : longest;
+    if (cycles > int'(bound)) begin
+      env.fail($sformatf("round %0d: release answered after %0d cycles, above %0d", round, cycles,
+                         bound));
+    end
+    if (responses_except(0) - others_at_start == 0 || stores_during == 0) begin
+      env.fail($sformatf("round %0d: the streams made no progress during the release", round));
+    end
+  end
+
+  for (int unsigned core = 1; core < middle; core++) begin
+    sweeps[core].stop = 1'b1;
+  end
+  for (int unsigned core = middle; core < CORES; core++) begin
+    evictors[core].stop = 1'b1;
+  end
+  wait_idle("streams drained");
+  $display("release under stream: %0d rounds, longest %0d cycles (bound %0d)", rounds, longest,
+           bound);
+  require("releases answered under the streams", longint'(env.releases.size() - answered),
+          longint'(rounds));
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 
@@ -597,6 +742,7 @@ task automatic run_flow_test(string name, output bit found);
     "flow_late_join":    test_flow_late_join(plusarg_or("span", 24));
     "flow_answer_slot":  test_flow_answer_slot(plusarg_or("rounds", 3));
     "flow_fill_reserve": test_flow_fill_reserve(plusarg_or("rounds", 24));
+    "release_under_stream": test_release_under_stream(plusarg_or("rounds", 4));
     default:             found = 1'b0;
   endcase
 endtask
