@@ -1721,6 +1721,7 @@ task automatic test_acq_parked_stream(int unsigned wanted);
   // a pressed scrub pass ends. The remaining cores give the pressure.
   acquirers = (CORES >= 8) ? WrapCores : 1;
   start_pressure(acquirers, pools);
+  memory_latency(plusarg_or("stamp_latency", NormalLatency));
   baseline_start = responses_except(0);
   repeat (1000) @(negedge clk_i);
   baseline = real'(responses_except(0) - baseline_start) / 1000.0;
@@ -2101,6 +2102,55 @@ task automatic stop_evictors(int unsigned first_core, int unsigned last_core,
   end
 endtask
 
+// Scrub passes ended since reset and the last set scrubbed, per slice,
+// from the scrub ports of kd_epoch
+int unsigned scrub_passes_ended[SLICES];
+int unsigned scrub_last_set    [SLICES];
+
+for (genvar slice = 0; slice < SLICES; slice++) begin : gen_scrub_watch
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scrub_passes_ended[slice] = 0;
+      scrub_last_set[slice]     = 0;
+    end else if (u_dut.g_slice[slice].u_slice.u_epoch.scrub_done_i) begin
+      scrub_last_set[slice] = 32'(u_dut.g_slice[slice].u_slice.u_epoch.scrub_done_set_i);
+      if (scrub_last_set[slice] == L2_SETS - 1) scrub_passes_ended[slice]++;
+    end
+  end
+end
+
+function automatic int unsigned scrub_passes_fewest();
+  int unsigned fewest;
+  fewest = scrub_passes_ended[0];
+  foreach (scrub_passes_ended[slice]) begin
+    if (scrub_passes_ended[slice] < fewest) fewest = scrub_passes_ended[slice];
+  end
+  return fewest;
+endfunction
+
+function automatic int unsigned scrub_passes_most();
+  int unsigned most;
+  most = scrub_passes_ended[0];
+  foreach (scrub_passes_ended[slice]) begin
+    if (scrub_passes_ended[slice] > most) most = scrub_passes_ended[slice];
+  end
+  return most;
+endfunction
+
+function automatic string scrub_progress();
+  string text;
+  text = "";
+  for (int unsigned slice = 0; slice < SLICES; slice++) begin
+    text = {
+      text,
+      $sformatf(
+          " slice %0d %0d passes, set %0d;", slice, scrub_passes_ended[slice], scrub_last_set[slice]
+      )
+    };
+  end
+  return text;
+endfunction
+
 // Review row 19. The host rewrites bytes of fresh, full, dirty S lines
 // while the guard holds an acquire back, and the other cores evict those
 // lines as the guard opens. A victim whose write-back entry stayed current
@@ -2110,7 +2160,7 @@ task automatic test_acq_guard_victims(int unsigned wanted);
   kd_tb_pool_stream    pools     [ CORES];
   kd_tb_evictor_stream evictors  [ CORES];
   kd_tb_keyed_stream   keyed;
-  kd_tb_record_stream  preparers [     4];
+  kd_tb_record_stream  preparers [ CORES];
   kd_tb_acquire_t      entry;
   line_addr_t          lines     [     $];
   line_data_t          gpu_data  [     $];
@@ -2123,14 +2173,22 @@ task automatic test_acq_guard_victims(int unsigned wanted);
   int unsigned         rounds;
   int unsigned         near;
   int unsigned         gaps      [     4] = '{0, 2, 6, 12};
+  int unsigned         preparing;
+  int unsigned         releaser;
+  int unsigned         waited;
 
   if (CORES < 8) begin
     env.fail("acq_guard_victims needs eight cores");
   end
   random    = random_for(53);
   host_mask = byte_mask_t'(1) << 8;
-  parked    = 0;
-  rounds    = 0;
+  preparing = plusarg_or("preparers", 4);
+  releaser  = preparing;
+  if (preparing < 4 || preparing > CORES - 2) begin
+    env.fail($sformatf("acq_guard_victims takes 4 to %0d preparers", CORES - 2));
+  end
+  parked = 0;
+  rounds = 0;
   while (parked < wanted) begin
     if (rounds >= 2 * wanted) begin
       env.fail($sformatf("the guard held the acquire in %0d of %0d rounds", parked, rounds));
@@ -2142,10 +2200,27 @@ task automatic test_acq_guard_victims(int unsigned wanted);
     start_pressure(2, pools);
     memory_latency(plusarg_or("guard_latency", Guard2Latency));
     guard2_stamped_acquires(0, 5700 + rounds * 32, EpochSpan - 1, 0, held);
+
+    // The pressed first pass began at epoch 1 and ends soon after the
+    // stamped rounds. Once it has ended in every slice the floor is 1, and
+    // one more advance brings the epoch to 0, so that the guard stays closed
+    // until the second pass ends.
+    waited = 0;
+    while (scrub_passes_fewest() < 1 && waited < 4 * L2_SETS) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (scrub_passes_fewest() != 1 || scrub_passes_most() != 1) begin
+      env.fail($sformatf("round %0d: first scrub passes not timed,%s", rounds + 1, scrub_progress()
+               ));
+    end
+    guard2_stamped_acquires(0, 5700 + rounds * 32 + 16, 1, 0, held);
+    $display("[%0d] round %0d: %0d stamped advances, the last %0d cycles after the rounds,%s",
+             env.cycle, rounds + 1, EpochSpan, waited, scrub_progress());
     read_advances(counts);
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       expect_count($sformatf("advances of slice %0d before the held acquire", slice),
-                   int'(counts[slice]), int'(EpochSpan) - 1);
+                   int'(counts[slice]), int'(EpochSpan));
     end
 
     // Full, dirty S lines in two sets of every slice, stamped in the last
@@ -2160,31 +2235,33 @@ task automatic test_acq_guard_victims(int unsigned wanted);
                         slice, 40 + rounds * 2 + way % 2, 64'h6_2000 + 64'(rounds * 64 + way)));
       end
     end
-    // Cores 0 to 3 share the lines, each loading its own before storing
-    for (int unsigned core = 2; core < 4; core++) begin
+    // The preparing cores share the lines, each loading its own before
+    // storing
+    for (int unsigned core = 2; core < preparing; core++) begin
       pools[core].stop = 1'b1;
     end
     foreach (lines[position]) begin
       gpu_data.push_back(random.line_data());
       host_data.push_back(random.line_data());
     end
-    for (int unsigned core = 0; core < 4; core++) begin
+    for (int unsigned core = 0; core < preparing; core++) begin
       settle_core(core);
       ops.delete();
-      for (int unsigned position = core; position < lines.size(); position += 4) begin
+      for (int unsigned position = core; position < lines.size(); position += preparing) begin
         ops.push_back(load_op(lines[position], SCOPE_SYS));
       end
-      for (int unsigned position = core; position < lines.size(); position += 4) begin
+      for (int unsigned position = core; position < lines.size(); position += preparing) begin
         ops.push_back(store_op(lines[position], SCOPE_SYS, byte_mask_t'(1), gpu_data[position]));
       end
       preparers[core]       = new();
       preparers[core].queue = ops;
       env.streams[core]     = preparers[core];
     end
-    for (int unsigned core = 0; core < 4; core++) begin
+    for (int unsigned core = 0; core < preparing; core++) begin
       settle_core(core);
     end
-    $display("[%0d] round %0d: %0d lines loaded and stored", env.cycle, rounds + 1, lines.size());
+    $display("[%0d] round %0d: %0d lines loaded and stored,%s", env.cycle, rounds + 1,
+             lines.size(), scrub_progress());
     foreach (lines[position]) begin
       host_write(lines[position], host_mask, host_data[position]);
     end
@@ -2193,13 +2270,14 @@ task automatic test_acq_guard_victims(int unsigned wanted);
     memory_latency(400);
     // Every other round a release drains the same lines as the guard opens
     if (rounds % 2 == 1) begin
-      pools[4].stop = 1'b1;
+      pools[releaser].stop = 1'b1;
     end
     repeat (40) @(negedge clk_i);
     start_evictors(1, 3, lines, env.cycle + 4 + 12 * (rounds % 3), gaps[rounds%4], evictors);
     if (rounds % 2 == 1) begin
-      set_queue(4, '{fence_op(FENCE_REL, SCOPE_SYS)});
+      set_queue(releaser, '{fence_op(FENCE_REL, SCOPE_SYS)});
     end
+    $display("[%0d] round %0d: acquire sent,%s", env.cycle, rounds + 1, scrub_progress());
     system_acquire(0);
     entry = last_acquire_of(0);
     stop_evictors(1, 3, evictors);
@@ -2240,7 +2318,7 @@ task automatic test_acq_guard_victims(int unsigned wanted);
                   host_data[position]
                   ));
     end
-    stop_pressure(4, pools);
+    stop_pressure(releaser, pools);
     settle();
   end
   require("rounds with the acquire held", longint'(parked), longint'(wanted));
