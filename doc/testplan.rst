@@ -257,6 +257,16 @@ Reset in a scrub pass or with acquires parked    ``top_reset_mid_scrub``,       
                                                  ``top_reset_mid_acquire``                  ``kd_epoch_cover.reset_with_parked``
 ===============================================  =========================================  ==========================================
 
+Two top-level tests park acquires on the wrap guard while other cores keep
+the slices busy. ``top_acq_parked_stream`` serves its stamping reads in 16
+cycles (``+stamp_latency``), so that four cores advance the epoch faster than
+a pressed scrub pass ends. ``top_acq_guard_victims`` makes 15 stamped
+advances from reset, waits for the first pass, which began at epoch 1, to end
+in every slice, and makes one more. The epoch is then 0 and the floor 1, so
+the guard stays closed until the second pass ends, which takes longer than
+loading and storing its 128 lines. Each test counts its parked acquires and
+fails below the number it wants.
+
 4.5 Atomics
 -----------
 
@@ -374,9 +384,12 @@ advance the epoch faster than a pressed pass of the streamed slice ends and
 the wrap guard closes. The core port has no ready, so the testbench cannot
 hold responses back. The L1 hits of ``top_flow_fill_reserve`` share each core
 port with the slice responses instead, which delays the response credits that
-the L1s return. This has not yet left a fill short of credits at the top
-level, so ``top_flow_fill_reserve`` fails on its reach count and is listed as a
-known failure.
+the L1s return. Before each list the streaming cores send only slice loads for
+100 cycles and then only L1 hits for 150 cycles (``+feed``, ``+hold``), and
+their loads also go to 512 resident lines of each other slice (``+spread``), so
+that the other slices compete for each core's crossbar output. At least 9
+credits stay free in every variant tried, so ``top_flow_fill_reserve`` fails on
+its reach count and is listed as a known failure.
 
 ``l2slice_fill_reserve`` reaches the case in the slice bring-up bench instead.
 The response port is held while hits bring the free credits below
@@ -387,6 +400,100 @@ back with each response popped, so with c credits left at the first step the
 fill must issue after at most ``L2_TARGETS`` - c pops and within
 (``L2_TARGETS`` - c) x 8 cycles of that step. With the reservation removed the
 hits take every returned credit and the fill waits for the end of the stream.
+
+4.7 Same-Set Follow, Maintenance Wait and Release Bound
+-------------------------------------------------------
+
+An op may enter P0 while the older op of its set is in P4, a way op of a
+drain or walk reserves the write-back credits, a maintenance op that has
+waited ``MAINT_WAIT`` cycles becomes urgent, and a system release has no set
+at P0 (Kaduna-L2 Specification, sections 5.2.3, 5.2.4 and 5.7.1). The slice
+cases run in the bring-up bench of the formal build, which watches the op
+source ports of ``kd_l2tag`` (section 9.4) and logs the cycle in which each op
+is first offered and the cycle in which it is taken into P1. The following
+table lists the cases.
+
+=====================================================  ==========================================  ==========================================
+Case                                                   Tests                                       Reached when
+=====================================================  ==========================================  ==========================================
+One core journals two lines and releases while the     ``l2slice_wb_credit_starve_formal``         In every round the release is open while
+other streams partial stores that evict dirty lines                                                no write-back credit is held, a core op
+of the other two banks                                                                             takes a credit at P3, and at least two
+                                                                                                   drain ops pass P0
+A walk of an overflowed journal whose scan of set 3    ``l2slice_urgent_walk_formal``              A maintenance op waits ``MAINT_WAIT``
+waits behind the fills and re-issued stores of two                                                 cycles or more with a fill of more than
+full target lists, with a fill of ``L2_TARGETS``                                                   one load of another set and a writer of
+loads of set 1 and a partial store to bank 3 offered                                               its bank offered behind it
+behind it
+A system release sent 0 to 23 cycles after the reads   ``l2slice_release_behind_fills_formal``     In at least half the rounds the release
+of two set 0 misses are let go, each miss holding one                                              waits between the ingress and P0 while a
+load and ``L2_TARGETS`` - 1 stores                                                                 set 0 fill or target is offered or in
+                                                                                                   P1 to P3
+A load, store, atomic or fill of the same line or      ``l2slice_follow_sweep_formal``             Every pair of kinds, line and distance
+another line of the set, offered 1 to 5 cycles after                                               from 1 to 5 is counted at least once
+an older op of the set is taken, behind a load miss,                                               (see below)
+a store miss without fetch, a store hit, a dirty
+victim eviction, a fill, a re-issued target, a drain
+or walk op and a scrub op
+A system release of core 0 while three cores stream    ``top_release_under_stream``                The other cores are answered and the
+aligned load misses and four stream full-line stores                                               evicting stores advance during every
+that evict dirty lines of set 5 of every slice                                                     release
+=====================================================  ==========================================  ==========================================
+
+The following table gives the checks of each test and the design fault that
+each is meant to catch.
+
+=========================================  ==========================================  ==========================================
+Test                                       Checks                                      Fails when
+=========================================  ==========================================  ==========================================
+``l2slice_wb_credit_starve_formal``        Release within 12,949 cycles, the bench's   Core stores take every returned credit
+                                           data and write checks, and the slice        and the way op is never offered
+                                           release checker (4,032 cycles)
+``l2slice_urgent_walk_formal``             Every maintenance op taken within 11        An urgent op waits behind another set's
+                                           cycles of its first offer, no op of its     fill or a writer of its bank, or the
+                                           set, writer of its bank or fill of more     release waits on the walk
+                                           than one load taken while it is urgent,
+                                           release within 12,949 cycles
+``l2slice_release_behind_fills_formal``    Release within 12,949 cycles and the        The release waits on set 0 behind the
+                                           bench's data checks                         internal ops for as long as they come
+``l2slice_follow_sweep_formal``            The reference model, the write log and      A follower misses the P4 update of the
+                                           the slice checkers, and no two ops of one   older op, or P0 lets two ops of one set
+                                           set taken less than 4 cycles apart          closer than the rule allows
+``top_release_under_stream``               Each release within 817,043 cycles, the     The release is starved by the streams
+                                           environment's release and data checks,      at the top level
+                                           and the latency printed
+=========================================  ==========================================  ==========================================
+
+The bounds are those of the formal and the full build, with write responses
+80 cycles after the last W beat and every ready high. The held reads of the
+urgent walk and the release behind fills are answered at once when they are
+let go. ``top_release_under_stream`` measures from the release at the core
+port, which adds the L1 and the crossbar to the slice's count.
+
+The following table gives the figures measured on this release.
+
+=========================================  =====================================================
+Test                                       Measured
+=========================================  =====================================================
+``l2slice_wb_credit_starve_formal``        Release in 394 to 571 cycles
+``l2slice_urgent_walk_formal``             Longest maintenance wait 10 cycles, 39 ops urgent,
+                                           release in at most 141 cycles
+``l2slice_release_behind_fills_formal``    Release in at most 116 cycles
+``l2slice_follow_sweep_formal``            Every bin reached, ops of one set at least 4 cycles
+                                           apart
+``top_release_under_stream``               Release in 186 to 193 cycles
+=========================================  =====================================================
+
+The follow sweep classifies the older op from the events of its P3 and P4
+cycles (a credit taken, a hit or a miss, an MSHR allocated) and takes its
+line from the tag row for a way op. A distance d means that the follower was
+first offered d cycles after the older op was taken, so d = 4 offers it while
+the older op is in P4. The older misses find clean victims, and the read of a
+fill follower is let go from 6 cycles before the older op is made to 31
+after. A far completion is not made, because the bring-up bench has no far
+end, a fill of the same line cannot follow any of these ops within five
+cycles, and a scrub op has no line, so only the other-line pairs of a scrub
+op are counted.
 
 5 Errors
 ========

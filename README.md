@@ -687,26 +687,38 @@ Tests that fail or no longer reach their case:
 
 - `top_flow_fill_reserve` (review row 25 at the top level) never offers a
   fill with fewer free response credits than its leading loads: at least 9
-  stay free in the full build, because the crossbar and L1 response buffers
-  absorb the backlog before the slice output register is held. The slice
-  tests `l2slice_fill_reserve` and `l2slice_fill_reserve_formal` reach the
-  case, hold core requests behind the short fill and check its bound, and
-  fail with the reservation removed.
-- `top_acq_parked_stream` (review row 20) parks only 2 of its 3 wanted
-  acquires on the wrap guard within its 192 rounds on this release, because
-  its stamping rounds outrun the pressed scrub pass less often with the
-  registered AXI outputs and the re-read response queue head. Both parked
-  acquires met the checks of the test (1.90 and 1.95 requests per cycle of
-  the other cores, against 3.42 with no acquire open). The slice test
-  `l2slice_parked_acquire_stream_formal` and `top_flow_answer_slot` park
-  acquires under streams and pass.
-- `top_acq_guard_victims` (review row 19 at the top level) does not reach the
-  wrap guard. Loading and storing its 128 lines after the 15 stamped rounds
-  takes about 550 cycles, so the first pressed scrub pass ends and opens the
-  guard before the acquire. This is a fault of the test's timing, not of the
-  design, and the slice tests of the row pass.
+  stay free in the full build. Its streams send only slice loads and then
+  only L1 hits before each list, and also load lines of the other
+  three slices, but the L1 drains its response buffer whatever its core
+  sends, and the core port has no ready. The slice tests
+  `l2slice_fill_reserve` and `l2slice_fill_reserve_formal` reach the case,
+  hold core requests behind the short fill and check its bound, and fail
+  with the reservation removed.
 
 Weaknesses found and not yet covered:
+
+- The release bounds of the Kaduna-L2 Specification, section 5.7.1 (12,949
+  cycles in the formal build, 817,043 in the full build) lie far above every
+  measured release, so a test checked against them catches a hang but not a
+  slow release. The slice release checker of the bring-up bench stops at
+  4,032 cycles, below the stated bound of the formal build.
+- `l2slice_release_behind_fills_formal` passes on the design before the
+  setless release as well (159 cycles at most, against 116 after), and
+  `top_release_under_stream` shows no starved release on either design (210
+  and 193 cycles at most), so only the slice tests of review rows 29 and 30
+  fail without the change.
+- Scrub ops are offered to P0 with a `set` field that differs from the set
+  of their line address (2,760 ops in `l2slice_follow_sweep_formal`), while
+  the Kaduna-L2 Specification, section 9.4, says that every offered op
+  carries its set. The follow sweep takes the set from the address, and no
+  two ops of one set issued closer than the rule allows.
+- The follow sweep makes no far completion, because the bring-up bench has
+  no far end, and no fill of the line of the older op, which cannot follow
+  the listed ops within five cycles. In the formal build every bank holds one
+  set, so the bank writer offered behind an urgent walk op is of its own set.
+- The bench sees a maintenance op from its first offer, so the cycles in
+  which a way op waits at the head of the journal's queue without a credit,
+  which count toward `MAINT_WAIT`, are not measured.
 
 - CI is close to its CPU aim: about 141 CPU minutes in its last whole run
   with the three moved mutant rows added (see the CI table), against the
