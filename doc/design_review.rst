@@ -355,9 +355,9 @@ their targets.
      - Result
      - Covered by
    * - MSHR lifetime for streaming from memory
-     - About 92 cycles, so 48 entries sustain 0.52 lines per cycle per slice
+     - About 93 cycles, so 48 entries sustain 0.52 lines per cycle per slice
        against 0.45
-     - ``top_uc2`` (98.4 % read-data busy on every port against 90 %)
+     - ``top_uc2`` (96.7 % read-data busy on the slowest port against 90 %)
    * - System release after 256 sparse writes
      - About 265 cycles from fence to completion against 400
      - ``top_uc3_sparse_release`` (290 cycles from acceptance to completion)

@@ -599,7 +599,7 @@ Stage    Work
 =======  ===================================================================================
 P0       Arbitration, set index, set-conflict check
 P1       Tag read (1R1W register file), PLRU read (flops), MSHR and write-back address match
-P2       Tag compare, freshness, victim choice
+P2       Tag compare, freshness, victim choice, MSHR choice for an allocation
 P3       Action and replay decision, write-back credit
 P4       Tag and PLRU write, MSHR allocate or join, journal append, write-back allocation
 D0-D2    Data and mask bank access, merge, atomic ALU, data write, response
@@ -741,8 +741,9 @@ MSHR allocate, join, fill close    ``kd_mshr``           Entry registers written
 and pop                                                  match and the lock vector of P1 and the entry view of
                                                          P2 are formed from them
 Way locks                          ``kd_mshr``           Formed from the entry registers, as above
-Free vector                        ``kd_mshr``           Formed from the entry registers. P3 also masks the
-                                                         entry that P4 allocates in the same cycle
+Free vector                        ``kd_mshr``           Formed from the entry registers and encoded in P2,
+                                                         leaving out the entries that the ops in P3 and P4
+                                                         may allocate (section 5.4)
 Write-back credit                  ``kd_l2slice``        Taken at P3, so the counter is already updated
 Journal append                     ``kd_journal``        Not read by the lookup. The J bit in the row is
 Write-back entry                   ``kd_evict``          Forwarded (see below)
@@ -948,9 +949,16 @@ alone, and the scrubber only clears its F (section 5.9). Drains and walks
 still write back its dirty bytes (section 5.7).
 
 The lifetime of an entry outside the memory latency (allocation to AR
-handshake, last R beat to free, free to reallocation) is budgeted at 12
+handshake, last R beat to free, free to reallocation) is budgeted at 13
 cycles. At 80 cycles of latency, 48 entries then sustain 0.51 lines per cycle
 per slice against the 0.45 that streaming from memory needs.
+
+The entry for an allocation is chosen in P2 from the free vector of
+``kd_mshr`` and registered, so no output of P3 waits on the 48-entry priority
+encoder. The choice leaves out the entry that P4 allocates in that cycle and
+the entry already chosen for the op in P3, whether that op allocates or not.
+An entry freed at P4 is therefore chosen at the earliest for the op that
+reaches P4 three cycles later.
 
 5.5 Write-Back Buffer
 ---------------------
@@ -1641,7 +1649,7 @@ Interval                                      Cycles
 Reset release to last initial ingress credit  ``L2_SETS`` + ``INGRESS_DEPTH`` + 1
 MSHR allocation (P4) to AR handshake          4
 Last R beat to MSHR free (fill at P4)         6
-MSHR free to reallocation                     2
+MSHR free to reallocation                     3
 Core request taken in P0 to ``rsp_valid_o``   8 for a hit
 Atomics to one line, response to response     4
 Ops of one set, P0 to P0                      4 at least

@@ -509,16 +509,58 @@ module kd_l2tag
   assign mshr_info_id_o = (p2_op_q.source inside {SOURCE_FILL, SOURCE_TARGET, SOURCE_FAR})
       ? p2_op_q.mshr : p2_mshr_id_q;
 
+  // MSHR for a P3 allocation
+  //
+  // The free vector is encoded in P2 so that no P3 output waits on it. The
+  // entry that P4 takes now and the one that the op in P3 may take next
+  // cycle are left out, and an entry freed now is seen one op later.
+  mshr_vec_t p2_alloc_free;
+  mshr_id_t  p2_alloc_id;
+  logic      p2_alloc_found;
+  mshr_id_t  p3_alloc_id_q;
+  logic      p3_alloc_found_q;
+
+  always_comb begin
+    p2_alloc_free = mshr_free_i;
+    if (p4_valid_q && p4_action_q.cmd_valid && p4_action_q.cmd.cmd == MSHR_ALLOC) begin
+      p2_alloc_free = p2_alloc_free & ~mshr_onehot(p4_action_q.cmd.id);
+    end
+    if (p3_valid_q && p3_alloc_found_q) begin
+      p2_alloc_free = p2_alloc_free & ~mshr_onehot(p3_alloc_id_q);
+    end
+  end
+
+  kd_prio_enc #(
+    .N(L2_MSHRS)
+  ) u_alloc_enc (
+    .req_i  (p2_alloc_free),
+    .idx_o  (p2_alloc_id),
+    .valid_o(p2_alloc_found)
+  );
+
+  // A fill that installs an S line with F set, decoded ahead of P3
+  logic p2_stamp;
+  logic p3_stamp_q;
+
+  assign p2_stamp = p2_valid_q && (p2_op_q.source == SOURCE_FILL) && !p2_op_q.err
+      && mshr_info_i.sys && mshr_info_i.fresh_sys;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p3_valid_q  <= 1'b0;
-      p3_op_q     <= '0;
-      p3_lookup_q <= '0;
-      p3_info_q   <= '0;
-      p3_row_q    <= '0;
-      p3_plru_q   <= '0;
-      p3_take_q   <= 1'b0;
+      p3_valid_q       <= 1'b0;
+      p3_op_q          <= '0;
+      p3_lookup_q      <= '0;
+      p3_info_q        <= '0;
+      p3_row_q         <= '0;
+      p3_plru_q        <= '0;
+      p3_take_q        <= 1'b0;
+      p3_alloc_id_q    <= '0;
+      p3_alloc_found_q <= 1'b0;
+      p3_stamp_q       <= 1'b0;
     end else begin
+      p3_alloc_id_q            <= p2_alloc_id;
+      p3_alloc_found_q         <= p2_alloc_found;
+      p3_stamp_q               <= p2_stamp;
       p3_valid_q               <= p2_valid_q && !p2_cancel;
       p3_take_q                <= p2_take_q && !p2_cancel;
       p3_op_q                  <= p2_op_q;
@@ -546,29 +588,10 @@ module kd_l2tag
   // --------------------------------------------------------------------------
 
   kd_l2_action_t action;
-  mshr_vec_t     alloc_free;
-  mshr_id_t      alloc_id;
-  logic          alloc_found;
   tag_row_t      next_row;
   logic          p3_core;
   logic          clear_shadow;
   logic          fill_current;
-
-  // The entry taken at P4 this cycle is not free for P3
-  always_comb begin
-    alloc_free = mshr_free_i;
-    if (p4_valid_q && p4_action_q.cmd_valid && p4_action_q.cmd.cmd == MSHR_ALLOC) begin
-      alloc_free = alloc_free & ~mshr_onehot(p4_action_q.cmd.id);
-    end
-  end
-
-  kd_prio_enc #(
-    .N(L2_MSHRS)
-  ) u_alloc_enc (
-    .req_i  (alloc_free),
-    .idx_o  (alloc_id),
-    .valid_o(alloc_found)
-  );
 
   // Under a reservation only the way op itself sees the credits
   assign p3_credit_open = p3_take_q && (p3_op_q.source == SOURCE_MAINT || !wb_reserve_i);
@@ -579,8 +602,8 @@ module kd_l2tag
     .op_i             (p3_op_q),
     .lookup_i         (p3_lookup_q),
     .info_i           (p3_info_q),
-    .alloc_found_i    (alloc_found),
-    .alloc_id_i       (alloc_id),
+    .alloc_found_i    (p3_alloc_found_q),
+    .alloc_id_i       (p3_alloc_id_q),
     .wb_credit_avail_i(wb_credit_avail_i && p3_credit_open),
     .wb_hold_i        (wb_hold_i),
     .acquire_park_i   (acquire_park_i),
@@ -646,7 +669,7 @@ module kd_l2tag
   // A fill that may install an S line with F set stamps at P3, one stage
   // ahead of its tag write, so that an acquire right behind it already sees
   // the flag. Its current bit is not known yet and is not waited for.
-  assign stamp_o = p3_valid_q && action.fill && action.fill_full && action.entry.sys;
+  assign stamp_o = p3_valid_q && p3_stamp_q;
 
   // --------------------------------------------------------------------------
   // P4 tag, PLRU and MSHR update
@@ -839,6 +862,11 @@ module kd_l2tag
       ReservedCreditKept_A,
       wb_credit_take_o && p3_op_q.source inside {SOURCE_CORE, SOURCE_TARGET} |-> !wb_reserve_i && p3_take_q)
   `KD_ASSERT(TakerMarked_A, wb_credit_take_o |-> p3_take_q)
+  `KD_ASSERT(StampDecoded_A,
+             stamp_o == (p3_valid_q && action.fill && action.fill_full && action.entry.sys))
+  `KD_ASSERT(
+      AllocStillFree_A,
+      p3_valid_q && action.cmd_valid && action.cmd.cmd == MSHR_ALLOC |-> mshr_free_i[action.cmd.id])
   `KD_ASSERT(ReleaseSetless_A,
              p1_valid_q && p1_op_q.source == SOURCE_CORE && p1_op_q.op == XOP_SYS_REL |-> !p1_busy)
 

@@ -37,6 +37,9 @@ kd_input mid  ack_ready_i
 kd_input reg  wb_credits_i*
 kd_input near wb_busy_i*
 
+# Write-back hold of kd_epoch, decoded from its flops
+kd_input near wb_hold_i
+
 # Write response of kd_axi that kd_evict passes on
 kd_input mid {wb_done_valid_i wb_done_i*}
 
@@ -53,6 +56,10 @@ kd_output near {walk_busy_o mshr_clear_o}
 # kd_l2ingress, which has crossed one boundary already
 kd_output reg  maint_op_o*
 kd_output mid  maint_valid_o
+
+# Credit reservation decoded from the offer queue head, and the urgent flag
+kd_output near wb_reserve_o
+kd_output reg  maint_urgent_o
 
 # Acknowledgement into the output register select of kd_l2rspq
 kd_output near ack_valid_o

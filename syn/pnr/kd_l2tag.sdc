@@ -37,6 +37,11 @@ kd_input lookup core_op_i*
 kd_input near   {core_valid_i scrub_valid_i scrub_urgent_i scrub_op_i*}
 kd_input mid    maint_valid_i
 
+# Urgent flag of kd_journal, a flop, and its credit reservation, decoded from
+# the head of its offer queue
+kd_input reg  maint_urgent_i
+kd_input near wb_reserve_i
+
 # Delayed advance, park decision and write-back hold of kd_epoch, decoded
 # from its flops
 kd_input near {delayed_valid_i delayed_op_i* acquire_park_i wb_hold_i}
@@ -65,7 +70,10 @@ kd_output reg init_done_o
 
 # P0 arbitration and P3 results
 kd_output late {fill_ready_o target_ready_o far_ready_o maint_ready_o core_ready_o scrub_ready_o}
-kd_output late {delayed_ready_o delayed_pass_o stamp_o}
+kd_output late {delayed_ready_o delayed_pass_o}
+
+# Decoded in P2 and registered
+kd_output reg stamp_o
 kd_output late {acquire_valid_o replay_o core_pass_o wb_credit_take_o}
 
 # P4 results decoded from the P4 registers

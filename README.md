@@ -248,9 +248,9 @@ clean-clone run of `bash .ci/run` given below.
 
 | Measurement | Target | Result | Make target |
 |-------------|--------|--------|-------------|
-| Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.83 | `make test` (`top_uc1`) |
-| Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 98.4 % on every port | `make test` (`top_uc2`) |
-| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 93.7 % on the slowest port (89.7 % before ops of one set could follow from P4) | `make test` (`top_uc2_aligned`) |
+| Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.86 | `make test` (`top_uc1`) |
+| Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 96.7 % on the slowest port (98.4 % before the MSHR choice moved to P2) | `make test` (`top_uc2`) |
+| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 92.9 % on the slowest port (89.7 % before ops of one set could follow from P4) | `make test` (`top_uc2_aligned`) |
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 290 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
@@ -752,6 +752,12 @@ Weaknesses found and not yet covered:
   that a later performed write has replaced.
 - Under the write-back hold of a parked acquire, core requests with dirty
   victims are replayed for up to about 11 cycles per delayed advance.
+- While a way op of a drain or walk waits at the head of the journal's
+  offer queue, core requests with dirty victims are replayed, so a stream of
+  evicting stores slows down for the length of a pass.
+- The release bound of the Kaduna-L2 Specification, section 5.7.1, is built
+  from its parts by hand. No test or proof drives a release to it, and the
+  release proof checks a release into an idle slice only.
 - The top-level acquire tests judge a parked acquire by its latency, because
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
