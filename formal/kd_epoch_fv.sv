@@ -416,6 +416,9 @@ module kd_epoch_fv
   `KD_PROVE(
       FillStamped_A,
       !(p4_fill && u_tag.p4_action_q.fill_full && u_tag.p4_row_q[u_tag.p4_action_q.way].sys) || u_epoch.stamp_q)
+  `KD_PROVE(
+      StampDecoded_A,
+      u_tag.p3_stamp_q == (u_tag.p3_valid_q && u_tag.p3_op_q.source == SOURCE_FILL && !u_tag.p3_op_q.err && u_tag.p3_info_q.sys && u_tag.p3_info_q.fresh_sys))
   `KD_PROVE(P2Row_A, !p2_busy || p2_row == shadow_q[p2_set])
   `KD_PROVE(P3Row_A, !p3_busy || u_tag.p3_row_q == shadow_q[p3_set])
   `KD_PROVE(
