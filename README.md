@@ -719,7 +719,6 @@ Weaknesses found and not yet covered:
 - The bench sees a maintenance op from its first offer, so the cycles in
   which a way op waits at the head of the journal's queue without a credit,
   which count toward `MAINT_WAIT`, are not measured.
-
 - CI is close to its CPU aim: about 141 CPU minutes in its last whole run
   with the three moved mutant rows added (see the CI table), against the
   150 aimed at. The test step (5,004 s, of which 3,095 s are builds) is the
