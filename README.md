@@ -716,6 +716,11 @@ Weaknesses found and not yet covered:
   no far end, and no fill of the line of the older op, which cannot follow
   the listed ops within five cycles. In the formal build every bank holds one
   set, so the bank writer offered behind an urgent walk op is of its own set.
+- `top_acq_guard_victims` has little margin. Its held acquires wait 265 to
+  287 cycles against the 256 by which the top-level tests judge an acquire
+  parked, because loading and storing its 128 lines uses most of the second
+  scrub pass. With a slice in which no op may follow from P4 they wait 210
+  to 261 cycles, and only 1 of 8 counts as held.
 - The bench sees a maintenance op from its first offer, so the cycles in
   which a way op waits at the head of the journal's queue without a credit,
   which count toward `MAINT_WAIT`, are not measured.
