@@ -779,8 +779,8 @@ A store to a line that is absent from the L2     The line is allocated without a
                                                  keeps the stored bytes
 A fill meets a write-back of the same line       Each dirty byte is written to memory once by the
 (release, eviction or walk)                      write-back, and the fill keeps every byte written by
-                                                 the cores. The order of the AXI read and write on
-                                                 the port is free
+                                                 the cores. The AXI read and write may meet on the
+                                                 port in any order (section 11.1)
 A read of a line that has a write-back pending   No AXI read of the line is issued until the write
                                                  has its B response. A read whose request may use
                                                  the pending data is served from it without a read
@@ -809,6 +809,26 @@ A queue or table of a slice is full              The request waits inside the bl
                                                  changes, and per-core order is kept
 Reset in mid-traffic                             See section 3.3
 ===============================================  ====================================================
+
+11.1 Reads and Writes of One Line on the Port
+---------------------------------------------
+
+A slice may issue an AXI read of a line while a write of that line waits for
+its B response, and it may issue the write while a read of the line is still
+being answered. This happens only for a read that the slice issued before the
+write-back of the line was buffered, for example a read still held on AR when a
+release drains the line. The line then holds every byte that the write
+carries, and the fill merges the read data under a mask that covers those
+bytes (Kaduna-L2 Specification, section 5.5). A read that the slice issues
+after the write-back was buffered waits for the B response, as the table
+above states.
+
+Memory may therefore answer such a read with the old or the new value of each
+byte that the write carries, in any mix and for either beat, and the block
+must give the same results whichever it returns. Bytes that the write does
+not carry must be read as usual. A write of a line is never issued while
+another write of that line waits for its B response, whatever the reads of
+the line.
 
 12 Performance
 ==============
