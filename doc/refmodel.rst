@@ -262,17 +262,22 @@ After a flush-all, the same holds for every line. Tests that run random
 traffic check that no byte was written more often than it was stored and
 that each stored byte was written at least once after the final flush.
 
-The AXI memory checks the order of the reads and writes of one line on its
-port. A write counts as waiting from its AW handshake to its B handshake. An
-AR of a line with a waiting write is an error unless the read passed its
-write-back check in the slice no later than the cycle in which the write's
-entry was placed, and the read's merge mask covers every strobe of that entry.
-Such a read was issued before the write-back, and its fill keeps the dirty
-bytes, so the two may reach the port in either order (Kaduna-L2
-Specification, section 5.5, and Kaduna-L2 Interface Specification, section
-11). A read that is still held on its channel when a release drains its line
-is the usual case. The memory takes the check, with the merge mask, and the
-entry placement from the slice.
+The AXI memory checks on its port that no write of a line is accepted on AW
+while another write of that line waits for its B response. A write counts as
+waiting from its AW handshake to its B handshake.
+
+A read of a line may meet a waiting write of the line in either order
+(Kaduna-L2 Interface Specification, section 11.1). The memory reads its image
+at the AR handshake and, for every beat, mixes in the bytes of each write of
+the line that waited at some time since that handshake and whose W beats it
+has taken. Each such byte is given the write's value or the value read at
+random, from a stream seeded by the test seed and kept apart from the other
+draws of the memory, so that the stimulus of a seed does not change with the
+number of such bytes. The block must not use these bytes. A fill that keeps
+one returns an old value where a load must see the write's store, which the
+load check of section 4 rejects. The end of each top-level test prints the
+number of reads that met a write, and how many of the bytes at stake were
+returned with the new value.
 
 7 Host Writes and System Acquires
 =================================

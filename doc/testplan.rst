@@ -414,8 +414,8 @@ First beat of a read failed, second beat held back         ``formal_error_log_he
                                                                                                       of the error log
 Failed read ending after a clear, then a far-atomic error  ``formal_error_log_beat_after_clear``      Checked against the first error after
                                                                                                       the clear
-Read checked before its line's write-back is placed        ``formal_read_behind_drain``               Checked by the AXI memory of the
-                                                                                                      testbench
+Read checked before its line's write-back is placed        ``formal_read_behind_drain``               Written bytes returned old or new by
+                                                                                                      the AXI memory, load checked
 System atomic after two stores of one value                ``formal_far_atomic_twin_stores``          Checked by the reference model
 Write error with each code                                 ``axi_errors``, ``l2s_bresp_errors``,      ``kd_axi_cover.write_*``,
                                                            ``top_release_bresp``                      ``kd_evict_cover.write_error``

@@ -28,14 +28,7 @@ module kd_tb_axi_memory
   input  kd_axi_ar_t ar_i,
   output logic       r_valid_o,
   input  logic       r_ready_i,
-  output kd_axi_r_t  r_o,
-  input  logic       read_check_i,
-  input  mshr_id_t   read_check_id_i,
-  input  byte_mask_t read_check_mask_i,
-  input  logic       wb_alloc_i,
-  input  logic       wb_alloc_new_i,
-  input  wb_id_t     wb_alloc_id_i,
-  input  byte_mask_t wb_alloc_mask_i
+  output kd_axi_r_t  r_o
 );
 
   localparam int unsigned BEAT_BYTES = AXI_STRB_W;
@@ -44,15 +37,6 @@ module kd_tb_axi_memory
   // --------------------------------------------------------------------------
   // Transactions
   // --------------------------------------------------------------------------
-
-  class kd_tb_read;
-    logic        [AXI_RID_W-1:0] id;
-    line_addr_t                  line;
-    line_data_t                  data;
-    logic        [          1:0] resp [AXI_BEATS];
-    int                          due;
-    int unsigned                 beat;
-  endclass
 
   class kd_tb_write;
     kd_axi_aw_t        aw;
@@ -64,6 +48,16 @@ module kd_tb_axi_memory
     int                due;
   endclass
 
+  class kd_tb_read;
+    logic        [AXI_RID_W-1:0] id;
+    line_addr_t                  line;
+    line_data_t                  data;
+    logic        [          1:0] resp    [AXI_BEATS];
+    int                          due;
+    int unsigned                 beat;
+    kd_tb_write                  overlaps[        $];
+  endclass
+
   class kd_tb_beat;
     kd_axi_w_t w;
     int        cycle;
@@ -73,17 +67,12 @@ module kd_tb_axi_memory
   localparam logic [3:0] AxiCache = 4'b0011;
 
   kd_tb_random random;
-  kd_tb_beat   beats       [         $];
-  kd_tb_read   reads       [         $];
-  kd_tb_write  writes      [         $];
+  kd_tb_random race;
+  kd_tb_beat   beats      [$];
+  kd_tb_read   reads      [$];
+  kd_tb_write  writes     [$];
   kd_tb_read   read_sent;
   kd_tb_write  write_sent;
-
-  // Slice events that decide the order of a read and a write of one line
-  int          read_checked[  L2_MSHRS];
-  byte_mask_t  read_merge  [  L2_MSHRS];
-  int          entry_placed[WB_ENTRIES];
-  byte_mask_t  entry_strb  [WB_ENTRIES];
 
   function automatic string where();
     return $sformatf("port %0d", PORT);
@@ -102,36 +91,41 @@ module kd_tb_axi_memory
     beats.delete();
     read_sent  = null;
     write_sent = null;
-    foreach (read_checked[id]) begin
-      read_checked[id] = NEVER;
-      read_merge[id]   = '0;
-    end
-    foreach (entry_placed[id]) begin
-      entry_placed[id] = 0;
-      entry_strb[id]   = '0;
-    end
   endfunction
 
-  function automatic void take_slice_events();
-    if (read_check_i) begin
-      read_checked[read_check_id_i] = env.cycle;
-      read_merge[read_check_id_i]   = read_check_mask_i;
+  // --------------------------------------------------------------------------
+  // Reads that meet a write of their line
+  // --------------------------------------------------------------------------
+
+  // A byte that a waiting write carries is returned old or new at random,
+  // because the block must not use it. A fill that keeps such a byte shows up
+  // as a stale or wrong load in the reference model.
+  function automatic logic [AXI_DATA_W-1:0] beat_data(kd_tb_read read);
+    line_data_t  data;
+    byte_mask_t  taken;
+    int unsigned first;
+    data  = read.data;
+    first = read.beat * BEAT_BYTES;
+    foreach (read.overlaps[position]) begin
+      taken = byte_mask_t'(race.next64()) & read.overlaps[position].strb;
+      for (int unsigned index = first; index < first + BEAT_BYTES; index++) begin
+        if (read.overlaps[position].strb[index]) begin
+          env.race_bytes++;
+        end
+        if (taken[index]) begin
+          data[index*8+:8] = read.overlaps[position].data[index*8+:8];
+          env.race_new++;
+        end
+      end
     end
-    if (wb_alloc_i && wb_alloc_new_i) begin
-      entry_placed[wb_alloc_id_i] = env.cycle;
-      entry_strb[wb_alloc_id_i]   = wb_alloc_mask_i;
-    end else if (wb_alloc_i) begin
-      entry_strb[wb_alloc_id_i] |= wb_alloc_mask_i;
-    end
+    return data[read.beat*AXI_DATA_W+:AXI_DATA_W];
   endfunction
 
-  // A read that passed its write-back check no later than the cycle the
-  // write's entry was placed may meet the write on AXI in either order, as
-  // long as its merge mask covers every byte of the entry. Otherwise the
-  // read must come after the B response, since its data is taken at the AR.
-  function automatic bit read_before_write(mshr_id_t read, wb_id_t entry);
-    return read_checked[read] <= entry_placed[entry]
-        && (entry_strb[entry] & ~read_merge[read]) == '0;
+  function automatic void add_overlap(kd_tb_read read, kd_tb_write write);
+    if (read.overlaps.size() == 0) begin
+      env.race_reads++;
+    end
+    read.overlaps.push_back(write);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -170,18 +164,6 @@ module kd_tb_axi_memory
       env.fail($sformatf(
                "%s AR addr 0x%010h belongs to slice %0d", where(), ar_i.addr, slice_of_line(line)));
     end
-    foreach (writes[position]) begin
-      if (writes[position].line == line && !read_before_write(
-              mshr_id_t'(ar_i.id), wb_id_t'(writes[position].aw.id)
-          )) begin
-        env.fail($sformatf(
-                 "%s AR of line 0x%09h while its write id %0d has no B response",
-                 where(),
-                 line,
-                 writes[position].aw.id
-                 ));
-      end
-    end
     foreach (reads[position]) begin
       if (reads[position].id == ar_i.id) begin
         env.fail($sformatf(
@@ -193,14 +175,19 @@ module kd_tb_axi_memory
       end
     end
 
-    // Data is taken at the address handshake, so a write that has not been
-    // answered yet is not seen
+    // Memory is read at the address handshake, and waiting writes of the
+    // line are mixed in beat by beat
     read      = new();
     read.id   = ar_i.id;
     read.line = line;
     read.data = env.memory.read(line);
     read.due  = env.cycle + int'(env.latency);
     read.beat = 0;
+    foreach (writes[position]) begin
+      if (writes[position].line == line) begin
+        add_overlap(read, writes[position]);
+      end
+    end
     foreach (read.resp[beat]) begin
       read.resp[beat] = error_resp(env.read_error_percent);
     end
@@ -264,19 +251,6 @@ module kd_tb_axi_memory
                  "%s AW line 0x%09h written while an earlier write is outstanding", where(), line));
       end
     end
-    foreach (reads[position]) begin
-      if (reads[position].line == line && !read_before_write(
-              mshr_id_t'(reads[position].id), wb_id_t'(aw_i.id)
-          )) begin
-        env.fail($sformatf(
-                 "%s AW id %0d of line 0x%09h while read id %0d misses some of its bytes",
-                 where(),
-                 aw_i.id,
-                 line,
-                 reads[position].id
-                 ));
-      end
-    end
     write       = new();
     write.aw    = aw_i;
     write.line  = line;
@@ -298,6 +272,11 @@ module kd_tb_axi_memory
       end
     end
     writes.push_back(write);
+    foreach (reads[position]) begin
+      if (reads[position].line == line) begin
+        add_overlap(reads[position], write);
+      end
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -380,8 +359,9 @@ module kd_tb_axi_memory
 
   // Beats of different reads interleave in random order
   function automatic void offer_r();
-    kd_tb_read ready_reads[$];
-    kd_tb_read chosen;
+    kd_tb_read                  ready_reads[$];
+    kd_tb_read                  chosen;
+    logic      [AXI_DATA_W-1:0] data;
     foreach (reads[position]) begin
       if (reads[position].due <= env.cycle + 1 && !env.hold_reads.exists(
               reads[position].line
@@ -398,14 +378,13 @@ module kd_tb_axi_memory
     end
     chosen    = ready_reads[random.below(ready_reads.size())];
     read_sent = chosen;
+    data      = beat_data(chosen);
     r_valid_o <= 1'b1;
-    r_o.id <= chosen.id;
+    r_o.id    <= chosen.id;
     // An error beat carries wrong data, so a line kept from it shows up
-    r_o.data <= (chosen.resp[chosen.beat] == AXI_RESP_OKAY)
-        ? chosen.data[chosen.beat*AXI_DATA_W+:AXI_DATA_W]
-        : ~chosen.data[chosen.beat*AXI_DATA_W+:AXI_DATA_W];
-    r_o.resp <= chosen.resp[chosen.beat];
-    r_o.last <= (chosen.beat == AXI_BEATS - 1);
+    r_o.data  <= (chosen.resp[chosen.beat] == AXI_RESP_OKAY) ? data : ~data;
+    r_o.resp  <= chosen.resp[chosen.beat];
+    r_o.last  <= (chosen.beat == AXI_BEATS - 1);
   endfunction
 
   function automatic void finish_r();
@@ -467,6 +446,7 @@ module kd_tb_axi_memory
   always @(posedge clk_i or negedge rst_ni) begin
     if (random == null) begin
       random = new(env.seed, 1000 + PORT);
+      race   = new(env.seed, 1100 + PORT);
     end
     if (!rst_ni) begin
       reset_state();
@@ -476,7 +456,6 @@ module kd_tb_axi_memory
       aw_ready_o <= 1'b0;
       w_ready_o  <= 1'b0;
     end else begin
-      take_slice_events();
       if (r_valid_o && r_ready_i) begin
         finish_r();
       end

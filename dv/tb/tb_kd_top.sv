@@ -123,32 +123,23 @@ module tb_kd_top
     kd_tb_axi_memory #(
       .PORT(slice)
     ) u_memory (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
       .aw_valid_i(aw_valid[slice]),
       .aw_ready_o(aw_ready[slice]),
-      .aw_i(aw[slice]),
-      .w_valid_i(w_valid[slice]),
-      .w_ready_o(w_ready[slice]),
-      .w_i(w[slice]),
-      .b_valid_o(b_valid[slice]),
-      .b_ready_i(b_ready[slice]),
-      .b_o(b[slice]),
+      .aw_i      (aw[slice]),
+      .w_valid_i (w_valid[slice]),
+      .w_ready_o (w_ready[slice]),
+      .w_i       (w[slice]),
+      .b_valid_o (b_valid[slice]),
+      .b_ready_i (b_ready[slice]),
+      .b_o       (b[slice]),
       .ar_valid_i(ar_valid[slice]),
       .ar_ready_o(ar_ready[slice]),
-      .ar_i(ar[slice]),
-      .r_valid_o(r_valid[slice]),
-      .r_ready_i(r_ready[slice]),
-      .r_o(r[slice]),
-      .read_check_i(u_dut.g_slice[slice].u_slice.u_mshr.check_read),
-      .read_check_id_i(u_dut.g_slice[slice].u_slice.u_mshr.pick_id_q),
-      .read_check_mask_i(u_dut.g_slice[slice].u_slice.u_mshr.entry_q[u_dut.g_slice[slice].u_slice.u_mshr.pick_id_q].merge_mask),
-      .wb_alloc_i(u_dut.g_slice[slice].u_slice.u_evict.alloc_valid_i),
-      .wb_alloc_new_i(u_dut.g_slice[slice].u_slice.u_evict.place),
-      .wb_alloc_id_i(u_dut.g_slice[slice].u_slice.u_evict.place ?
-                     u_dut.g_slice[slice].u_slice.u_evict.free_idx :
-                     u_dut.g_slice[slice].u_slice.u_evict.combine_idx),
-      .wb_alloc_mask_i(u_dut.g_slice[slice].u_slice.u_evict.alloc_i.mask)
+      .ar_i      (ar[slice]),
+      .r_valid_o (r_valid[slice]),
+      .r_ready_i (r_ready[slice]),
+      .r_o       (r[slice])
     );
 
     kd_tb_far_atomic #(
@@ -929,6 +920,8 @@ module tb_kd_top
     $display("%0d fences answered ahead of earlier requests", env.fences_overtaken);
     $display("%0d bursts read, %0d beats and %0d bytes written", env.read_bursts, env.write_beats,
              env.bytes_written);
+    $display("%0d reads met a write of their line, %0d of %0d written bytes returned new",
+             env.race_reads, env.race_new, env.race_bytes);
     $display("%0d atomics answered, %0d with err, %0d malformed, %0d far requests, %0d far errors",
              env.atomics_answered, env.atomic_errors, env.malformed_answered, env.far_requests,
              env.far_errors);

@@ -904,6 +904,7 @@ task automatic test_read_behind_drain(int unsigned rounds);
   line_data_t         seen;
   int unsigned        slice;
   int                 timeout;
+  longint             races;
 
   random = random_for(45);
   for (int unsigned round = 0; round < rounds; round++) begin
@@ -937,6 +938,7 @@ task automatic test_read_behind_drain(int unsigned rounds);
     ) && env.cycle < timeout);
     expect_count("write-back of the line before the AR", env.byte_log.exists(line), 1);
     expect_count("reads of the line before the AR", directed_reads.exists(line), 0);
+    races              = env.race_reads;
     env.hold_ar[slice] = 1'b0;
     do begin
       @(negedge clk_i);
@@ -944,6 +946,7 @@ task automatic test_read_behind_drain(int unsigned rounds);
         line
     ) && env.cycle < timeout);
     expect_count("AR of the line with the write unanswered", directed_reads.exists(line), 1);
+    expect_count("reads that met the write", int'(env.race_reads - races), 1);
     env.hold_writes.delete(line);
     settle();
 
