@@ -368,11 +368,12 @@ gates:
 # GATES_TOP_UNITS runs the RTL alone on the ASAP7 RAM wrappers, and an empty
 # GATES_TOP_RESYNTH keeps the netlists that are already there.
 # GATES_TOP_COMPARE runs each unit's RTL beside its netlist and prints the
-# outputs where they differ. kd_mshr and kd_evict stay RTL by default,
-# because the AXI memory model of the testbench reads signals inside them
-# that no netlist keeps.
+# outputs where they differ. A unit with a file in syn/gates is synthesized
+# from it in place of its layout configuration, so kd_mshr keeps the 48
+# entries of the reduced build. kd_mshr stays RTL by default, because its
+# netlist has not finished a run of this test.
 GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2ingress kd_l2tag kd_l2data kd_l2rspq kd_journal \
-                     kd_epoch kd_axi
+                     kd_epoch kd_axi kd_evict
 GATES_TOP_TEST    ?= reduced_allops_short
 GATES_TOP_WORK    ?= build/gates_top
 GATES_TOP_RESYNTH ?= 1
@@ -385,12 +386,14 @@ gates-top-synth:
 	@for unit in $(GATES_TOP_UNITS); do \
 	  work=$(abspath $(GATES_TOP_WORK))/syn/$$unit; \
 	  netlist=results/asap7/$$unit/base/1_2_yosys.v; \
+	  config=$(CURDIR)/syn/gates/$$unit.mk; \
+	  [[ -f $$config ]] || config=$(CURDIR)/syn/pnr/$$unit.mk; \
 	  [[ -z "$(GATES_TOP_RESYNTH)" && -f $$work/$$netlist ]] && continue; \
 	  echo "gates-top: synthesis of $$unit"; \
 	  mkdir -p $$work; \
 	  rm -rf $$work/{results,logs,reports,objects}; \
 	  ( cd $$work && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$unit.mk WORK_HOME=. ./$$netlist > flow.log 2>&1 ) || \
+	      DESIGN_CONFIG=$$config WORK_HOME=. ./$$netlist > flow.log 2>&1 ) || \
 	    { echo "gates-top: synthesis of $$unit failed, see $$work/flow.log" >&2; exit 1; }; \
 	done
 
