@@ -196,7 +196,7 @@ a named test in `dv/tb/tests_allops.list`.
 | The reference model settled a store's own-core entry before the store was answered, so a store answered with `err` still hid the older bytes from its core's later loads (empty legal sets) | Reference model | formal sweep40, 57, 77, 82, 103, 120; reduced sweep7 | `formal_failed_store_floor`, `ref_model_atomics` |
 | The slice order checker expected a load to see its core's earlier store even when that store was answered with `err` | Checker (`kd_slice_order_sva`) | formal sweep2, 3, 14, 21, 25, 44 | `formal_store_read_error` |
 | The dirty byte checker counted an acknowledgement with `err` as a store that a release owes memory | Checker (`kd_dirty_once_sva`) | formal sweep92 | `formal_release_refused_store` |
-| The AXI memory of the testbench failed every read of a line with a write still unanswered, though a read checked before the write-back was placed, with a merge mask covering its strobes, may pass it (Interface Specification, section 11). The memory now takes each read's check and each placement from the slice, and also checks a write that passes a read being answered | Testbench | formal sweep41, 55, 127, 161, 195; full sweep5 | `formal_read_behind_drain` |
+| The AXI memory of the testbench failed every read of a line with a write still unanswered, though a read checked before the write-back was placed, with a merge mask covering its strobes, may pass it (Interface Specification, section 11.1). The memory now lets such a read pass and returns each written byte old or new at random, and the reference model judges the loads (see the sweeps with the memory judged at the ports below) | Testbench | formal sweep41, 55, 127, 161, 195; full sweep5 | `formal_read_behind_drain` |
 | The reference model kept a store dirty after a later system atomic of its word had written the word back, so a flush check found no write to explain memory | Reference model | reduced sweep37 | `formal_far_atomic_twin_stores` (passes before the fix too, see the known issues) |
 | The error log check counted the last beat of a failed read as a new error. A read whose first beat failed before a clear and whose last beat came after it made the testbench expect that beat to be logged, so the far error that the slice rightly logged next was taken as wrong | Testbench | reduced sweep79 | `formal_error_log_beat_after_clear` |
 | The reference model's write log took a value matching several stores as the earliest of them and settled every store before it, though another core's store could be written later | Reference model | formal sweep69 and sweep78 of the tree with the registered `kd_l1d` boundary | `ref_model_atomics` |
@@ -236,6 +236,30 @@ operation.
 | Last release | `release_bresp_mix` | `top_formal` | sweep0 to sweep399 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=400` |
 | This release | `mix` | `top_formal` | sweep0 to sweep99 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_COUNT=100` |
 | This release | `release_bresp_mix` | `top_formal` | sweep0 to sweep49 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=50` |
+
+### Memory judged at the ports
+
+The AXI memory of the testbench watches only the AXI ports. It fails a write
+of a line whose earlier write has no B response yet, and it answers a read
+that meets a waiting write of its line with the old or the new value of each
+written byte at random, as the Kaduna-L2 Interface Specification, section
+11.1, allows. A fill that kept such a byte would give a load a stale value,
+which the reference model rejects. Each top-level test prints how many reads
+met a write and how many of the bytes at stake were returned new. The
+following table gives the sweeps run with this memory.
+
+| Test | Build | Seeds | Requests per kernel | Failed | Reads that met a write | Bytes returned new | Make target |
+|------|-------|-------|---------------------|--------|------------------------|--------------------|-------------|
+| `allops` | `top_formal` | sweep0 to sweep99 | 1,500 | 0 | 5,359, in every seed | 69,004 of 137,557 | `make sweep SWEEP_COUNT=100` |
+| `mix` | `top_formal` | sweep0 to sweep49 | 1,500 | 0 | none | none | `make sweep SWEEP_TEST=mix SWEEP_COUNT=50` |
+| `release_bresp_mix` | `top_formal` | sweep0 to sweep29 | 800 | 0 | 214, in every seed | 3,270 of 6,610 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=30` |
+| `allops` | `top_reduced` | sweep0 to sweep19 | 3,000 | 0 | 907, in every seed | 13,809 of 27,756 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=20` |
+
+The 152 tests of `top_formal` in the test lists also pass with it, and
+`formal_read_behind_drain` now checks that each of its held reads met the
+write and that the load still returns the stored bytes. No read of the mix
+test met a write, so that test does not exercise the case. The reduced seeds
+ran 61,944 to 74,112 cycles with 4 or 5 epoch wraps each.
 
 Tests that are expected to fail are listed in `dv/known_failures.txt`. They
 run in every `make test` and are counted apart from the passing and failing
@@ -491,8 +515,8 @@ the design before its register files, and the current `kd_l1d` has not had
 the check. The Icarus run of
 `kd_mshr` peaks at 2.5 GB.
 
-`make gates-top` synthesizes each unit alone with its layout configuration
-and runs one top-level test of the reduced build in Verilator with the unit
+`make gates-top` synthesizes each unit alone with its layout configuration,
+or with its configuration in `syn/gates` where there is one, and runs one top-level test of the reduced build in Verilator with the unit
 netlists in place of their RTL. The shells of `kd_core_group` and
 `kd_l2slice`, `kd_xbar`, `kd_csr` and `kd_top` stay RTL, and the macros are
 simulated with the models of `dv/macros`. The flops are simulated with the
@@ -507,12 +531,14 @@ result. The epoch freshness checker reads signals inside `kd_l2tag` and
 watch the slice ports and stay in. `GATES_TOP_UNITS` selects the units run
 as netlists and `GATES_TOP_TEST` the test, by default `reduced_allops_short`
 (one kernel of 400 requests of every kind, with system releases and
-acquires, host writes, commands and injected errors). By default every unit
-but `kd_mshr` and `kd_evict` is run as a netlist. Those two stay RTL,
-because the AXI memory model of the testbench reads signals inside both
-units for its write-back order check. An empty `GATES_TOP_UNITS` runs the
-RTL alone on the ASAP7 RAM wrappers, which separates a RAM fault from a
-netlist fault. `GATES_TOP_COMPARE=1` also runs the RTL of each unit beside
+acquires, host writes, commands and injected errors). The AXI memory of the
+testbench reads no signal inside `kd_mshr` or `kd_evict`, so every unit can
+run as a netlist, and by default every unit but `kd_mshr` does. The layout
+of `kd_mshr` keeps 8 of its 48 entries, and the wrapper rejects that netlist
+for its narrower ids, so `syn/gates/kd_mshr.mk` synthesizes it with the 48
+entries of the reduced build. An empty `GATES_TOP_UNITS` runs the RTL alone
+on the ASAP7 RAM wrappers, which separates a RAM fault from a netlist
+fault. `GATES_TOP_COMPARE=1` also runs the RTL of each unit beside
 its netlist on the same inputs and prints each output that differs at a
 falling clock edge, at most eight times per output. Payloads may differ
 where the RTL leaves them undefined, so the comparison guides a search and
@@ -524,7 +550,10 @@ runner reports them, with two compile jobs under `nice` on the shared
 machine. Synthesis of the six units of the second row took about 5 minutes
 before it, and the whole target took 12 minutes 55 seconds. The units of the
 third row were the default before `kd_l2ingress` and `kd_l2rspq` were added
-to it, and those two have not been run as netlists.
+to it. The fourth row ran while the testbench still read signals inside
+`kd_evict`, and the rows below it ran on this tree, with the testbench
+watching the ports alone. Their synthesis took about 15 minutes for the ten
+units with `kd_mshr` at 8 entries, and 19 minutes for `kd_mshr` at 48.
 
 | `GATES_TOP_UNITS` | Netlist cells | Build | Peak memory | `reduced_allops_short` |
 |-------------------|---------------|-------|-------------|------------------------|
@@ -532,6 +561,9 @@ to it, and those two have not been run as netlists.
 | `kd_scope kd_l2tag kd_l2data kd_journal kd_epoch kd_axi` | 89,289 | 470 s | 3.4 GiB | passes in 4,472 cycles |
 | the six units and `kd_l1d` | 125,442 | 768 s | 3.4 GiB | passes in 4,472 cycles |
 | the six units and `kd_evict` | 147,487 | stops at elaboration after 16 s | 1.4 GiB | not run |
+| the six units, `kd_l1d`, `kd_evict` and `kd_mshr` at 8 entries | 233,418 | stops at elaboration after 133 s on the port widths of `kd_mshr` | 2.1 GiB | not run |
+| every unit but `kd_mshr` | 254,875 | 3,905 s | 4.5 GiB | passes in 4,482 cycles |
+| every unit, `kd_mshr` at 48 entries | 477,329 | not run | not run | not run |
 
 The three netlist runs print the same log as the RTL run apart from run
 times. With `GATES_TOP_COMPARE=1` the six units differed from their RTL
@@ -542,6 +574,17 @@ cycle 198), and the test passed again in 4,472 cycles after a build of
 519 s. The build of the third row also passed the reduced seeds sweep0 to
 sweep7 of `scripts/sweep.py` (3,000 requests each, 65,090 to 70,569 cycles,
 with 4 or 5 epoch wraps each).
+
+The build of every unit but `kd_mshr` printed the same log for
+`reduced_allops_short` as the RTL of the reduced build on this tree, apart
+from run times. It also passed the reduced seeds sweep0 to sweep7, run on its
+binary with the plusargs of `scripts/sweep.py` at about 100 s each, and each
+log equals that of the RTL sweep of the same seed apart from run times. The
+following table gives these seeds.
+
+| Seeds | Cycles | Epoch wraps | Reads that met a write | Bytes returned new |
+|-------|--------|-------------|------------------------|--------------------|
+| sweep0 to sweep7 | 64,607 to 71,392 | 4 or 5 each | 376, 37 to 66 per seed | 5,900 of 11,755 |
 
 The following table gives the steps of one `bash .ci/run` on a clean clone
 of this release with an empty HOME and compiler cache, on the shared
@@ -649,14 +692,21 @@ Layout and synthesis targets not met, and blocks not laid out:
   section 9.11, and every one has time.
 - `kd_mshr` alone misses the generic port budgets of the unit synthesis by
   36.5 ps, which the linked full-size top, at +287.1 ps, does not show.
-- `make gates-top` has not run `kd_mshr` or `kd_evict` as netlists. The
-  AXI memory model of the top-level testbench reads `check_read`,
-  `pick_id_q` and `entry_q` of `kd_mshr` and `place`, `free_idx` and
-  `combine_idx` of `kd_evict`, which the netlists do not keep. The build
-  with `kd_evict` stops at elaboration on them, and `kd_mshr` (205,171
-  cells) has not been tried. The build with every unit as a netlist cannot
-  run for the same reason. `reduced_allops_short` runs with `+wraps=0`, so
-  only the eight sweep seeds run beside it check epoch wraps on netlists.
+- `make gates-top` has not run `kd_mshr` as a netlist. The AXI memory of
+  the testbench no longer reads signals inside `kd_mshr` or `kd_evict`, and
+  the build with every other unit as a netlist passes. `kd_mshr` with the 48 entries of the reduced build
+  synthesizes to 222,454 cells, and the build with every unit (477,329
+  cells) was not started, because the build of 254,875 cells took 65
+  minutes on the shared machine. `reduced_allops_short` runs with
+  `+wraps=0`, so only the eight sweep seeds run beside it check epoch wraps
+  on netlists.
+- The AXI memory of the top-level testbench no longer sees when the slice
+  decided a read, so a read issued behind a buffered write-back is caught
+  only through the loads. A wrong fill is found only where a later load
+  reads a byte that memory returned old while a newer store is in the load's
+  floor, and memory returns the new value for about half the bytes. No
+  planted fault has measured how often this catches a read issued too
+  early. The mix test never has a read meet a write of its line.
 
 Proofs short of the case they must cover:
 
