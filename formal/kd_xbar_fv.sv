@@ -248,7 +248,10 @@ module kd_xbar_fv
   logic     [ Depth-1:0] in_free      [ CORES];
   mark_e                 in_mark      [ CORES] [ Depth];
   core_id_t              in_src       [ CORES] [ Depth];
-  slot_t                 in_read_slot [ CORES];
+  kd_xreq_t              in_read_req  [ CORES];
+  kd_xreq_t              in_slot_req  [ CORES] [ Depth];
+  mark_e                 in_read_mark [ CORES];
+  core_id_t              in_read_src  [ CORES];
   slot_t                 in_alloc_slot[ CORES];
   logic     [SLICES-1:0] in_pop       [ CORES];
   slot_t                 fifo_slot    [ CORES] [SLICES] [Depth];
@@ -263,13 +266,16 @@ module kd_xbar_fv
 
   for (genvar core = 0; core < CORES; core++) begin : g_inv_in
     assign in_free[core]       = u_xbar.u_req_switch.g_input[core].u_inbuf.free_q;
-    assign in_read_slot[core]  = u_xbar.u_req_switch.g_input[core].u_inbuf.read_slot_q;
+    assign in_read_req[core]   = u_xbar.u_req_switch.g_input[core].u_inbuf.u_payload.rdata_q;
+    assign in_read_mark[core]  = mark_e'(in_read_req[core].tag[1:0]);
+    assign in_read_src[core]   = in_read_req[core].src;
     assign in_alloc_slot[core] = u_xbar.u_req_switch.g_input[core].u_inbuf.alloc_slot;
     assign in_pop[core]        = u_xbar.u_req_switch.g_input[core].u_inbuf.pop_i;
     for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
-      assign in_mark[core][slot] =
-          mark_e'(u_xbar.u_req_switch.g_input[core].u_inbuf.store_q[slot].tag[1:0]);
-      assign in_src[core][slot] = u_xbar.u_req_switch.g_input[core].u_inbuf.store_q[slot].src;
+      assign in_slot_req[core][slot] =
+          u_xbar.u_req_switch.g_input[core].u_inbuf.u_payload.memory_q[slot];
+      assign in_mark[core][slot] = mark_e'(in_slot_req[core][slot].tag[1:0]);
+      assign in_src[core][slot] = in_slot_req[core][slot].src;
     end
     for (genvar slice = 0; slice < SLICES; slice++) begin : g_fifo
       assign fifo_read[core][slice] =
@@ -366,11 +372,10 @@ module kd_xbar_fv
       end
     end
 
-    // A grant reads a slot that still holds its request
+    // The read register of a granted input holds its own request
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       if (grant[slice]) begin
-        slots_ok &= (in_src[grant_source[slice]][in_read_slot[grant_source[slice]]]
-                     == grant_source[slice]);
+        slots_ok &= (in_read_src[grant_source[slice]] == grant_source[slice]);
         for (int unsigned other = 0; other < SLICES; other++) begin
           if ((other != slice) && grant[other]) begin
             slots_ok &= (grant_source[other] != grant_source[slice]);
@@ -391,9 +396,8 @@ module kd_xbar_fv
       end
       for (int unsigned slice = 0; slice < SLICES; slice++) begin
         if (grant[slice] && (grant_source[slice] == req_source_q)
-            && (in_mark[req_source_q][in_read_slot[req_source_q]] == track_mark[item])) begin
-          marks_ok &= (track_q[item] == TRACK_GRANTED) && (slice_id_t'(slice) == req_dest_q)
-              && (track_slot_q[item] == in_read_slot[req_source_q]);
+            && (in_read_mark[req_source_q] == track_mark[item])) begin
+          marks_ok &= (track_q[item] == TRACK_GRANTED) && (slice_id_t'(slice) == req_dest_q);
         end
         if (out_valid[slice] && (out_src[slice] == req_source_q)
             && (out_mark[slice] == track_mark[item])) begin
@@ -417,8 +421,7 @@ module kd_xbar_fv
         end
         TRACK_GRANTED: begin
           track_ok &= grant[req_dest_q] && (grant_source[req_dest_q] == req_source_q)
-              && (in_read_slot[req_source_q] == track_slot_q[item])
-              && (in_mark[req_source_q][track_slot_q[item]] == track_mark[item]);
+              && (in_read_mark[req_source_q] == track_mark[item]);
         end
         TRACK_OUTPUT: begin
           track_ok &= out_valid[req_dest_q] && (out_src[req_dest_q] == req_source_q)

@@ -20,8 +20,8 @@ bmc: smtbmc yices
 induct: smtbmc bitwuzla
 
 [script]
-bmc: read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_xbar_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_xbar_inbuf.sv kd_xbar_switch.sv kd_xbar.sv kd_xbar_fv.sv
-induct: read_slang -DFORMAL -DKD_FV_INDUCT -DKD_CFG_FORMAL --top kd_xbar_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_xbar_inbuf.sv kd_xbar_switch.sv kd_xbar.sv kd_xbar_fv.sv
+bmc: read_slang -DFORMAL -DKD_CFG_FORMAL --top kd_xbar_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_xbar_inbuf.sv kd_xbar_switch.sv kd_xbar.sv kd_xbar_fv.sv
+induct: read_slang -DFORMAL -DKD_FV_INDUCT -DKD_CFG_FORMAL --top kd_xbar_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_xbar_inbuf.sv kd_xbar_switch.sv kd_xbar.sv kd_xbar_fv.sv
 prep -top kd_xbar_fv
 flatten
 memory_map
@@ -36,6 +36,7 @@ opt_clean
 ../rtl/prim/kd_rr_arb.sv
 ../rtl/prim/kd_credit.sv
 ../rtl/prim/kd_prio_enc.sv
+../rtl/prim/kd_ram_1r1w.sv
 ../rtl/xbar/kd_xbar_inbuf.sv
 ../rtl/xbar/kd_xbar_switch.sv
 ../rtl/xbar/kd_xbar.sv

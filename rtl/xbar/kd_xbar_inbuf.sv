@@ -28,11 +28,9 @@ module kd_xbar_inbuf #(
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [CountWidth-1:0] count_t;
 
-  // Payload slots sit in one store. Each output keeps a FIFO of slot numbers,
-  // so entries for one output leave in arrival order and a blocked output
-  // never holds up the others. The store is a packed array so that synthesis
-  // keeps it in flops with one read mux instead of inferring a memory.
-  T       [  DEPTH-1:0] store_q;
+  // Payload slots sit in one register file. Each output keeps a FIFO of slot
+  // numbers, so entries for one output leave in arrival order and a blocked
+  // output never holds up the others.
   logic   [  DEPTH-1:0] free_q;
   logic   [  DEPTH-1:0] free_d;
   slot_t                alloc_slot;
@@ -46,7 +44,6 @@ module kd_xbar_inbuf #(
 
   logic                 pop;
   slot_t                pop_slot;
-  slot_t                read_slot_q;
 
   // --------------------------------------------------------------------------
   // Allocation
@@ -62,12 +59,6 @@ module kd_xbar_inbuf #(
 
   assign in_ready_o = enable_i && alloc_valid;
   assign push       = in_valid_i && in_ready_o;
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      store_q[alloc_slot] <= in_data_i;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Per-output slot order
@@ -107,9 +98,10 @@ module kd_xbar_inbuf #(
     end
   end
 
-  // A slot is freed with its grant, one cycle before its payload is read.
-  // This is safe because the store is flops: a new entry written into the slot
-  // lands on the same edge that registers the old payload at the output.
+  // The payload is read in the grant cycle, from the pop slot that the
+  // allocator has just formed, so it reaches the switch in the next cycle as
+  // a flop store would. The slot is freed on the same edge, and a new entry
+  // can only be written into it after its read.
   always_comb begin
     free_d = free_q;
     if (push) begin
@@ -122,17 +114,25 @@ module kd_xbar_inbuf #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q      <= '1;
-      read_slot_q <= '0;
+      free_q <= '1;
     end else begin
       free_q <= free_d;
-      if (pop) begin
-        read_slot_q <= pop_slot;
-      end
     end
   end
 
-  assign read_data_o = store_q[read_slot_q];
+  kd_ram_1r1w #(
+    .WIDTH($bits(T)),
+    .DEPTH(DEPTH)
+  ) u_payload (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (pop),
+    .raddr_i(pop_slot),
+    .rdata_o(read_data_o),
+    .we_i   (push),
+    .waddr_i(alloc_slot),
+    .wdata_i(in_data_i)
+  );
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -179,6 +179,7 @@ module kd_xbar_inbuf #(
   `KD_ASSERT(PopOneOutput_A, $onehot0(pop_i))
   `KD_ASSERT(PopHasEntry_A, (pop_i & ~head_valid_o) == '0)
   `KD_ASSERT(PopSlotLive_A, pop |-> !free_q[pop_slot])
+  `KD_ASSERT(PayloadRowApart_A, push && pop |-> alloc_slot != pop_slot)
   `KD_ASSERT(PerOutputOrder_A, pop_in_order)
   `KD_ASSERT(SlotsAccounted_A, queued == count_t'($countones(~free_q)))
   `KD_ASSERT(NoReadyInReset_A, !enable_i |-> !in_ready_o)
