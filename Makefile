@@ -278,17 +278,16 @@ synth-hier:
 # Layout of the reduced build
 # ----------------------------------------------------------------------------
 
-# One block per unit, smallest first, and the parts of kd_evict and
-# kd_l2ingress, which are each cut in three. kd_l2tag holds kd_l2action,
+# One block per unit, smallest first, and the three parts of kd_evict,
+# which is cut for its size. kd_l2tag holds kd_l2action,
 # kd_l2data holds kd_atomic, kd_mshr holds kd_far and kd_l1d holds
 # kd_l1_mshr and kd_l1_rspbuf. kd_mshr is laid out at 8 of its 48 entries.
 # kd_l1d takes several hours, so it runs only when named, and the report
 # counts it as not run otherwise. The slice shell (kd_l2slice) is not a
 # block. It keeps the wiring, the error events, the write-back credit counter
 # and the far response gate, which are left to the layout of kd_top.
-PNR_BLOCKS  ?= kd_epoch kd_scope kd_journal kd_l2rspq kd_axi kd_l2tag kd_l2data kd_mshr \
-               kd_evict_p0 kd_evict_p1 kd_evict_p2 kd_l2ingress_p0 kd_l2ingress_p1 \
-               kd_l2ingress_p2
+PNR_BLOCKS  ?= kd_epoch kd_scope kd_journal kd_l2rspq kd_l2ingress kd_axi kd_l2tag kd_l2data \
+               kd_mshr kd_evict_p0 kd_evict_p1 kd_evict_p2
 PNR_NOT_RUN ?= kd_l1d
 PNR_WORK   ?= build/pnr
 PNR_CORES  ?= 3
