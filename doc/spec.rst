@@ -482,6 +482,18 @@ output credit in one cycle, and the payload (711 bits on the request side)
 moves through the selected mux in the next. Arbitration and the fan-out of a
 wide select do not fit one 1,876 ps cycle together. Outputs are registered.
 
+Each input buffer (``kd_xbar_inbuf``) keeps its payloads in a ``kd_ram_1r1w``
+register file of ``XBAR_IN_DEPTH`` rows. Only the control of the buffer is in
+flops: the free slots, and one FIFO of slot numbers per output, which holds
+the destination implicitly. The payload is read in the grant cycle at the
+slot that the allocator has just picked, so it leaves the read register in
+the payload stage. The allocator therefore ends at the read address of the
+register file (about 50 ps of setup) as well as at the grant registers. A
+slot is freed on the clock edge that ends the cycle of its read, so a new
+entry is written into it only after the read. An entry written in one cycle
+is offered to the allocator in the next, so a row is never read and written
+in one cycle.
+
 The request side has 8 inputs and 4 outputs. Each output holds credits for its
 slice's ingress FIFO of ``INGRESS_DEPTH`` (16) entries. The counter resets to
 zero and the slice returns its 16 credits once its tags are initialized. The
@@ -725,10 +737,35 @@ cancelled, so fills keep freeing MSHRs while core requests wait.
 
 The ingress keeps an entry until its request passes P3, the last replay point,
 then frees it and returns its credit. The credit loop (grant, payload, output
-register, ingress write, P0 to P3, credit return) is about 10 cycles, and the
-L2-resident stream needs 0.9 requests per cycle per slice, hence 16 entries.
-The set index and the writer mark of section 5.2 are formed as a request is
-written and kept beside it.
+register, ingress write, payload read, P0 to P3, credit return) is about 11
+cycles, and the L2-resident stream needs 0.9 requests per cycle per slice,
+hence 16 entries.
+
+The fields that P0 decides on and the fields read at the oldest entry are
+kept in flops. The rest of the request is kept in a ``kd_ram_1r1w`` register
+file of ``INGRESS_DEPTH`` rows, which only the issue pointer reads. The
+following table lists where each part of an entry is kept.
+
+===============================================  ==============  ==========================
+Field                                            Kept in         Read by
+===============================================  ==============  ==========================
+Set index (``set``)                              Flops           Issue
+Writer mark (``bank_write``, section 5.2)        Flops           Issue
+Line address (``addr``)                          Flops           Issue and oldest entry
+Malformed-atomic flag                            Flops           Oldest entry
+``op``, ``scope``, ``amo``, ``size``, ``src``,   Register file   Issue
+``tag``, ``be``, ``data``, ``compare``
+===============================================  ==============  ==========================
+
+The set index, the writer mark and the malformed-atomic flag are formed as a
+request is written. The register file is read in every cycle at the slot that
+the issue pointer will hold in the next cycle (after the grant of P0 or a
+replay), so its read register holds the offered request and is never stale
+while the request waits. Only entries written before the current cycle are
+read, which keeps the read away from the row being written. The issue valid
+(``core_valid_o``) is registered with that read, so a request that finds the
+queue empty is offered two cycles after it is written. A stream of requests
+is offered one per cycle.
 
 Responses leave through the response queue and the slice output register,
 which drives ``rsp_valid_o`` and ``rsp_o``. The queue holds 16 responses. The
@@ -1711,10 +1748,11 @@ Port                   Dir  Type             Description
 ``req_i``              in   ``kd_xreq_t``    Request
 ``req_credit_o``       out  logic            Pulse per freed entry, the slice's
                                              ``req_credit_o``
-``core_valid_o``       out  logic            An unissued request waits, to ``kd_l2tag`` and
-                                             ``kd_journal``
+``core_valid_o``       out  logic            An unissued request waits and has been read,
+                                             to ``kd_l2tag`` and ``kd_journal``
 ``core_ready_i``       in   logic            Request taken into P1
-``core_op_o``          out  ``kd_l2_op_t``   Request at the issue pointer, with its slot
+``core_op_o``          out  ``kd_l2_op_t``   Request at the issue pointer, with its slot,
+                                             from flops and the payload read register
 ``replay_i``           in   logic            Move the issue pointer back to the oldest entry
 ``core_pass_i``        in   logic            The oldest entry has passed P3 and is freed
 ``core_pass_slot_i``   in   ``slot_t``       Slot of that op, checked against the oldest entry

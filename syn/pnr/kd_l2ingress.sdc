@@ -16,7 +16,8 @@ kd_input reg rst_ni
 kd_input reg {req_valid_i req_i*}
 
 # From kd_l2tag: the P0 grant and the P3 replay and pass, and the flags and
-# slot from its registers
+# slot from its registers. The grant and the replay end at the read address of
+# the payload register file.
 kd_input late {core_ready_i replay_i core_pass_i}
 kd_input reg  {init_done_i core_pass_slot_i*}
 
@@ -25,15 +26,17 @@ kd_input reg  {init_done_i core_pass_slot_i*}
 # ----------------------------------------------------------------------------
 
 # Into the P0 arbitration of kd_l2tag and the drain turn of kd_journal: the
-# pointer compare, and the entry picked by the issue pointer
+# issue valid, and the entry at the issue pointer from its flops and the read
+# register of the payload register file. Both keep the budgets of the flop
+# store, which leave them time to spare.
 kd_output near   core_valid_o
 kd_output lookup core_op_o*
 
 # Credit pulse to the crossbar, a compare of the owed count
 kd_output near req_credit_o
 
-# Oldest entry and its atomic check, registered by the error events of the
-# slice top behind the P3 pass
+# Oldest entry and its atomic check, selected from flops and registered by the
+# error events of the slice top behind the P3 pass
 kd_output logic {pass_addr_o* pass_amo_bad_o}
 
 kd_check_ports
