@@ -378,12 +378,37 @@ been linked again since.
 | `kd_l2ingress` | 72,386 | 0 | +601.2 ps | 9 min | `make synth-hier SYNH_UNITS=kd_l2ingress SYNH_STEPS=units` |
 | `kd_l2rspq` | 5,337 | 12 | +476.8 ps | 3 min | `make synth-hier SYNH_UNITS=kd_l2rspq SYNH_STEPS=units` |
 
-The worst path of `kd_l2ingress` runs from its head pointer to
+In that run the worst path of `kd_l2ingress` ran from its head pointer to
 `pass_amo_bad_o`, and that of `kd_l2rspq` from `data_rsp_valid_i` to
-`acq_ack_ready_o`. In the reduced build `kd_l2ingress` synthesizes to 66,264
-cells, because its 16 requests are held in flops behind two read selects, so
-it is cut in three layout blocks like `kd_evict`. `kd_l2rspq` has 4,971 cells
-and 12 macros there.
+`acq_ack_ready_o`. In the reduced build `kd_l2rspq` has 4,971 cells and 12
+macros.
+
+The request payloads of `kd_l2ingress` and of the crossbar input buffers
+(`kd_xbar_inbuf`) have since moved from flops into register files (Kaduna-L2
+Specification, sections 4 and 5.3), and `kd_l2ingress` is now laid out as one
+block instead of three. The following table compares both designs, each
+synthesized flat in the full build with `make synth` against the generic port
+budgets. Cells are counted before buffering, and the area is that of
+synthesis, macros included. One request-side and one response-side input
+buffer were synthesized alone, each instanced with its package types in a
+wrapper that `syn/measure` holds.
+
+| Design | Cells, flops | Cells, register files | Macros | Area, flops | Area, register files | Worst setup slack, register files | Make target |
+|--------|--------------|-----------------------|--------|-------------|----------------------|-----------------------------------|-------------|
+| `kd_l2ingress` | 66,588 | 5,234 | 15 | 8,878.5 um2 | 1,898.9 um2 | +833.8 ps | `make synth SYN_DESIGN=kd_l2ingress` |
+| `kd_xbar_inbuf`, request side (8 x 711 bits) | 31,658 | 844 | 16 | 4,379.8 um2 | 1,436.1 um2 | +724.6 ps | `make synth SYN_DESIGN=kd_inbuf_measure_req SYN_EXTRA_FILES=syn/measure/kd_inbuf_measure_req.sv` |
+| `kd_xbar_inbuf`, response side (8 x 544 bits) | 24,861 | 1,627 | 12 | 3,406.8 um2 | 1,211.6 um2 | +724.6 ps | `make synth SYN_DESIGN=kd_inbuf_measure_rsp SYN_EXTRA_FILES=syn/measure/kd_inbuf_measure_rsp.sv` |
+| `kd_xbar` | not run | 100,975 | 176 | not run | 26,328.1 um2 | +377.8 ps | `make synth SYN_DESIGN=kd_xbar` |
+
+Every macro is a `fakeregfile_32x46`, of which a store of 8 or 16 rows uses
+a quarter or a half. The worst path of `kd_l2ingress` now runs from
+`core_ready_i` to the read enable of the register file. The worst path of
+`kd_xbar` runs from an output credit counter of the response switch through
+both allocation passes to the read enable of an input buffer register file,
+with 7 ps less slack than the same path to the free slots of that buffer.
+The flat `kd_xbar` with flops was not synthesized again. Its row in the
+following table is of the design with flops, from `make synth-hier`, and is
+not directly comparable.
 
 The whole full-size top has been linked again on this release, with every
 unit synthesized afresh, before the ingress and the response queue moved
@@ -642,9 +667,8 @@ Layout and synthesis targets not met, and blocks not laid out:
   `rsp_o`.
   The clock tree of `kd_l2data` spreads its sinks over 301 ps at WC, which
   its internal paths must also absorb.
-- `kd_l2ingress` and `kd_l2rspq` have not been laid out, and the cut of
-  `kd_l2ingress` in three parts has not been run. So `make pnr` fails on the
-  blocks not run. The paths from an input to an output that remain in each
+- `kd_l2ingress` and `kd_l2rspq` have not been laid out, so `make pnr`
+  fails on the blocks not run. The paths from an input to an output that remain in each
   block, with their budgets, are listed in the Kaduna-L2 Specification,
   section 9.11, and every one has time.
 - `kd_mshr` alone misses the generic port budgets of the unit synthesis by
