@@ -49,7 +49,7 @@ table lists the proofs of `make formal`.
 | `kd_epoch_fresh`, `induct` | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices, induction | unbounded (k = 2) | 136 | 26 |
 | `kd_fence_bound`          | `kd_core_group`        | A fence is answered within 3 cycles once ready             | smtbmc yices            | 16 cycles          | 228  | 147 |
 | `kd_journal_bound`, `bmc` | `kd_journal`           | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 12   | 2   |
-| `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 195  | 59  |
+| `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 20   | 10  |
 | `kd_l1d_fill`             | `kd_l1d`, `kd_l1_rspbuf` | No fill older than the core's last acquire               | smtbmc yices, induction | unbounded (k = 2)  | 18   | 15  |
 | `kd_scope_bound`          | `kd_scope`             | A fence completes within 2 cycles once ready               | abc pdr                 | unbounded          | 4    | 3   |
 
@@ -63,8 +63,11 @@ and their figures and those of the task `pair` are from the rerun. The task
 `walk` was added after that, and both tasks of `kd_dirty_once` were run
 again together at a load average of about 15. `kd_l1d_fill` and
 `kd_fence_bound` were run again at a load average of about 18 once the L1
-request register was added. The proofs took 1,104 CPU seconds together,
-against the 1,200 seconds aimed at for `make formal`.
+request register was added. `kd_xbar_order` was run again alone once the
+crossbar input buffers kept their payloads in register files, at a load
+average of about 14. The proofs took 1,104 CPU seconds together, with the
+earlier 59 seconds of `kd_xbar_order`, against the 1,200 seconds aimed at
+for `make formal`.
 
 The task `walk` runs bmc3 with the Glucose solver. On the design with the
 slice pipeline that never stalls, at a load average of about 20, it took 174
@@ -89,7 +92,7 @@ machine, and the CPU figure is the time abc reported.
 | `kd_release_bound`, task `contract`   | `sby -f kd_release_bound.sby contract`           | `ContractWait_A` fails at step 24        | 1,630 | 1,140 |
 | `kd_journal_bound`, task `pass`       | `sby -f kd_journal_bound.sby pass`               | abc pdr stopped at its 1,500 s limit, not proved | 1,500 | - |
 | `kd_evict_once`                       | `sby -f kd_evict_once.sby`                       | passed, 15 cycles (earlier run)          | 1,228 | -  |
-| `kd_xbar_order`, task `induct`        | `sby -f kd_xbar_order.sby induct`                | passed, unbounded by 2-induction (earlier run) | 228 to 337 | - |
+| `kd_xbar_order`, task `induct`        | `sby -f kd_xbar_order.sby induct`                | passed, unbounded by 2-induction         | 28   | 19  |
 
 The properties are stated as follows.
 
@@ -136,7 +139,9 @@ The properties are stated as follows.
 6. `kd_xbar_order`: two requests of one symbolic source to one symbolic slice
    are marked in the two low tag bits. The first leaves the crossbar before the
    second, each leaves once, only at its own slice and only after it was
-   accepted.
+   accepted. The proof runs on the behavioral `kd_ram_1r1w`, and the
+   invariants of the task `induct` read the rows and the read register of
+   each input buffer's register file.
 7. `kd_journal_bound`: under the contract of section 4.3, `OpenHeld_A`,
    `IdleStarts_A` and `AckEachCycle_A` show that an open release is always
    waiting, in the running pass or being acknowledged, that an idle unit
