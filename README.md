@@ -780,11 +780,13 @@ Weaknesses found and not yet covered:
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
   specification does not bound.
-- `top_uc2_aligned` misses use case 2 with the streams aligned: 89.7 %
-  of read-data beats busy on the slowest port against the 90 % target
-  (89.8 % on the last release, 90.3 % before the registered `kd_l1d`
-  request, which sends every miss to the crossbar one cycle later, and the
-  registered `kd_epoch` clear). The test is listed in
+- `top_uc2_aligned` misses use case 2 with the streams aligned: 89.5 %
+  of read-data beats busy on the slowest port against the 90 % target,
+  measured with `make test` outside the CI run of the table above. It was
+  89.7 % before the register-file payload stores of `kd_l2ingress` and
+  `kd_xbar_inbuf`, 89.8 % on the last release, and 90.3 % before the
+  registered `kd_l1d` request, which sends every miss to the crossbar one
+  cycle later, and the registered `kd_epoch` clear. The test is listed in
   `dv/known_failures.txt`. Counters added to a run of the test for its
   analysis (not kept) showed that P0 is the limit: every streamed line takes
   two P0 slots, one for the request and one for its fill. Over 20,000 cycles
