@@ -45,10 +45,10 @@ module kd_l2ingress
   // --------------------------------------------------------------------------
 
   // Entries are kept until their request passes P3. A replay moves the issue
-  // pointer back to the oldest entry. The set, the writer mark, the address
-  // and the atomic check are read at both the issue and the oldest entry, so
-  // they stay in flops. The rest of the request sits in a register file that
-  // only the issue pointer reads.
+  // pointer back to the oldest entry. The set and the writer mark, which P0
+  // decides on, and the address and the atomic check, which the oldest entry
+  // also needs, stay in flops. The rest of the request sits in a register
+  // file that only the issue pointer reads.
   typedef struct packed {
     kd_xop_e      op;
     kd_scope_e    scope;
@@ -73,17 +73,16 @@ module kd_l2ingress
   payload_t                       issue_payload;
   logic                           issue_read;
   logic                           issue_ready_q;
+  logic                           write_amo_ok;
+
+  assign write_amo_ok = amo_op_ok(req_i.amo) && amo_be_ok(req_i.be, req_i.size);
 
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
-      ingress_set_q[slot_t'(tail_q)] <= set_of(req_i.addr);
-      ingress_write_q[slot_t'(tail_q)] <= may_write_d2(req_i.op, req_i.scope, req_i.be);
-      ingress_addr_q[slot_t'(tail_q)] <= req_i.addr;
-      ingress_amo_bad_q[slot_t'(tail_q)] <= (req_i.op == XOP_ATOMIC) && !(amo_op_ok(
-          req_i.amo
-      ) && amo_be_ok(
-          req_i.be, req_i.size
-      ));
+      ingress_set_q[slot_t'(tail_q)]     <= set_of(req_i.addr);
+      ingress_write_q[slot_t'(tail_q)]   <= may_write_d2(req_i.op, req_i.scope, req_i.be);
+      ingress_addr_q[slot_t'(tail_q)]    <= req_i.addr;
+      ingress_amo_bad_q[slot_t'(tail_q)] <= (req_i.op == XOP_ATOMIC) && !write_amo_ok;
     end
   end
 
