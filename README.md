@@ -716,14 +716,13 @@ Tests that fail or no longer reach their case:
   tests `l2slice_fill_reserve` and `l2slice_fill_reserve_formal` reach the
   case, hold core requests behind the short fill and check its bound, and
   fail with the reservation removed.
-- `top_acq_parked_stream` (review row 20) parks only 2 of its 3 wanted
-  acquires on the wrap guard within its 192 rounds on this release, because
-  its stamping rounds outrun the pressed scrub pass less often with the
-  registered AXI outputs and the re-read response queue head. Both parked
-  acquires met the checks of the test (1.90 and 1.95 requests per cycle of
-  the other cores, against 3.42 with no acquire open). The slice test
-  `l2slice_parked_acquire_stream_formal` and `top_flow_answer_slot` park
-  acquires under streams and pass.
+- `top_acq_evict_stream_guard` holds only 1 of the 2 acquires that it
+  wants on the wrap guard since the ingress and the crossbar input buffers
+  keep their payloads in register files, which move its stamping rounds
+  against the pressed scrub pass. Each of its acquires was answered within
+  the bound of the test. `top_acq_parked_stream` now holds its 3 wanted
+  acquires (1.90 requests per cycle of the other cores at the lowest,
+  against 3.42 with no acquire open) and is no longer listed as failing.
 - `top_acq_guard_victims` (review row 19 at the top level) does not reach the
   wrap guard. Loading and storing its 128 lines after the 15 stamped rounds
   takes about 550 cycles, so the first pressed scrub pass ends and opens the
