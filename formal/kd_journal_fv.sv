@@ -9,17 +9,21 @@ module kd_journal_fv
   import kd_pkg::*;
   import kd_l2_pkg::*;
 #(
-  // Contract of the pipeline and the write-back buffer: cycles the next op
-  // of a pass may wait, for a write-back credit or while refused, longest
-  // gap between op completions at D2 and between scan reports while any is
-  // owed, and cycles from a write-back entry's allocation to its retirement
-  parameter int unsigned WAIT_MAX   = 8,
-  parameter int unsigned DONE_MAX   = 7,
-  parameter int unsigned SCAN_MAX   = 4,
-  parameter int unsigned RETIRE_MAX = 4,
-  // Claimed bound on one pass, from its start to idle, checked when set
-  parameter int unsigned PASS_MAX   = 64,
-  parameter bit          CHECK_PASS = 1'b1
+  // Contract of the slice: cycles an op may wait at the head of the offer
+  // queue before it is issued, cycles from its issue to its scan report and
+  // to its completion at D2, and cycles from a write-back entry's
+  // allocation to its retirement
+  parameter int unsigned WAIT_MAX    = 11,
+  parameter int unsigned DONE_LAT    = 7,
+  parameter int unsigned SCAN_LAT    = 4,
+  parameter int unsigned RETIRE_MAX  = 8,
+  // Claimed bounds of a pass: cycles between issues while ops remain, ops
+  // issued, cycles from the last op to idle and cycles from start to idle
+  parameter int unsigned GAP_MAX     = 16,
+  parameter int unsigned TAIL_MAX    = 32,
+  parameter int unsigned PASS_MAX    = 64,
+  parameter bit          CHECK_PASS  = 1'b1,
+  parameter bit          CHECK_PARTS = 1'b1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -42,17 +46,18 @@ module kd_journal_fv
   input wb_id_t                                    done_id_i,
   input logic                                      done_err_i,
   input logic           [$clog2(WB_ENTRIES+1)-1:0] credits_i,
-  input logic                                      op_done_i,
-  input logic                                      scan_done_i
+  input logic                                      ack_ready_i
 );
 
   localparam int unsigned AgeW = $clog2(PASS_MAX + 2);
-  localparam int unsigned GapW = $clog2(WAIT_MAX + DONE_MAX + SCAN_MAX + 2);
+  localparam int unsigned GapW = $clog2(WAIT_MAX + GAP_MAX + 2);
+  localparam int unsigned TailW = $clog2(TAIL_MAX + 2);
   localparam int unsigned RetireW = $clog2(RETIRE_MAX + 2);
 
   typedef logic [AgeW-1:0] age_t;
   typedef logic [RetireW-1:0] retire_t;
   typedef logic [GapW-1:0] gap_t;
+  typedef logic [TailW-1:0] tail_t;
 
   // --------------------------------------------------------------------------
   // Reset
@@ -118,7 +123,7 @@ module kd_journal_fv
     .wb_done_valid_i    (done_valid),
     .wb_done_i          (done),
     .ack_valid_o        (ack_valid),
-    .ack_ready_i        (1'b1),
+    .ack_ready_i        (ack_ready_i),
     .ack_o              (ack)
   );
 
@@ -126,76 +131,52 @@ module kd_journal_fv
   // Pipeline contract
   // --------------------------------------------------------------------------
 
-  // Ops leave D2 while any is in flight, at least one every DONE_MAX cycles,
-  // and scans report in the order they were taken, at least one every
-  // SCAN_MAX cycles while any is owed. Either may come sooner.
-  localparam int unsigned ScanSlots = 4;
-
-  typedef logic [$clog2(ScanSlots)-1:0] scan_ptr_t;
-
-  l2_set_t   scan_sets_q [ScanSlots];
-  scan_ptr_t scan_head_q;
-  scan_ptr_t scan_tail_q;
-  gap_t      done_gap_q;
-  gap_t      scan_gap_q;
-  logic      taken;
-  logic      scan_taken;
-  logic      ops_owed;
-  logic      scans_owed;
+  // The pipeline never stalls, so every op issued reports its scan at P4 and
+  // leaves D2 a fixed number of cycles after P0 takes it
+  logic                   taken;
+  logic                   scan_taken;
+  logic    [DONE_LAT-1:0] done_line_q;
+  logic    [SCAN_LAT-1:0] scan_line_q;
+  l2_set_t                scan_sets_q [SCAN_LAT];
 
   assign taken = maint_valid && maint_ready_i;
   assign scan_taken = taken && (maint_op.maint inside {MAINT_SCAN_SYS, MAINT_SCAN_FLUSH,
                                                        MAINT_SCAN_INVAL});
-  assign ops_owed = (u_journal.inflight_q != '0);
-  assign scans_owed = (u_journal.scans_out_q != '0);
-  assign maint_done = op_done_i;
-  assign scan_valid = scan_done_i;
-  assign scan_set = scan_sets_q[scan_head_q];
+  assign maint_done = done_line_q[DONE_LAT-1];
+  assign scan_valid = scan_line_q[SCAN_LAT-1];
+  assign scan_set = scan_sets_q[SCAN_LAT-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_head_q <= '0;
-      scan_tail_q <= '0;
-      done_gap_q  <= '0;
-      scan_gap_q  <= '0;
-      for (int unsigned slot = 0; slot < ScanSlots; slot++) begin
-        scan_sets_q[slot] <= '0;
+      done_line_q <= '0;
+      scan_line_q <= '0;
+      for (int unsigned stage = 0; stage < SCAN_LAT; stage++) begin
+        scan_sets_q[stage] <= '0;
       end
     end else begin
-      if (scan_taken) begin
-        scan_sets_q[scan_tail_q] <= set_of(maint_op.addr);
-        scan_tail_q              <= scan_tail_q + 1'b1;
+      done_line_q    <= {done_line_q[DONE_LAT-2:0], taken};
+      scan_line_q    <= {scan_line_q[SCAN_LAT-2:0], scan_taken};
+      scan_sets_q[0] <= set_of(maint_op.addr);
+      for (int unsigned stage = 1; stage < SCAN_LAT; stage++) begin
+        scan_sets_q[stage] <= scan_sets_q[stage-1];
       end
-      if (scan_done_i) begin
-        scan_head_q <= scan_head_q + 1'b1;
-      end
-      done_gap_q <= (op_done_i || !ops_owed) ? '0 : done_gap_q + 1'b1;
-      scan_gap_q <= (scan_done_i || !scans_owed) ? '0 : scan_gap_q + 1'b1;
     end
   end
 
-  `KD_PROVE_ASSUME(DoneOwed_M, !op_done_i || ops_owed)
-  `KD_PROVE_ASSUME(DoneDue_M, !(ops_owed && 32'(done_gap_q) >= DONE_MAX - 1) || op_done_i)
-  `KD_PROVE_ASSUME(ScanOwed_M, !scan_done_i || scans_owed)
-  `KD_PROVE_ASSUME(ScanDue_M, !(scans_owed && 32'(scan_gap_q) >= SCAN_MAX - 1) || scan_done_i)
-
-  // The next op of a pass is taken within WAIT_MAX cycles of being ready,
+  // An op at the head of the offer queue is issued within WAIT_MAX cycles,
   // however often its credit check or the pipeline refuses it
-  logic offer_ready;
   gap_t wait_q;
-
-  assign offer_ready = u_journal.way_offer || u_journal.scan_offer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
     end else begin
-      wait_q <= (offer_ready && !taken) ? wait_q + 1'b1 : '0;
+      wait_q <= (u_journal.head_valid && !taken) ? wait_q + 1'b1 : '0;
     end
   end
 
   `KD_PROVE_ASSUME(CreditsInRange_M, 32'(credits_i) <= WB_ENTRIES)
-  `KD_PROVE_ASSUME(WaitDue_M, !(offer_ready && 32'(wait_q) >= WAIT_MAX) || taken)
+  `KD_PROVE_ASSUME(WaitDue_M, !(u_journal.head_valid && 32'(wait_q) >= WAIT_MAX) || taken)
 
   // --------------------------------------------------------------------------
   // Write-back buffer contract
@@ -271,7 +252,7 @@ module kd_journal_fv
         pass_age_q <= pass_age_q + 1'b1;
       end
       for (int unsigned core = 0; core < CORES; core++) begin
-        if (ack_valid && ack.dst == core_id_t'(core)) begin
+        if (ack_valid && ack_ready_i && ack.dst == core_id_t'(core)) begin
           open_q[core] <= 1'b0;
         end else if (release_valid_i && release_src_i == core_id_t'(core)) begin
           open_q[core] <= 1'b1;
@@ -279,6 +260,81 @@ module kd_journal_fv
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Parts of a pass
+  // --------------------------------------------------------------------------
+
+  // A pass issues its ops one after another and then waits for the last
+  // completions and write responses. The tail starts once no op is left to
+  // issue, and no op is issued after that.
+  localparam int unsigned WalkOps = L2_SETS * (1 + L2_WAYS);
+  localparam int unsigned OpsW = $clog2(WalkOps + 2);
+
+  typedef logic [OpsW-1:0] ops_t;
+
+  logic  pass_ops;
+  logic  tail;
+  logic  tail_q;
+  logic  ending;
+  gap_t  issue_gap_q;
+  ops_t  issued_q;
+  tail_t tail_age_q;
+
+  assign pass_ops = (u_journal.state_q == 2'd1);
+  assign tail = !u_journal.head_valid && (u_journal.walk_q
+      ? (32'(u_journal.scan_next_q) == L2_SETS && u_journal.scans_out_q == '0
+         && !u_journal.result_valid)
+      : (u_journal.head_q == u_journal.drain_end_q && !u_journal.read_pending_q
+         && !u_journal.offer_valid));
+  assign ending = (pass_ops && tail) || (u_journal.state_q == 2'd2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_gap_q <= '0;
+      issued_q    <= '0;
+      tail_age_q  <= '0;
+      tail_q      <= 1'b0;
+    end else begin
+      tail_q <= pass_ops && tail;
+      if (u_journal.start || taken || !pass_ops) begin
+        issue_gap_q <= '0;
+      end else if (issue_gap_q != '1) begin
+        issue_gap_q <= issue_gap_q + 1'b1;
+      end
+      if (u_journal.start) begin
+        issued_q <= '0;
+      end else if (taken && issued_q != '1) begin
+        issued_q <= issued_q + 1'b1;
+      end
+      if (!ending) begin
+        tail_age_q <= '0;
+      end else if (tail_age_q != '1) begin
+        tail_age_q <= tail_age_q + 1'b1;
+      end
+    end
+  end
+
+  if (CHECK_PARTS) begin : g_parts
+    `KD_PROVE(IssueGap_A, !(pass_ops && !tail) || 32'(issue_gap_q) < GAP_MAX)
+    `KD_PROVE(IssueCount_A, 32'(issued_q) <= (u_journal.walk_q ? WalkOps : JOURNAL_DEPTH))
+    `KD_PROVE(TailHeld_A, !(tail_q && pass_ops) || tail)
+    `KD_PROVE(TailBound_A, 32'(tail_age_q) < TAIL_MAX)
+  end
+
+  // An acknowledgement offered is taken in that cycle or the next, because
+  // it takes turns with the response queue at the slice output
+  logic ack_waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_waited_q <= 1'b0;
+    end else begin
+      ack_waited_q <= ack_valid && !ack_ready_i;
+    end
+  end
+
+  `KD_PROVE_ASSUME(AckDue_M, !(ack_valid && ack_waited_q) || ack_ready_i)
 
   // --------------------------------------------------------------------------
   // Assumptions
