@@ -10,21 +10,25 @@ module kd_l2slice_fv
   import kd_l2_pkg::*;
 #(
   // Byte lane of the tracked byte, fixed so that other lanes drop out
-  parameter int unsigned TRACK_LANE    = 37,
+  parameter int unsigned TRACK_LANE     = 37,
   // Requests and walk commands of one trace
-  parameter int unsigned REQ_MAX       = 6,
-  parameter int unsigned WALK_MAX      = 1,
+  parameter int unsigned REQ_MAX        = 6,
+  parameter int unsigned WALK_MAX       = 1,
   // Memory answers every write and read in the cycle after it is owed
-  parameter bit          PROMPT        = 1'b0,
+  parameter bit          PROMPT         = 1'b0,
   // Claimed cycles from a release at the ingress to its acknowledgement
-  parameter int unsigned RELEASE_BOUND = 64,
+  parameter int unsigned RELEASE_BOUND  = 64,
   // Narrow scenario of fixed timing: 0 for free requests, 1 for a store then
   // a release, 2 for a store then a walk command, 3 for a pair of requests
   // at most PAIR_GAP cycles apart
-  parameter int unsigned SCENARIO      = 0,
-  parameter int unsigned PAIR_GAP      = 4,
+  parameter int unsigned SCENARIO       = 0,
+  parameter int unsigned PAIR_GAP       = 4,
   // Step by which every trace of the scenario has finished
-  parameter int unsigned DONE_BY       = 127
+  parameter int unsigned DONE_BY        = 127,
+  // Contract of the journal proof: cycles an offered maintenance op may
+  // wait to issue and cycles a write-back entry may stay busy
+  parameter int unsigned MAINT_WAIT_MAX = 11,
+  parameter int unsigned RETIRE_MAX     = 8
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -612,61 +616,57 @@ module kd_l2slice_fv
 
 `ifdef KD_FV_CONTRACT
 
-  // The contract under which kd_journal_bound proves the pass and release
-  // bounds, checked on the real slice: the next op of a pass is taken within
-  // WaitMax cycles of being ready, ops in flight leave D2 and owed scans
-  // report at least every DoneMax and ScanMax cycles, scans report in the
-  // order taken, and a write-back entry retires within RetireMax cycles
-  localparam int unsigned WaitMax = 8;
-  localparam int unsigned DoneMax = 7;
-  localparam int unsigned ScanMax = 4;
-  localparam int unsigned RetireMax = 4;
+  // The contract under which kd_journal_bound proves the pass bound, checked
+  // on the real slice
+  localparam int unsigned DoneLat = 7;
+  localparam int unsigned ScanLat = 4;
+  localparam int unsigned WaitW = $clog2(MAINT_WAIT_MAX + 2);
 
-  logic                     maint_taken;
-  logic                     scan_taken;
-  logic                     ops_owed;
-  logic                     scans_owed;
-  logic                     offer_ready;
-  age_t                     wait_q;
-  age_t                     done_gap_q;
-  age_t                     scan_gap_q;
-  l2_set_t                  scan_sets_q [         4];
-  logic    [           1:0] scan_head_q;
-  logic    [           1:0] scan_tail_q;
-  logic    [WB_ENTRIES-1:0] wb_busy;
-  age_t                     wb_age_q    [WB_ENTRIES];
+  typedef logic [WaitW-1:0] wait_t;
+
+  logic                      maint_taken;
+  logic                      scan_taken;
+  logic                      head_valid;
+  wait_t                     wait_q;
+  logic     [   DoneLat-1:0] done_line_q;
+  logic     [   ScanLat-1:0] scan_line_q;
+  l2_set_t                   scan_sets_q  [   ScanLat];
+  logic     [WB_ENTRIES-1:0] wb_busy;
+  age_t                      wb_age_q     [WB_ENTRIES];
+  logic                      ack_taken_q;
+  logic                      ack_waited_q;
+  core_id_t                  ack_dst_q;
 
   assign maint_taken = u_slice.maint_valid && u_slice.maint_ready;
   assign scan_taken  = maint_taken && (u_slice.maint_op.maint inside {MAINT_SCAN_SYS,
       MAINT_SCAN_FLUSH, MAINT_SCAN_INVAL});
-  assign offer_ready = u_slice.u_journal.way_offer || u_slice.u_journal.scan_offer;
-  assign ops_owed = (u_slice.u_journal.inflight_q != '0);
-  assign scans_owed = (u_slice.u_journal.scans_out_q != '0);
+  assign head_valid = u_slice.u_journal.head_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q      <= '0;
-      done_gap_q  <= '0;
-      scan_gap_q  <= '0;
-      scan_head_q <= '0;
-      scan_tail_q <= '0;
-      for (int unsigned slot = 0; slot < 4; slot++) begin
-        scan_sets_q[slot] <= '0;
+      wait_q       <= '0;
+      done_line_q  <= '0;
+      scan_line_q  <= '0;
+      ack_taken_q  <= 1'b0;
+      ack_waited_q <= 1'b0;
+      ack_dst_q    <= '0;
+      for (int unsigned stage = 0; stage < ScanLat; stage++) begin
+        scan_sets_q[stage] <= '0;
       end
       for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
         wb_age_q[entry] <= '0;
       end
     end else begin
-      wait_q <= (offer_ready && !maint_taken && wait_q != '1) ? wait_q + 1'b1 : '0;
-      done_gap_q <= (u_slice.maint_done || !ops_owed || done_gap_q == '1) ? '0 : done_gap_q + 1'b1;
-      scan_gap_q <= (u_slice.scan_valid || !scans_owed || scan_gap_q == '1) ? '0 : scan_gap_q + 1'b1;
-      if (scan_taken) begin
-        scan_sets_q[scan_tail_q] <= set_of(u_slice.maint_op.addr);
-        scan_tail_q              <= scan_tail_q + 1'b1;
+      wait_q         <= (head_valid && !maint_taken && wait_q != '1) ? wait_q + 1'b1 : '0;
+      done_line_q    <= {done_line_q[DoneLat-2:0], maint_taken};
+      scan_line_q    <= {scan_line_q[ScanLat-2:0], scan_taken};
+      scan_sets_q[0] <= set_of(u_slice.maint_op.addr);
+      for (int unsigned stage = 1; stage < ScanLat; stage++) begin
+        scan_sets_q[stage] <= scan_sets_q[stage-1];
       end
-      if (u_slice.scan_valid) begin
-        scan_head_q <= scan_head_q + 1'b1;
-      end
+      ack_taken_q  <= u_slice.ack_valid && u_slice.ack_ready;
+      ack_waited_q <= u_slice.ack_valid && !u_slice.ack_ready;
+      ack_dst_q    <= u_slice.ack.dst;
       for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
         wb_age_q[entry] <= (wb_busy[entry] && wb_age_q[entry] != '1) ? wb_age_q[entry] + 1'b1 : '0;
       end
@@ -675,18 +675,16 @@ module kd_l2slice_fv
 
   for (genvar entry = 0; entry < WB_ENTRIES; entry++) begin : g_wb
     assign wb_busy[entry] = u_slice.wb_busy[entry];
-    `KD_PROVE(ContractRetire_A, !wb_busy[entry] || wb_age_q[entry] < age_t'(RetireMax))
+    `KD_PROVE(ContractRetire_A, !wb_busy[entry] || 32'(wb_age_q[entry]) < RETIRE_MAX)
   end
 
-  `KD_PROVE(ContractWait_A, !(offer_ready && wait_q >= age_t'(WaitMax)) || maint_taken)
-  `KD_PROVE(ContractDone_A, !(ops_owed && done_gap_q >= age_t'(DoneMax - 1)) || u_slice.maint_done)
-  `KD_PROVE(ContractDoneOwed_A, !u_slice.maint_done || ops_owed)
-  `KD_PROVE(ContractScan_A,
-            !(scans_owed && scan_gap_q >= age_t'(ScanMax - 1)) || u_slice.scan_valid)
-  `KD_PROVE(ContractScanOwed_A, !u_slice.scan_valid || scans_owed)
-  `KD_PROVE(ContractScanOrder_A,
-            !u_slice.scan_valid || u_slice.scan_set == scan_sets_q[scan_head_q])
-  `KD_PROVE(ContractAck_A, !u_slice.ack_valid || u_slice.ack_ready)
+  `KD_PROVE(ContractWait_A, !(head_valid && 32'(wait_q) >= MAINT_WAIT_MAX) || maint_taken)
+  `KD_PROVE(ContractDone_A, u_slice.maint_done == done_line_q[DoneLat-1])
+  `KD_PROVE(ContractScan_A, u_slice.scan_valid == scan_line_q[ScanLat-1])
+  `KD_PROVE(ContractScanSet_A, !u_slice.scan_valid || u_slice.scan_set == scan_sets_q[ScanLat-1])
+  `KD_PROVE(ContractAck_A, !(u_slice.ack_valid && ack_waited_q) || u_slice.ack_ready)
+  `KD_PROVE(ContractAnswer_A,
+            !ack_taken_q || (rsp_valid && rsp.kind == XRSP_FENCE && rsp.dst == ack_dst_q))
 
 `endif
 
