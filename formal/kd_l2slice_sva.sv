@@ -252,3 +252,17 @@ bind kd_l2slice kd_epoch_fresh_sva u_epoch_fresh_sva (
   .clear_current_i(u_epoch.advance || u_epoch.acquire_clear),
   .epoch_i        (epoch)
 );
+
+// A way op counts toward its wait only while it has its write-back credit
+bind kd_l2slice kd_maint_wait_sva u_maint_wait_sva (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .head_valid_i(u_journal.head_valid),
+  .head_ready_i(u_journal.credit_ok || !u_journal.head_writes),
+  .hold_i      (wb_hold),
+  .taken_i     (maint_valid && maint_ready),
+  .op_i        (maint_op),
+  .done_i      (maint_done),
+  .scan_valid_i(scan_valid),
+  .scan_set_i  (scan_set)
+);

@@ -17,5 +17,6 @@ dv/tb/tb_kd_top.sv
 formal/kd_dirty_once_sva.sv
 formal/kd_slice_order_sva.sv
 formal/kd_release_bound_sva.sv
+formal/kd_maint_wait_sva.sv
 formal/kd_epoch_fresh_sva.sv
 formal/kd_l2slice_sva.sv

@@ -14,5 +14,6 @@ dv/unit/l2slice_tb/tb_l2slice.sv
 formal/kd_dirty_once_sva.sv
 formal/kd_slice_order_sva.sv
 formal/kd_release_bound_sva.sv
+formal/kd_maint_wait_sva.sv
 formal/kd_epoch_fresh_sva.sv
 formal/kd_l2slice_sva.sv
