@@ -287,10 +287,10 @@ exceeds the longest trace the scenario allows.
 
 | Property | Proof | Reach |
 |----------|-------|-------|
-| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, and the store-then-walk scenario past its longest trace (52 cycles). The store-then-release scenario (55 cycles, 1,341 CPU seconds) passes by hand only |
+| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests (the longest case it must cover is a release or walk after a store, first reached at step 47 and 42). The store-then-walk scenario is covered past its longest trace (52 cycles against a last event by step 48). The store-then-release scenario is not: its task fails `ScenarioDone_A` at step 54, so its longest trace exceeds the 55-cycle task, and it is outside `make formal` |
 | No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at both, by 2-induction |
 | Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice with free requests, and the two-request scenario past its longest trace (44 cycles) |
-| Every release completes within a stated depth | `kd_release_bound`, whole slice | 16 cycles for a release into an idle slice, checked to 26 cycles. Under other traffic no bound is proved (see the known issues) |
+| Every release completes within a stated depth | `kd_release_bound` and `kd_journal_bound` | 16 cycles for a release into an idle slice, checked to 26 cycles. Under traffic the slice meets the journal contract to 30 cycles (task `contract`), and the journal serves every open release under it, unbounded (task `serve`). The pass bound that would close the composed bound (at most 2 passes plus 6 cycles, Kaduna-L2 Formal Proofs, section 3.1) is not proved, so no bound under traffic is proved |
 
 The following synthesis results are for the slow corner before placement,
 after pre-placement buffering, against the 1,876 ps clock. They were measured
@@ -664,18 +664,21 @@ Proofs short of the case they must cover:
   minutes on each slice task without closing. With free requests the three
   slice proofs reach 26 to 32 cycles, where release and walk completion
   after a store are not reached. Only the narrow scenarios reach them.
-- The store-then-release scenario of `kd_dirty_once` is proved past its
-  longest trace only by hand (1,341 CPU seconds), because it does not fit the
-  budget of `make formal`.
-- Every release completes within a stated depth only for a release into an
-  idle slice (16 cycles, `kd_release_bound`) and in the store-then-release
-  scenario (answered by step 52, by hand). The composed bound under traffic
-  is not proved. The contract it rests on fails on the real slice at step
-  24, because a walk's scan op waited 9 cycles, first behind a core op of
-  its set and then behind a fill of that set, which has priority. The wait
-  of a maintenance op therefore grows with the fills and re-issues that the
-  MSHRs send to one set. The journal pass bound under the contract did not
-  close by bounded checks at 128 and 160 cycles or by abc pdr in 1,500 s.
+- The store-then-release scenario of `kd_dirty_once` no longer ends by step
+  52. Its task failed `ScenarioDone_A` at step 54 (150 CPU seconds with
+  Glucose on the RTL before the same-set follow), so it is not covered and
+  stays outside `make formal`. It has not been rerun with a later end step.
+- A release bound is proved only for a release into an idle slice (16
+  cycles, `kd_release_bound`). Under traffic the slice meets the journal
+  contract (an op at the head of the offer queue is taken within
+  `MAINT_WAIT` + `URGENT_WAIT` = 11 cycles, fixed scan and completion
+  latencies, write-back entries retired within 8 cycles) only to 30 cycles,
+  with four requests and prompt memory. `kd_journal_bound` proves, unbounded,
+  that every open release is served and acknowledged under the contract,
+  but abc pdr did not close the parts of the pass bound in about 16 minutes,
+  and the wait of a release before it reaches `kd_journal` is not proved.
+  The release bound of the Kaduna-L2 Specification, section 5.7.1, is
+  therefore not proved.
 - `kd_epoch_fresh` assumes that a re-issued target works on its own way,
   which `InternalOnOwnWay_A` of `kd_l2tag` checks in simulation only.
 - `kd_xbar_order` runs to 10 cycles in CI, and its 2-induction runs by hand.

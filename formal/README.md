@@ -43,12 +43,14 @@ table lists the proofs of `make formal`.
 |---------------------------|------------------------|-----------------------------------------------------------|-------------------------|--------------------|------|-----|
 | `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 418  | 246 |
 | `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3, Glucose | 52 cycles        | 419  | 174 |
-| `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 601  | 73  |
+| `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 105  | 54  |
+| `kd_release_bound`, `contract` | `kd_l2slice`      | The slice meets the journal contract of section 4.3        | abc bmc3                | 30 cycles          | 332  | 195 |
 | `kd_slice_order`, `bmc`   | `kd_l2slice`           | Same-address order of one source                           | abc bmc3                | 26 cycles          | 310  | 162 |
 | `kd_slice_order`, `pair`  | `kd_l2slice`           | As above, for the pair scenario, past its longest trace    | abc bmc3                | 44 cycles          | 232  | 102 |
 | `kd_epoch_fresh`, `induct` | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices, induction | unbounded (k = 2) | 136 | 26 |
 | `kd_fence_bound`          | `kd_core_group`        | A fence is answered within 3 cycles once ready             | smtbmc yices            | 16 cycles          | 228  | 147 |
-| `kd_journal_bound`, `bmc` | `kd_journal`           | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 12   | 2   |
+| `kd_journal_bound`, `bmc` | `kd_journal`          | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 4    | 2   |
+| `kd_journal_bound`, `serve` | `kd_journal`        | As above                                                   | abc pdr                 | unbounded          | 5    | 2   |
 | `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 195  | 59  |
 | `kd_l1d_fill`             | `kd_l1d`, `kd_l1_rspbuf` | No fill older than the core's last acquire               | smtbmc yices, induction | unbounded (k = 2)  | 18   | 15  |
 | `kd_scope_bound`          | `kd_scope`             | A fence completes within 2 cycles once ready               | abc pdr                 | unbounded          | 4    | 3   |
@@ -63,8 +65,12 @@ and their figures and those of the task `pair` are from the rerun. The task
 `walk` was added after that, and both tasks of `kd_dirty_once` were run
 again together at a load average of about 15. `kd_l1d_fill` and
 `kd_fence_bound` were run again at a load average of about 18 once the L1
-request register was added. The proofs took 1,104 CPU seconds together,
-against the 1,200 seconds aimed at for `make formal`.
+request register was added. The tasks of `kd_release_bound` and
+`kd_journal_bound` were run again, one at a time, at a load average of
+about 20 to 28 once the urgent maintenance op was in the RTL, and the tasks
+`contract` and `serve` were added to the list then. With them the proofs
+take about 1,280 CPU seconds together, which is over the 1,200 seconds
+aimed at for `make formal`. The other proofs were not rerun on that RTL.
 
 The task `walk` runs bmc3 with the Glucose solver. On the design with the
 slice pipeline that never stalls, at a load average of about 20, it took 174
@@ -83,11 +89,10 @@ machine, and the CPU figure is the time abc reported.
 |---------------------------------------|--------------------------------------------------|------------------------------------------|------|-----|
 | `kd_dirty_once`, task `release_reach` | `sby -f kd_dirty_once.sby release_reach`         | `ReleaseWrites_A` first checked at step 47 | 1,355 | 885 |
 | `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 42  | 488  | 158 |
-| `kd_dirty_once`, task `release`       | `sby -f kd_dirty_once.sby release`               | passed, 55 cycles, every trace done by step 52 | 1,416 | 1,341 |
+| `kd_dirty_once`, task `release`       | `sby -f kd_dirty_once.sby release`               | fails `ScenarioDone_A` at step 54 with `abc bmc3 -g`, on the RTL before the urgent maintenance op (section 5) | 156 | 150 |
 | `kd_slice_order`, task `pair_reach`   | `sby -f kd_slice_order.sby pair_reach`           | `LoadSeesStore_A` first checked at step 37 | 780 | 358 |
 | `kd_slice_order`, task `pair_miss`    | `sby -f kd_slice_order.sby pair_miss`            | `LoadMissesLater_A` first checked at step 29 | 736 | 128 |
-| `kd_release_bound`, task `contract`   | `sby -f kd_release_bound.sby contract`           | `ContractWait_A` fails at step 24        | 1,630 | 1,140 |
-| `kd_journal_bound`, task `pass`       | `sby -f kd_journal_bound.sby pass`               | abc pdr stopped at its 1,500 s limit, not proved | 1,500 | - |
+| `kd_journal_bound`, task `parts`     | `sby -f kd_journal_bound.sby parts`              | abc pdr stopped after about 16 minutes, not proved | 960 | - |
 | `kd_evict_once`                       | `sby -f kd_evict_once.sby`                       | passed, 15 cycles (earlier run)          | 1,228 | -  |
 | `kd_xbar_order`, task `induct`        | `sby -f kd_xbar_order.sby induct`                | passed, unbounded by 2-induction (earlier run) | 228 to 337 | - |
 
@@ -118,6 +123,8 @@ The properties are stated as follows.
    than 16 cycles after it enters the slice (`ReleaseBound_A`), and every
    such answer closes an open release or acquire (`AnswerOpen_A`). A bound of
    13 cycles also passed at the same depth, so 16 is not shown to be tight.
+   The task `contract` checks the journal contract of section 4.3 on the
+   slice instead.
 4. `kd_l1d_fill`: a request is stale once an acquire (flash clear) has fired
    after its acceptance. A ghost mark follows each request through the request
    queue, the request register, the crossbar slot and the response buffer of
@@ -141,9 +148,10 @@ The properties are stated as follows.
    `IdleStarts_A` and `AckEachCycle_A` show that an open release is always
    waiting, in the running pass or being acknowledged, that an idle unit
    starts a pass for a waiting release and that an acknowledgement is offered
-   in every cycle one is owed. In the task `pass` a ghost counter also
-   measures each pass (drain or tag walk) from its start until the unit is
-   idle again, and `PassBound_A` states that it never exceeds 256 cycles.
+   in every cycle one is owed. The task `parts` states the parts of the pass
+   bound (section 3.1), and the task `pass` states the pass bound itself
+   with a ghost counter from the start of a pass until the unit is idle
+   again (`PassBound_A`, 256 cycles). Neither has been proved.
 8. `kd_scope_bound` and `kd_fence_bound`: a fence is ready once every earlier
    request of the core has its response and, at system scope, every slice has
    acknowledged each message phase. The fence response of `kd_scope` comes no
@@ -217,7 +225,7 @@ tasks and their figures.
 | Task                         | Scenario                                  | Checks first reached at  | `DONE_BY` | Depth | In `make formal` |
 |------------------------------|-------------------------------------------|--------------------------|-----------|-------|------------------|
 | `kd_slice_order`, `pair`    | 3, `PAIR_GAP` 4                           | 22, 29 and 37            | 40        | 44    | yes              |
-| `kd_dirty_once`, `release`   | 1                                         | 47                       | 52        | 55    | no, by hand      |
+| `kd_dirty_once`, `release`   | 1                                         | 47                       | 52        | 55    | no, fails at step 54 (section 5) |
 | `kd_dirty_once`, `walk`      | 2                                         | 42                       | 48        | 52    | yes              |
 
 With the free request stream a release pass at the formal size (four
@@ -234,6 +242,52 @@ Every check is clocked, so a run reports an event one step after the cycle in
 which it happens, and a bounded run of depth N checks the events of steps 0
 to N - 2.
 
+### 3.1 Release Bound Under Traffic
+
+The bound of a release under free requests is meant to be composed from two
+proofs, because no affordable depth reaches a whole pass. The task
+`contract` of `kd_release_bound` shows that the real slice meets the
+contract of section 4.3, and `kd_journal_bound` shows what `kd_journal`
+does under that contract. The argument runs as follows, from the cycle in
+which the release reaches `kd_journal` at D2.
+
+1. If a pass is running, it ends within the pass bound P.
+2. `IdleStarts_A` starts a pass in the first idle cycle while a release
+   waits, and `OpenHeld_A` shows that the release is served by that pass.
+3. That pass ends within P, and the release is then owed an
+   acknowledgement. `AckEachCycle_A` offers one in every cycle one is owed,
+   so with the Ack item of the contract each of the two cores is answered
+   within 2 cycles, 4 cycles for both.
+4. `ContractAnswer_A` puts the acknowledgement on `rsp_valid_o` in the
+   next cycle.
+
+With P counted from the cycle in which a pass starts to its first idle
+cycle, the release is therefore answered within 2 P + 6 cycles of reaching
+`kd_journal`. The task `serve` proves steps 2 and 3 unbounded (abc pdr),
+and the task `contract` checks the contract on the slice to 30 cycles.
+
+The pass bound P is not proved. The task `parts` of `kd_journal_bound`
+states it in parts: a pass takes at most 4 ops (drain) or 12 ops (walk)
+(`IssueCount_A`), no more than `GAP_MAX` cycles pass without an op taken
+while ops remain (`IssueGap_A`), no op is taken once none remains
+(`TailHeld_A`), and the pass is idle within `TAIL_MAX` cycles of its last
+op (`TailBound_A`). These would give P at most 13 (`GAP_MAX` + 1) +
+`TAIL_MAX` cycles. abc pdr proved the three properties of the task `serve`
+in the same run within seconds, but did not close any of the four parts in
+about 16 minutes with `GAP_MAX` and `TAIL_MAX` of 30, nor `IssueCount_A`
+and `TailHeld_A` on their own in about 10 minutes. Bounded runs on the
+RTL before the urgent maintenance op found a gap of 15 cycles at step 18
+(the first drain op reaches the head 3 cycles after the start and waits 11)
+and a longer one at step 24 (a way op behind scans that reported no ways),
+so `GAP_MAX` must be above 15.
+
+The wait of the release at the ingress and P0 before D2 is not part of
+either proof. In the environment of the task `contract` it is bounded only
+by its depth, and a bound of 16 cycles failed at step 28 there. The
+Kaduna-L2 Specification, section 5.7.1, states that part (4,521 cycles at
+the formal size with 80 cycles of memory latency) and the whole release
+bound (12,949 cycles), and neither figure is proved.
+
 ## 4 Environment
 
 ### 4.1 Assumptions
@@ -249,6 +303,7 @@ The following table lists what each wrapper assumes of the inputs it drives.
 | `kd_dirty_once`  | Two requests per trace, and memory answers every owed read and write in the next cycle (`PROMPT`), in any order among those owed |
 | `kd_slice_order` | Two requests per trace (the marked pair) and prompt memory                          |
 | `kd_release_bound` | One request per trace (the release), no flush or invalidate command, prompt memory and a response port that is always ready |
+| `kd_release_bound`, `contract` | Four requests and one flush or invalidate command per trace, prompt memory and a response port that is always ready |
 | `kd_l1d_fill`    | Sixteen lines (four per L1 set), request id zero and no fence on the request port   |
 | `kd_l1d_fill`    | Fence messages and fence completions idle, since they touch no tag or MSHR state    |
 | `kd_l1d_fill`    | The crossbar and slices hold at most 4 requests and answer each once with its own tag, kind, core and slice, within the L1 credits |
@@ -256,7 +311,7 @@ The following table lists what each wrapper assumes of the inputs it drives.
 | `kd_scope_bound` | Responses come only for open accesses and messages, and the L1 takes the flash clear and the fence response when nothing is open |
 | `kd_xbar_order`  | Requests carry their own core as source, with the payload beyond op, address and tag tied off because the crossbar does not read it. Ingress credits are honoured and the response network is idle |
 | `kd_epoch_fresh` | Fill, target and core ops carry their own source and four tags per set, the MSHR view, lock vector, current bits, write-back lookup, write-back credits and response credit returns are free, and a re-issued target works on its own way |
-| `kd_journal_bound` | The contract of section 4.3, acknowledgements always taken, write-back credits never above the entry count, and each core has at most one release open |
+| `kd_journal_bound` | The contract of section 4.3, write-back credits never above the entry count, no write-back hold, and each core has at most one release open. Scan ways, appends, commands and credits are free |
 
 The request count and the prompt memory of the slice proofs cut the trace
 space so that the depth reaches the first write of the tracked byte. With
@@ -282,39 +337,39 @@ order in which memory answers. The following table lists the scenarios.
 ### 4.3 Journal Contract
 
 `kd_journal_bound` checks `kd_journal` against a contract for the rest of
-the slice, in place of the fixed-latency stand-in used before. The following table lists the contract. The task `contract` of
-`kd_release_bound.sby` checks the same figures on the real slice (define
-`KD_FV_CONTRACT`, four requests and one walk command, 30 cycles).
+the slice, and the task `contract` of `kd_release_bound.sby` checks the same
+figures on the real slice (define `KD_FV_CONTRACT`, four requests and one
+walk command, prompt memory, 30 cycles). The following table lists the
+contract. An op is at the head when it is first in the two-entry offer queue
+of `kd_journal`, and its wait ends when P0 takes it.
 
-| Item      | Contract                                                                                   | Value    |
-|-----------|--------------------------------------------------------------------------------------------|----------|
-| Wait      | The next op of a pass is taken within this many cycles of being ready, however often the credit check or the pipeline refuses it | 8 cycles |
-| Done      | While ops are in flight, one leaves D2 at least this often                                 | 7 cycles |
-| Scan      | While scans are owed, one reports at least this often, in the order taken                  | 4 cycles |
-| Retire    | A write-back entry retires within this many cycles of its allocation                       | 4 cycles |
-| Ack       | An acknowledgement is taken in the cycle it is offered                                     | -        |
+| Item   | Contract                                                                       | Value | Checked on the slice  |
+|--------|--------------------------------------------------------------------------------|-------|-----------------------|
+| Wait   | An op at the head is taken within this many cycles, with or without a credit   | 11    | `ContractWait_A`      |
+| Scan   | A scan op reports its set and ways exactly this many cycles after P0 takes it  | 4     | `ContractScan_A`, `ContractScanSet_A` |
+| Done   | An op leaves D2 exactly this many cycles after P0 takes it                     | 7     | `ContractDone_A`      |
+| Retire | A write-back entry retires within this many cycles of its allocation           | 8     | `ContractRetire_A`    |
+| Ack    | An acknowledgement offered is taken in that cycle or the next                  | 1     | `ContractAck_A`       |
+| Answer | An acknowledgement taken is on `rsp_valid_o` in the next cycle                 | 1     | `ContractAnswer_A`    |
+| Arrive | A release reaches `kd_journal` within this many cycles of the ingress          | 16    | `ContractArrive_A`    |
 
-The task `bmc` of the journal proof passes with these figures. The pass
-bound (`PassBound_A`) is left out of it, because a pass under the contract
-runs longer than any affordable depth. In a counterexample to a 96-cycle
-bound, a walk pass of four scans and its way ops, each op waiting its full
-8 cycles, was still running after 97 cycles. Bounds of 128 and 160 cycles
-were neither refuted nor shown by abc bmc3 within several minutes at their
-first checked step. The task `pass` states a 256-cycle bound for abc pdr,
-which did not close in 1,500 seconds. The release bound that the three
-remaining properties compose to (the rest of a running pass, one full pass
-and one cycle per core for the acknowledgements) is therefore stated, not
-proved.
+The wait of 11 cycles is `MAINT_WAIT` plus `URGENT_WAIT` of the Kaduna-L2
+Specification, section 5.2.4, for an op that has its write-back credit.
+With prompt memory a credit comes back within that time, so the proof
+states the wait without a credit condition. With slow memory a way op may
+wait longer for its credit, and the simulation checker of section 7 counts
+only the cycles in which the op has one. Scans and completions have a fixed
+latency because the pipeline never stalls. The contract holds only with no
+system acquire parked, because the write-back hold of a parked acquire stops
+maintenance ops for as long as the scrubber needs.
 
-The task `contract` fails on the real slice at step 24 (`ContractWait_A`).
-The second scan op of a walk waited 9 cycles, first behind a core op of its
-set, which took the turn that the journal yields after each op, and then
-behind a fill of that set, which has priority over maintenance ops. Each
-holds the set for 4 cycles in P1 to P4. The wait of a
-maintenance op therefore grows with the fills and re-issued targets that the
-4 MSHRs can send to one set, and the 8-cycle figure does not hold. The
-fixed-latency stand-in used before failed at step 5 for the same reason
-(tag initialization refuses the first scan op for 3 cycles).
+The earlier form of the contract (a gap of at most 8 cycles between takes,
+a completion at least every 7 cycles and a scan at least every 4) failed on
+the slice before the maintenance wait was bounded, at step 24, where a walk
+scan op waited 9 cycles behind a core op and then a fill of its set. With
+the urgent maintenance op the wait is bounded, and the old free gaps were
+replaced by the fixed latencies above, which also let the environment of
+`kd_journal_bound` report a completion only for an op that P0 has taken.
 
 ## 5 Not Proved
 
@@ -325,16 +380,20 @@ fixed-latency stand-in used before failed at step 5 for the same reason
   26 to 32 cycles with one or two requests, where release and walk
   completion after a store (`ReleaseWrites_A`, `WalkWrites_A`) and loads
   that miss are not reached. Only the narrow scenarios reach them.
-* The store-then-release scenario of `kd_dirty_once` is proved past its
-  longest trace only by hand (task `release`, 1,341 CPU seconds), because
-  it does not fit the budget of `make formal`. The store-then-walk scenario
-  is proved there.
-* `kd_release_bound` covers only a release into an idle slice (16 cycles).
-  In the store-then-release scenario every release is answered by step 52,
-  as the task `release` of `kd_dirty_once` shows by hand. The journal side of the composed release bound is proved bounded, without
-  its pass bound, and the contract it rests on fails on the real slice
-  (section 4.3). A release bound under general traffic is therefore not
-  proved.
+* The store-then-release scenario of `kd_dirty_once` is no longer shown to
+  end by step 52. On the RTL before the same-set follow and the urgent
+  maintenance op, the task `release` run on Glucose (`abc bmc3 -g`) failed
+  `ScenarioDone_A` at step 54 after 150 CPU seconds, so a release in that
+  scenario now takes longer than the 1,341-second run of an earlier RTL
+  showed. The task has not been run on the current RTL with a later
+  `DONE_BY`, so its longest trace and its cost are not known, and it stays
+  outside `make formal`. The store-then-walk scenario is proved there.
+* `kd_release_bound` proves a bound only for a release into an idle slice
+  (16 cycles). Section 3.1 gives the composed bound under traffic. Its
+  journal side is proved except the pass bound, whose parts abc pdr did not
+  close, and its slice side, the contract, is checked to 30 cycles only. The
+  wait of a release before it reaches `kd_journal` is not proved at all. A
+  release bound under general traffic is therefore not proved.
 * Atomics, system acquires and the far-atomic channel are not driven in the
   slice proofs, and memory answers in the next cycle, so write combining
   against a slow write response and reordered responses of several writes
@@ -397,7 +456,8 @@ no row in `faults.tsv`.
 The checkers of the slice proofs are bound into every `kd_l2slice` of the
 slice, bring-up and top-level testbenches by `kd_l2slice_sva.sv`, which holds
 the module `kd_l2slice_sva` and the `bind` statements. The ghost freshness of
-`kd_epoch_fresh` is bound beside it as `kd_epoch_fresh_sva`. The same `KD_PROVE`
+`kd_epoch_fresh` is bound beside it as `kd_epoch_fresh_sva`, and the journal
+contract as `kd_maint_wait_sva`. The same `KD_PROVE`
 expressions then run as concurrent assertions in Verilator. The following
 table lists how the bind module makes the choices that the proofs leave free.
 
@@ -407,6 +467,7 @@ table lists how the bind module makes the choices that the proofs leave free.
 | `kd_slice_order_sva`   | Pairs are taken one at a time: any load, store or atomic starts a pair once the last one is settled, and the next request of its source to its line is the second. A write refused by memory (BRESP not OKAY) turns off the load-after-store check of the pair |
 | `kd_release_bound_sva` | The bound is 4,000 cycles, because testbench memory answers in up to hundreds of cycles. Acquires, which are also answered with `XRSP_FENCE`, are counted apart |
 | `kd_epoch_fresh_sva`   | The property of `kd_epoch_fresh` on the whole tag array, with the real MSHR current bit of each fill, masked in the cycle of the clear pulse, in place of the free one of the proof |
+| `kd_maint_wait_sva`    | The contract of section 4.3 on every slice: an op at the head of the offer queue is taken within 11 cycles in which it has its write-back credit and no write-back hold (`MaintWait_A`), and scans and completions come 4 and 7 cycles after the take (`ScanLat_A`, `ScanSet_A`, `MaintDoneLat_A`) |
 
 The files are listed in `dv/tb/tb.f`, `dv/unit/l2slice_tb/l2slice_tb.f` and
 `dv/unit/l2slice/tb_l2slice_bringup.f`.
