@@ -6,9 +6,9 @@
 # Atomics are excluded, so the ALU result is cut to a free value. The tasks
 # release and walk run the narrow scenarios of a store followed by a release
 # or a walk command, deeper than their longest trace. The reach tasks state
-# covers as failing assertions. The walk task runs bmc3 on Glucose, which
-# reaches its 52 cycles in about half the CPU time of the default solver,
-# while the shallower tasks gain nothing from it.
+# covers as failing assertions. The release and walk tasks run bmc3 on
+# Glucose, which reaches their depth in a fraction of the CPU time of the
+# default solver, while the shallower tasks gain nothing from it.
 [tasks]
 bmc default
 reach
@@ -21,19 +21,23 @@ walk_reach
 mode bmc
 bmc: depth 32
 reach: depth 60
-release: depth 55
+release: depth 61
 release_reach: depth 60
 walk: depth 52
 walk_reach: depth 60
 
 [engines]
-~walk: abc bmc3
+bmc: abc bmc3
+reach: abc bmc3
+release: abc bmc3 -g
+release_reach: abc bmc3
 walk: abc bmc3 -g
+walk_reach: abc bmc3
 
 [script]
 bmc: read_slang -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=2 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2ingress.sv kd_l2rspq.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
 reach: read_slang -DKD_FV_REACH -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=2 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2ingress.sv kd_l2rspq.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
-release: read_slang -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=2 -G WALK_MAX=0 -G SCENARIO=1 -G DONE_BY=52 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2ingress.sv kd_l2rspq.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
+release: read_slang -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=2 -G WALK_MAX=0 -G SCENARIO=1 -G DONE_BY=58 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2ingress.sv kd_l2rspq.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
 release_reach: read_slang -DKD_FV_REACH -DKD_FV_REACH_LATE -DKD_FV_REACH_RELEASE -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=2 -G WALK_MAX=0 -G SCENARIO=1 -G DONE_BY=127 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2ingress.sv kd_l2rspq.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
 walk: read_slang -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=1 -G WALK_MAX=1 -G SCENARIO=2 -G DONE_BY=48 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2ingress.sv kd_l2rspq.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv
 walk_reach: read_slang -DKD_FV_REACH -DKD_FV_REACH_LATE -DFORMAL -DKD_CFG_FORMAL -G REQ_MAX=1 -G WALK_MAX=1 -G SCENARIO=2 -G DONE_BY=127 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2ingress.sv kd_l2rspq.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_l2slice_fv.sv

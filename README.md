@@ -287,7 +287,7 @@ exceeds the longest trace the scenario allows.
 
 | Property | Proof | Reach |
 |----------|-------|-------|
-| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests (the longest case it must cover is a release or walk after a store, first reached at step 47 and 42). The store-then-walk scenario is covered past its longest trace (52 cycles against a last event by step 48). The store-then-release scenario is not: its task fails `ScenarioDone_A` at step 54, so its longest trace exceeds the 55-cycle task, and it is outside `make formal` |
+| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, where a release or walk after the tracked store is not reached (first reached at steps 47 and 42 in the narrow scenarios). The store-then-walk scenario is covered past its longest trace (52 cycles, every trace done by step 48), and so is the store-then-release scenario (61 cycles, every trace done by step 58) |
 | No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at both, by 2-induction |
 | Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice with free requests, and the two-request scenario past its longest trace (44 cycles) |
 | Every release completes within a stated depth | `kd_release_bound` and `kd_journal_bound` | 16 cycles for a release into an idle slice, checked to 26 cycles. Under traffic the slice meets the journal contract to 30 cycles (task `contract`), and the journal serves every open release under it, unbounded (task `serve`). The pass bound that would close the composed bound (at most 2 passes plus 6 cycles, Kaduna-L2 Formal Proofs, section 3.1) is not proved, so no bound under traffic is proved |
@@ -569,6 +569,10 @@ the mutant step the 37 mutant copies took 1,816 CPU seconds and the
 equivalence proofs 136. With the three rows above the run comes to about
 8,450 CPU seconds (141 minutes), which on a two-core machine is about 71
 minutes of the 120 allowed.
+The tasks `release` of `kd_dirty_once`, `contract` of `kd_release_bound`
+and `serve` of `kd_journal_bound` were added to `make formal` after that
+run. They took 135, 160 and 2 CPU seconds in their own run, and the whole
+CI run has not been repeated with them.
 
 ## Known issues
 
@@ -664,10 +668,6 @@ Proofs short of the case they must cover:
   minutes on each slice task without closing. With free requests the three
   slice proofs reach 26 to 32 cycles, where release and walk completion
   after a store are not reached. Only the narrow scenarios reach them.
-- The store-then-release scenario of `kd_dirty_once` no longer ends by step
-  52. Its task failed `ScenarioDone_A` at step 54 (150 CPU seconds with
-  Glucose on the RTL before the same-set follow), so it is not covered and
-  stays outside `make formal`. It has not been rerun with a later end step.
 - A release bound is proved only for a release into an idle slice (16
   cycles, `kd_release_bound`). Under traffic the slice meets the journal
   contract (an op at the head of the offer queue is taken within
@@ -759,8 +759,10 @@ Weaknesses found and not yet covered:
   offer queue, core requests with dirty victims are replayed, so a stream of
   evicting stores slows down for the length of a pass.
 - The release bound of the Kaduna-L2 Specification, section 5.7.1, is built
-  from its parts by hand. No test or proof drives a release to it, and the
-  release proof checks a release into an idle slice only.
+  from its parts by hand. No test or proof drives a release to it. The
+  release proof bounds a release into an idle slice only, and the bound
+  composed from the journal proofs lacks its pass bound (Kaduna-L2 Formal
+  Proofs, section 3.1).
 - The top-level acquire tests judge a parked acquire by its latency, because
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the

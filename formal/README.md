@@ -41,16 +41,17 @@ table lists the proofs of `make formal`.
 
 | Proof                     | Design                 | Property                                                  | Engine                  | Reach              | Wall | CPU |
 |---------------------------|------------------------|-----------------------------------------------------------|-------------------------|--------------------|------|-----|
-| `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 418  | 246 |
-| `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3, Glucose | 52 cycles        | 419  | 174 |
-| `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 105  | 54  |
-| `kd_release_bound`, `contract` | `kd_l2slice`      | The slice meets the journal contract of section 4.3        | abc bmc3                | 30 cycles          | 332  | 195 |
+| `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 175  | 90  |
+| `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3, Glucose | 52 cycles        | 188  | 95  |
+| `kd_dirty_once`, `release` | `kd_l2slice`          | As above, for the store-then-release scenario, past its longest trace | abc bmc3, Glucose | 61 cycles     | 247  | 135 |
+| `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 109  | 52  |
+| `kd_release_bound`, `contract` | `kd_l2slice`      | The slice meets the journal contract of section 4.3        | abc bmc3                | 30 cycles          | 213  | 160 |
 | `kd_slice_order`, `bmc`   | `kd_l2slice`           | Same-address order of one source                           | abc bmc3                | 26 cycles          | 310  | 162 |
 | `kd_slice_order`, `pair`  | `kd_l2slice`           | As above, for the pair scenario, past its longest trace    | abc bmc3                | 44 cycles          | 232  | 102 |
 | `kd_epoch_fresh`, `induct` | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices, induction | unbounded (k = 2) | 136 | 26 |
 | `kd_fence_bound`          | `kd_core_group`        | A fence is answered within 3 cycles once ready             | smtbmc yices            | 16 cycles          | 228  | 147 |
-| `kd_journal_bound`, `bmc` | `kd_journal`          | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 4    | 2   |
-| `kd_journal_bound`, `serve` | `kd_journal`        | As above                                                   | abc pdr                 | unbounded          | 5    | 2   |
+| `kd_journal_bound`, `bmc` | `kd_journal`          | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 3    | 2   |
+| `kd_journal_bound`, `serve` | `kd_journal`        | As above                                                   | abc pdr                 | unbounded          | 3    | 2   |
 | `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 195  | 59  |
 | `kd_l1d_fill`             | `kd_l1d`, `kd_l1_rspbuf` | No fill older than the core's last acquire               | smtbmc yices, induction | unbounded (k = 2)  | 18   | 15  |
 | `kd_scope_bound`          | `kd_scope`             | A fence completes within 2 cycles once ready               | abc pdr                 | unbounded          | 4    | 3   |
@@ -65,19 +66,30 @@ and their figures and those of the task `pair` are from the rerun. The task
 `walk` was added after that, and both tasks of `kd_dirty_once` were run
 again together at a load average of about 15. `kd_l1d_fill` and
 `kd_fence_bound` were run again at a load average of about 18 once the L1
-request register was added. The tasks of `kd_release_bound` and
-`kd_journal_bound` were run again, one at a time, at a load average of
-about 20 to 28 once the urgent maintenance op was in the RTL, and the tasks
-`contract` and `serve` were added to the list then. With them the proofs
-take about 1,280 CPU seconds together, which is over the 1,200 seconds
-aimed at for `make formal`. The other proofs were not rerun on that RTL.
+request register was added. The tasks of `kd_dirty_once`,
+`kd_release_bound` and `kd_journal_bound` were run again, two at a time,
+at a load average of about 20 once the urgent maintenance op and the MSHR
+choice in P2 were in the RTL, and their figures are from that run. The
+tasks `release` of `kd_dirty_once`, `contract` and `serve` were added to
+the list then (297 CPU seconds together). With them the proofs take about
+1,150 CPU seconds together, against the 1,200 seconds aimed at for `make
+formal`. The other proofs were not rerun on that RTL.
 
-The task `walk` runs bmc3 with the Glucose solver. On the design with the
-slice pipeline that never stalls, at a load average of about 20, it took 174
-CPU seconds against 312 with the default solver, both to 52 cycles. Glucose
-gave no gain on the 32-cycle task `bmc` of `kd_dirty_once` (192 against 190
-seconds) or on the task `bmc` of `kd_slice_order` (172 against 172), so
-those keep the default.
+The tasks `walk` and `release` run bmc3 with the Glucose solver. On the
+design with the slice pipeline that never stalls, at a load average of
+about 20, the task `walk` took 174 CPU seconds against 312 with the default
+solver, both to 52 cycles. Glucose gave no gain on the 32-cycle task `bmc`
+of `kd_dirty_once` (192 against 190 seconds) or on the task `bmc` of
+`kd_slice_order` (172 against 172), so those keep the default.
+
+The task `release` needed 1,341 CPU seconds with the default solver on an
+earlier RTL and was run by hand. With Glucose, on the RTL before the
+same-set follow, it failed `ScenarioDone_A` at step 54 with `DONE_BY` 52
+after 150 CPU seconds, so that RTL no longer ended every trace by step 52.
+On the current RTL every trace ends by step 58 (`DONE_BY` 58, depth 61),
+and the task runs in `make formal` in 135 CPU seconds. The first step at which
+`ReleaseWrites_A` is checked (47) was measured on the earlier RTL and has
+not been measured again.
 
 The following runs are outside `make formal`, because they take longer than
 its budget allows. Each is started by hand in this folder with the `sby`
@@ -89,7 +101,6 @@ machine, and the CPU figure is the time abc reported.
 |---------------------------------------|--------------------------------------------------|------------------------------------------|------|-----|
 | `kd_dirty_once`, task `release_reach` | `sby -f kd_dirty_once.sby release_reach`         | `ReleaseWrites_A` first checked at step 47 | 1,355 | 885 |
 | `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 42  | 488  | 158 |
-| `kd_dirty_once`, task `release`       | `sby -f kd_dirty_once.sby release`               | fails `ScenarioDone_A` at step 54 with `abc bmc3 -g`, on the RTL before the urgent maintenance op (section 5) | 156 | 150 |
 | `kd_slice_order`, task `pair_reach`   | `sby -f kd_slice_order.sby pair_reach`           | `LoadSeesStore_A` first checked at step 37 | 780 | 358 |
 | `kd_slice_order`, task `pair_miss`    | `sby -f kd_slice_order.sby pair_miss`            | `LoadMissesLater_A` first checked at step 29 | 736 | 128 |
 | `kd_journal_bound`, task `parts`     | `sby -f kd_journal_bound.sby parts`              | abc pdr stopped after about 16 minutes, not proved | 960 | - |
@@ -225,7 +236,7 @@ tasks and their figures.
 | Task                         | Scenario                                  | Checks first reached at  | `DONE_BY` | Depth | In `make formal` |
 |------------------------------|-------------------------------------------|--------------------------|-----------|-------|------------------|
 | `kd_slice_order`, `pair`    | 3, `PAIR_GAP` 4                           | 22, 29 and 37            | 40        | 44    | yes              |
-| `kd_dirty_once`, `release`   | 1                                         | 47                       | 52        | 55    | no, fails at step 54 (section 5) |
+| `kd_dirty_once`, `release`   | 1                                         | 47                       | 58        | 61    | yes              |
 | `kd_dirty_once`, `walk`      | 2                                         | 42                       | 48        | 52    | yes              |
 
 With the free request stream a release pass at the formal size (four
@@ -264,7 +275,11 @@ which the release reaches `kd_journal` at D2.
 With P counted from the cycle in which a pass starts to its first idle
 cycle, the release is therefore answered within 2 P + 6 cycles of reaching
 `kd_journal`. The task `serve` proves steps 2 and 3 unbounded (abc pdr),
-and the task `contract` checks the contract on the slice to 30 cycles.
+and the task `contract` checks the contract on the slice to 30 cycles. The
+same task with a wait of 8 cycles in place of 11 fails at step 26, where a
+scan op waits 9 cycles and becomes urgent, so the depth reaches the urgent
+path. A maintenance op that reaches the head after about step 19 is not
+checked to its full wait.
 
 The pass bound P is not proved. The task `parts` of `kd_journal_bound`
 states it in parts: a pass takes at most 4 ops (drain) or 12 ops (walk)
@@ -380,14 +395,6 @@ replaced by the fixed latencies above, which also let the environment of
   26 to 32 cycles with one or two requests, where release and walk
   completion after a store (`ReleaseWrites_A`, `WalkWrites_A`) and loads
   that miss are not reached. Only the narrow scenarios reach them.
-* The store-then-release scenario of `kd_dirty_once` is no longer shown to
-  end by step 52. On the RTL before the same-set follow and the urgent
-  maintenance op, the task `release` run on Glucose (`abc bmc3 -g`) failed
-  `ScenarioDone_A` at step 54 after 150 CPU seconds, so a release in that
-  scenario now takes longer than the 1,341-second run of an earlier RTL
-  showed. The task has not been run on the current RTL with a later
-  `DONE_BY`, so its longest trace and its cost are not known, and it stays
-  outside `make formal`. The store-then-walk scenario is proved there.
 * `kd_release_bound` proves a bound only for a release into an idle slice
   (16 cycles). Section 3.1 gives the composed bound under traffic. Its
   journal side is proved except the pass bound, whose parts abc pdr did not
