@@ -276,10 +276,10 @@ With P counted from the cycle in which a pass starts to its first idle
 cycle, the release is therefore answered within 2 P + 6 cycles of reaching
 `kd_journal`. The task `serve` proves steps 2 and 3 unbounded (abc pdr),
 and the task `contract` checks the contract on the slice to 30 cycles. The
-same task with a wait of 8 cycles in place of 11 fails at step 26, where a
-scan op waits 9 cycles and becomes urgent, so the depth reaches the urgent
-path. A maintenance op that reaches the head after about step 19 is not
-checked to its full wait.
+same task with a wait of 8 cycles in place of 11 fails at step 26, where an
+op at the head waits 9 cycles and becomes urgent, so the depth reaches the
+urgent path. An op that reaches the head after step 17 is not checked to
+its full wait.
 
 The pass bound P is not proved. The task `parts` of `kd_journal_bound`
 states it in parts: a pass takes at most 4 ops (drain) or 12 ops (walk)
@@ -478,6 +478,14 @@ table lists how the bind module makes the choices that the proofs leave free.
 
 The files are listed in `dv/tb/tb.f`, `dv/unit/l2slice_tb/l2slice_tb.f` and
 `dv/unit/l2slice/tb_l2slice_bringup.f`.
+
+With `kd_maint_wait_sva` bound, the formal-build slice tests
+`l2slice_random_formal`, `l2slice_release_formal`,
+`l2slice_overflow_formal`, `l2slice_wb_credit_starve_formal`,
+`l2slice_urgent_walk_formal`, `l2slice_release_behind_fills_formal` and
+`l2slice_follow_sweep_formal` passed (7 of 7) on the current RTL. No other
+test has been run with it, and no planted fault has shown that it fails in
+simulation.
 
 The first version of the bind was run with the top-level tests of the
 formal build `formal_*release*`, `formal_flush_traffic`, `formal_mix`,
