@@ -758,6 +758,13 @@ Weaknesses found and not yet covered:
 - The release bound of the Kaduna-L2 Specification, section 5.7.1, is built
   from its parts by hand. No test or proof drives a release to it, and the
   release proof checks a release into an idle slice only.
+- `l2slice_release_behind_fills_formal` still passes when a system release
+  waits on the set-conflict check of set 0, because it checks only the
+  release bound. `l2slice_follow_sweep_formal` still passes without the D0
+  term of the write-back probe, which matters only when an older write-back
+  of the same line still sits in `kd_evict`.
+- The Murphi pipeline model still holds P0 while an older op of the set is
+  in P1 to P4, and has not been rerun for the same-set follow.
 - The top-level acquire tests judge a parked acquire by its latency, because
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
