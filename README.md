@@ -763,6 +763,13 @@ Weaknesses found and not yet covered:
   release proof bounds a release into an idle slice only, and the bound
   composed from the journal proofs lacks its pass bound (Kaduna-L2 Formal
   Proofs, section 3.1).
+- `l2slice_release_behind_fills_formal` still passes when a system release
+  waits on the set-conflict check of set 0, because it checks only the
+  release bound. `l2slice_follow_sweep_formal` still passes without the D0
+  term of the write-back probe, which matters only when an older write-back
+  of the same line still sits in `kd_evict`.
+- The Murphi pipeline model still holds P0 while an older op of the set is
+  in P1 to P4, and has not been rerun for the same-set follow.
 - The top-level acquire tests judge a parked acquire by its latency, because
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
