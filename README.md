@@ -311,10 +311,10 @@ exceeds the longest trace the scenario allows.
 
 | Property | Proof | Reach |
 |----------|-------|-------|
-| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, and the store-then-walk scenario past its longest trace (52 cycles). The store-then-release scenario (55 cycles, 1,341 CPU seconds) passes by hand only |
+| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, where a release or walk after the tracked store is not reached (first reached at steps 47 and 42 in the narrow scenarios). The store-then-walk scenario is covered past its longest trace (52 cycles, every trace done by step 48), and so is the store-then-release scenario (61 cycles, every trace done by step 58) |
 | No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at both, by 2-induction |
 | Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice with free requests, and the two-request scenario past its longest trace (44 cycles) |
-| Every release completes within a stated depth | `kd_release_bound`, whole slice | 16 cycles for a release into an idle slice, checked to 26 cycles. Under other traffic no bound is proved (see the known issues) |
+| Every release completes within a stated depth | `kd_release_bound` and `kd_journal_bound` | 16 cycles for a release into an idle slice, checked to 26 cycles. Under traffic the slice meets the journal contract to 30 cycles (task `contract`), and the journal serves every open release under it, unbounded (task `serve`). The pass bound that would close the composed bound (at most 2 passes plus 6 cycles, Kaduna-L2 Formal Proofs, section 3.1) is not proved, so no bound under traffic is proved |
 
 The following synthesis results are for the slow corner before placement,
 after pre-placement buffering, against the 1,876 ps clock. They were measured
@@ -637,6 +637,10 @@ the mutant step the 37 mutant copies took 1,816 CPU seconds and the
 equivalence proofs 136. With the three rows above the run comes to about
 8,450 CPU seconds (141 minutes), which on a two-core machine is about 71
 minutes of the 120 allowed.
+The tasks `release` of `kd_dirty_once`, `contract` of `kd_release_bound`
+and `serve` of `kd_journal_bound` were added to `make formal` after that
+run. They took 135, 160 and 2 CPU seconds in their own run, and the whole
+CI run has not been repeated with them.
 
 ## Known issues
 
@@ -738,18 +742,17 @@ Proofs short of the case they must cover:
   minutes on each slice task without closing. With free requests the three
   slice proofs reach 26 to 32 cycles, where release and walk completion
   after a store are not reached. Only the narrow scenarios reach them.
-- The store-then-release scenario of `kd_dirty_once` is proved past its
-  longest trace only by hand (1,341 CPU seconds), because it does not fit the
-  budget of `make formal`.
-- Every release completes within a stated depth only for a release into an
-  idle slice (16 cycles, `kd_release_bound`) and in the store-then-release
-  scenario (answered by step 52, by hand). The composed bound under traffic
-  is not proved. The contract it rests on fails on the real slice at step
-  24, because a walk's scan op waited 9 cycles, first behind a core op of
-  its set and then behind a fill of that set, which has priority. The wait
-  of a maintenance op therefore grows with the fills and re-issues that the
-  MSHRs send to one set. The journal pass bound under the contract did not
-  close by bounded checks at 128 and 160 cycles or by abc pdr in 1,500 s.
+- A release bound is proved only for a release into an idle slice (16
+  cycles, `kd_release_bound`). Under traffic the slice meets the journal
+  contract (an op at the head of the offer queue is taken within
+  `MAINT_WAIT` + `URGENT_WAIT` = 11 cycles, fixed scan and completion
+  latencies, write-back entries retired within 8 cycles) only to 30 cycles,
+  with four requests and prompt memory. `kd_journal_bound` proves, unbounded,
+  that every open release is served and acknowledged under the contract,
+  but abc pdr did not close the parts of the pass bound in about 16 minutes,
+  and the wait of a release before it reaches `kd_journal` is not proved.
+  The release bound of the Kaduna-L2 Specification, section 5.7.1, is
+  therefore not proved.
 - `kd_epoch_fresh` assumes that a re-issued target works on its own way,
   which `InternalOnOwnWay_A` of `kd_l2tag` checks in simulation only.
 - `kd_xbar_order` runs to 10 cycles in CI, and its 2-induction runs by hand.
@@ -851,8 +854,17 @@ Weaknesses found and not yet covered:
   offer queue, core requests with dirty victims are replayed, so a stream of
   evicting stores slows down for the length of a pass.
 - The release bound of the Kaduna-L2 Specification, section 5.7.1, is built
-  from its parts by hand. No test or proof drives a release to it, and the
-  release proof checks a release into an idle slice only.
+  from its parts by hand. No test or proof drives a release to it. The
+  release proof bounds a release into an idle slice only, and the bound
+  composed from the journal proofs lacks its pass bound (Kaduna-L2 Formal
+  Proofs, section 3.1).
+- `l2slice_release_behind_fills_formal` still passes when a system release
+  waits on the set-conflict check of set 0, because it checks only the
+  release bound. `l2slice_follow_sweep_formal` still passes without the D0
+  term of the write-back probe, which matters only when an older write-back
+  of the same line still sits in `kd_evict`.
+- The Murphi pipeline model still holds P0 while an older op of the set is
+  in P1 to P4, and has not been rerun for the same-set follow.
 - The top-level acquire tests judge a parked acquire by its latency, because
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
