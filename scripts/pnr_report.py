@@ -21,6 +21,7 @@ SIGNOFF_KEYS = (
     "setup_slack_BC",
     "hold_slack_BC",
 )
+INSERTION_KEYS = ("insertion_WC", "insertion_BC")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
 PATH_SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((VIOLATED|MET)\)")
@@ -44,14 +45,17 @@ def read_signoff(path):
     values = {}
     for line in path.read_text(errors="replace").splitlines():
         words = line.split()
-        if len(words) == 3 and words[0] in ("insertion_WC", "insertion_BC"):
-            values[words[0]] = (float(words[1]), float(words[2]))
+        if len(words) == 3 and words[0] in INSERTION_KEYS:
+            try:
+                values[words[0]] = (float(words[1]), float(words[2]))
+            except ValueError:
+                raise ReportError(f"{path}: '{line}' is not a number")
         elif len(words) == 2 and words[0] in SIGNOFF_KEYS:
             try:
                 values[words[0]] = float(words[1])
             except ValueError:
                 raise ReportError(f"{path}: '{line}' is not a number")
-    missing = [key for key in SIGNOFF_KEYS if key not in values]
+    missing = [key for key in SIGNOFF_KEYS + INSERTION_KEYS if key not in values]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
     return values
@@ -133,13 +137,15 @@ def main():
     work = pathlib.Path(args.work)
     header = (f"{'block':<12} {'cells':>7} {'macros':>6} {'area/um2':>10} {'die/um2':>9} "
               f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} "
-              f"{'DRC':>5} {'unrouted':>8} {'minutes':>7} {'peak/GB':>7}  result")
+              f"{'DRC':>5} {'unrouted':>8} {'WC clock':>15} {'spread':>6} "
+              f"{'BC clock':>15} {'spread':>6} {'minutes':>7} {'peak/GB':>7}  result")
+    blank = (f"{'':<12} {'':>7} {'':>6} {'':>10} {'':>9} {'':>9} {'':>8} {'':>9} {'':>8} "
+             f"{'':>5} {'':>8} {'':>15} {'':>6} {'':>15} {'':>6} {'':>7} {'':>7}")
     print(header)
     print("-" * len(header))
 
     failures = []
     failing_paths = []
-    insertions = []
     for block in args.blocks:
         base = pathlib.Path("asap7") / block / "base"
         run = work / block
@@ -148,8 +154,7 @@ def main():
             drc = read_drc(run / "logs" / base, run / "reports" / base)
             seconds, peak_kb = read_run(run / "logs" / base)
         except ReportError as error:
-            print(f"{block:<12} {'':>7} {'':>6} {'':>10} {'':>9} {'':>9} {'':>8} {'':>9} {'':>8} "
-                  f"{'':>5} {'':>8} {'':>7} {'':>7}  MISSING")
+            print(f"{block:<12}{blank[12:]}  MISSING")
             failures.append(f"{block}: {error}")
             continue
 
@@ -170,32 +175,26 @@ def main():
                 failing_paths.append(f"{block:<12} {corner} {check:<5} {slack:8.1f}  depth {depth:>2} "
                                      f"({logic:>2} logic)  {start} -> {end}")
 
-        if "insertion_WC" in figures and "insertion_BC" in figures:
-            wc_early, wc_late = figures["insertion_WC"]
-            bc_early, bc_late = figures["insertion_BC"]
-            insertions.append(f"{block:<12} WC {wc_early:6.1f} to {wc_late:6.1f}   "
-                              f"BC {bc_early:6.1f} to {bc_late:6.1f}")
+        clocks = []
+        for corner in ("WC", "BC"):
+            early, late = figures[f"insertion_{corner}"]
+            clocks.append(f"{early:>6.1f} to {late:>6.1f} {late - early:>6.1f}")
 
         print(f"{block:<12} {int(figures['cells']):>7} {int(figures['macros']):>6} "
               f"{figures['cell_area']:>10.1f} {figures['die_area']:>9.1f} "
               f"{slacks[0]:>9.1f} {slacks[1]:>8.1f} {slacks[2]:>9.1f} {slacks[3]:>8.1f} "
-              f"{drc:>5} {int(figures['unrouted_nets']):>8} {seconds / 60:>7.1f} "
-              f"{peak_kb / 1048576:>7.2f}  {result}")
+              f"{drc:>5} {int(figures['unrouted_nets']):>8} {clocks[0]} {clocks[1]} "
+              f"{seconds / 60:>7.1f} {peak_kb / 1048576:>7.2f}  {result}")
 
     for block in args.not_run.split():
-        print(f"{block:<12} {'':>7} {'':>6} {'':>10} {'':>9} {'':>9} {'':>8} {'':>9} {'':>8} "
-              f"{'':>5} {'':>8} {'':>7} {'':>7}  NOT RUN")
+        print(f"{block:<12}{blank[12:]}  NOT RUN")
         failures.append(f"{block}: not run")
 
     print()
     print("Slack in ps against the 1,876 ps clock, WC = slow corner, BC = fast corner.")
     print("Area is the standard-cell and macro area, minutes and peak memory are summed")
-    print("and taken over the flow steps.")
-    if insertions:
-        print()
-        print("Clock insertion delay in ps, earliest to latest sink:")
-        for line in insertions:
-            print(f"  {line}")
+    print("and taken over the flow steps. The clock columns give the insertion delay in ps")
+    print("from the earliest to the latest sink, and the spread between them.")
     if failing_paths:
         print()
         print("Failing paths (worst per path group, depth counts the cells on the data path):")
