@@ -350,6 +350,34 @@ pnr-signoff:
 	   openroad -no_init -no_splash -exit syn/pnr/signoff.tcl > $(PNR_WORK)/$$block/signoff.rpt 2>&1 || \
 	   echo "pnr: signoff of $$block failed, see $(PNR_WORK)/$$block/signoff.rpt"
 
+# Clock tree of one block built to clock-tree synthesis with its timing repair
+# skipped, which gives the insertion delay that its SDC takes. The repair adds
+# hold buffers on data paths only and leaves the tree as built.
+PNR_CLOCK_WORK ?= build/pnr_clock
+PNR_CLOCK_CORES ?= 2
+.PHONY: pnr-clock
+pnr-clock:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-clock: FLOW_HOME is not set" >&2; exit 1; }
+	@test -n "$(PNR_BLOCK)" || { echo "pnr-clock: name one block in PNR_BLOCK" >&2; exit 1; }
+	@block=$(PNR_BLOCK); \
+	 work=$(abspath $(PNR_CLOCK_WORK))/$$block; \
+	 flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$block.mk \
+	       WORK_HOME=$$work NUM_CORES=$(PNR_CLOCK_CORES) SKIP_CTS_REPAIR_TIMING=1"; \
+	 results=$$work/results/asap7/$$block/base; \
+	 mkdir -p $$work; \
+	 rm -rf $$work/{results,logs,reports,objects}; \
+	 echo "pnr-clock: $$block"; \
+	 TMPDIR=/tmp $$flow cts > $$work/flow.log 2>&1 || \
+	   { echo "pnr-clock: $$block stopped, see $$work/flow.log"; exit 1; }; \
+	 for corner in WC BC; do \
+	   KD_CORNER=$$corner KD_ODB=$$results/4_1_cts.odb KD_SDC=$$results/4_cts.sdc \
+	   KD_RC_TCL=$(FLOW_HOME)/platforms/asap7/setRC.tcl \
+	   KD_LIBS="$$($$flow print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p")" \
+	     openroad -no_init -no_splash -exit syn/pnr/clocktree.tcl > $$work/clock_$$corner.rpt 2>&1 || \
+	     { echo "pnr-clock: measurement of $$block failed, see $$work/clock_$$corner.rpt"; exit 1; }; \
+	   grep -E '^(die|clock_port|tree_cells|sinks_|insertion_)' $$work/clock_$$corner.rpt; \
+	 done
+
 pnr-report:
 	python3 scripts/pnr_report.py --work $(PNR_WORK) --not-run "$(filter-out $(PNR_BLOCKS),$(PNR_NOT_RUN))" $(PNR_BLOCKS)
 
