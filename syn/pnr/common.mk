@@ -25,6 +25,10 @@ endif
 
 include $(KD_ROOT)/syn/config.mk
 
+# Clock entry. Left to the pin placer, clk_i of kd_l2data went 39 um from a
+# die corner, so it is placed at the middle of the bottom edge first.
+export IO_CONSTRAINTS = $(KD_ROOT)/syn/pnr/clock_pin.tcl
+
 # ----------------------------------------------------------------------------
 # Constraints
 # ----------------------------------------------------------------------------
@@ -42,3 +46,14 @@ export KD_BUDGET_TCL = $(KD_ROOT)/syn/pnr/budget.tcl
 # extracted ones moved the fast-corner hold of a macro address path by a few
 # picoseconds, so hold is repaired to a margin of 20 ps.
 export HOLD_SLACK_MARGIN ?= 20
+
+# ----------------------------------------------------------------------------
+# Clock tree
+# ----------------------------------------------------------------------------
+
+# The macro clock pins get a tree of their own. By default it puts up to four
+# macros 168 um apart on one leaf buffer, and the 25 fF pin of each fakeram
+# then sees a slew of up to 780 ps on the unbuffered leaf wire. A cluster
+# diameter of 40 um gives each far macro its own leaf. The list repeats the
+# default options of the flow, which CTS_ARGS replaces.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 40
