@@ -4,7 +4,6 @@
 # ============================================================================
 
 # Reads one corner's libraries only, so every arrival below is of that corner.
-# Before routing the parasitics are estimated from placement.
 
 set corner $::env(KD_CORNER)
 
@@ -15,12 +14,14 @@ read_db  $::env(KD_ODB)
 read_sdc $::env(KD_SDC)
 source $::env(KD_RC_TCL)
 
+# The estimate leaves out the nets of an ideal clock, so the clocks are
+# propagated first.
+set_propagated_clock [all_clocks]
 if {[info exists ::env(KD_SPEF)] && $::env(KD_SPEF) ne ""} {
   read_spef $::env(KD_SPEF)
 } else {
   estimate_parasitics -placement
 }
-set_propagated_clock [all_clocks]
 
 set block [ord::get_db_block]
 set dbu   [[ord::get_db_tech] getDbUnitsPerMicron]
