@@ -4,10 +4,10 @@
 # ============================================================================
 
 # Clock insertion delay, midway between the earliest and latest sink of the
-# kd_l2data clock tree before its timing repair (536.8 to 838.2 ps WC, 370.3
-# to 691.9 ps BC)
-set kd_insertion_wc 687
-set kd_insertion_bc 531
+# kd_l2data clock tree before its timing repair (314.0 to 540.8 ps WC, 231.5
+# to 405.6 ps BC, with clk_i at the middle of the bottom edge)
+set kd_insertion_wc 427
+set kd_insertion_bc 319
 
 source $::env(KD_BUDGET_TCL)
 

@@ -4,10 +4,10 @@
 # ============================================================================
 
 # Clock insertion delay, midway between the earliest and latest sink of the
-# kd_l2tag clock tree before its timing repair (425.5 to 561.5 ps WC, 269.1
-# to 407.3 ps BC)
-set kd_insertion_wc 493
-set kd_insertion_bc 338
+# kd_l2tag clock tree before its timing repair (334.3 to 472.0 ps WC, 224.1
+# to 334.6 ps BC, with clk_i at the middle of the bottom edge)
+set kd_insertion_wc 403
+set kd_insertion_bc 279
 
 source $::env(KD_BUDGET_TCL)
 
