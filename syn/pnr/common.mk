@@ -52,8 +52,8 @@ export HOLD_SLACK_MARGIN ?= 20
 # ----------------------------------------------------------------------------
 
 # The macro clock pins get a tree of their own. By default it puts up to four
-# macros 168 um apart on one leaf buffer, and the 25 fF pin of each fakeram
-# then sees a slew of up to 780 ps on the unbuffered leaf wire. A cluster
-# diameter of 40 um gives each far macro its own leaf. The list repeats the
-# default options of the flow, which CTS_ARGS replaces.
+# macros 168 um apart on one leaf buffer, and the 25 fF pin of a fakeram then
+# saw a slew of about 780 ps on the unbuffered leaf wire. A cluster diameter
+# of 40 um keeps macros that far apart in separate clusters. The list repeats
+# the default options of the flow, which CTS_ARGS replaces.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 40
