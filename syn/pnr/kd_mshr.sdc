@@ -4,10 +4,11 @@
 # ============================================================================
 
 # Clock insertion delay, midway between the earliest and latest sink of the
-# kd_mshr clock tree before its timing repair (345.9 to 449.3 ps WC,
-# 238.6 to 310.6 ps BC, at 8 entries)
-set kd_insertion_wc 398
-set kd_insertion_bc 275
+# kd_mshr clock tree before its timing repair (287.0 to 381.2 ps WC,
+# 194.2 to 253.3 ps BC, at 8 entries, with clk_i at the middle of the bottom
+# edge)
+set kd_insertion_wc 334
+set kd_insertion_bc 224
 
 source $::env(KD_BUDGET_TCL)
 

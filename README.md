@@ -101,6 +101,7 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make synth`  | ASAP7 synthesis and slow-corner timing before placement (outside CI) |
 | `make synth-hier` | The same with the hierarchy kept (outside CI)                 |
 | `make pnr`    | Layout of the reduced build unit by unit, and its report (outside CI) |
+| `make pnr-clock` | Clock tree of one block (`PNR_BLOCK`), its insertion delay and spread per sink kind (outside CI) |
 | `make gates`  | Icarus reset check of each laid-out block from unknown state (outside CI) |
 | `make gates-synth` | The same reset check on the synthesized netlists of every unit (outside CI) |
 | `make gates-top` | A top-level test of the reduced build with the unit netlists in place of their RTL (outside CI) |
@@ -429,14 +430,16 @@ between two units agree on its split point. The following blocks have been
 laid out. The figures are from the routed design at the WC and BC corners.
 Area is the standard-cell and macro area, run time and peak memory are those
 of the whole flow run, and the clock insertion delay runs from the earliest
-to the latest clock sink.
+to the latest clock sink, with the spread between them in parentheses.
+`make pnr-report` prints the same figures for every block and fails on a
+block that lacks one of them.
 
-| Block | Cells | Macros | Area | WC setup / hold | BC setup / hold | DRC | Clock insertion WC / BC | Run time | Peak memory | Make target |
+| Block | Cells | Macros | Area | WC setup / hold | BC setup / hold | DRC | Clock insertion WC / BC (spread) | Run time | Peak memory | Make target |
 |-------|-------|--------|------|-----------------|-----------------|-----|-------------------------|----------|-------------|-------------|
 | `kd_scope` | 826 | 0 | not recorded | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_scope` |
 | `kd_journal` | 2,316 | 8 | not recorded | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_journal` |
-| `kd_epoch` | 551 | 0 | 65.9 um2 (die 2,687 um2) | +44.0 / +42.4 ps | +244.1 / +8.2 ps | 0 | 64 to 75 / 35 to 43 ps | 18 min | 2.1 GB | `make pnr PNR_BLOCKS=kd_epoch` |
-| `kd_axi` | 15,852 | 4 | 3,382.0 um2 (die 8,327.7 um2) | +96.7 / +42.1 ps | +344.9 / -3.4 ps | 0 | 204 to 254 / 118 to 175 ps | 163 min | 6.0 GB | `make pnr PNR_BLOCKS=kd_axi` |
+| `kd_epoch` | 551 | 0 | 65.9 um2 (die 2,687 um2) | +44.0 / +42.4 ps | +244.1 / +8.2 ps | 0 | 64 to 75 (11) / 35 to 43 (8) ps | 18 min | 2.1 GB | `make pnr PNR_BLOCKS=kd_epoch` |
+| `kd_axi` | 15,852 | 4 | 3,382.0 um2 (die 8,327.7 um2) | +96.7 / +42.1 ps | +344.9 / -3.4 ps | 0 | 204 to 254 (50) / 118 to 175 (57) ps | 163 min | 6.0 GB | `make pnr PNR_BLOCKS=kd_axi` |
 
 `make gates` found every control output known after reset in the first three
 of these netlists, started from unknown state in Icarus. The routed `kd_axi`
@@ -453,6 +456,76 @@ setup path unchanged. The second layout missed WC setup by 103.4 ps from
 `acquire_valid_i` through two logic cells to `clear_current_o`, which now
 leaves a flop. `acquire_park_o` and `wb_hold_o` still reach the action logic
 of `kd_l2action` through logic.
+
+The clock trees of the blocks with macros were deeper and wider than the
+logic of those blocks explains. The flow builds one tree for the macro clock
+pins and one for the flops, and balances the two at their roots. `make
+pnr-clock PNR_BLOCK=<block>` runs a block to clock-tree synthesis with the
+timing repair skipped and reports the clock arrival at every sink at WC and
+BC, split into flops and macros, with the number of clock buffers in front of
+each sink. On `kd_l2data` with the earlier settings the flops were clocked at
+573 to 648 ps at WC through nine buffers and the twelve macros at 555 to 837
+ps, and three causes were found:
+
+- The pin placer put `clk_i` on the top edge 39 um from a corner. The clock
+  then spent about 250 ps in two buffers and the long wire to the root of the
+  flop tree.
+- The macro tree clusters up to four macro pins on one leaf buffer within a
+  diameter of 168 um. One leaf buffer drove four macros through 136 fF of
+  wire and pins, and the last of them received the clock about 330 ps after
+  the buffer with a slew of about 780 ps. The spread of the block was almost
+  entirely in its macros, because the flops alone spread over 74 ps.
+- The die was sized at the default utilization of 40 %, though the macros
+  are 82 % of the cell area. It came to 278 um, and the macro placer put the
+  macros on its edges, so the macro tree spanned the whole die.
+
+The clock pin data of the macros plays no part. The fakeram and
+fakeregfile libraries give each clock pin 25 fF and no internal clock
+latency. `clk_i` is now placed at the middle of the bottom edge and the macro
+clusters are limited to 40 um for every block (`syn/pnr/common.mk`), and
+`kd_l2data` is sized at 60 %. The following table gives the trees measured
+on the same synthesized netlist of each block. The `kd_l2tag` and `kd_mshr`
+rows were measured with `make pnr-clock`. The `kd_l2data` rows were measured
+with the same script on runs whose settings were given to the flow directly,
+and the second, fourth and fifth of them rebuilt only the clock tree on the
+placement of the row above. The buffer counts give the depth of the flop and
+the macro tree.
+
+| Block | Settings | Die | Flops at WC | Macros at WC | Insertion WC (spread) | Insertion BC (spread) | Buffers, flop / macro |
+|-------|----------|-----|-------------|--------------|-----------------------|-----------------------|-----------------------|
+| `kd_l2data` | earlier settings | 278 um | 573.3 to 647.5 ps | 554.9 to 836.5 ps | 554.9 to 836.5 (281.6) ps | 394.4 to 690.7 (296.3) ps | 9 / 5 |
+| `kd_l2data` | macro clusters of 40 um only, same placement | 278 um | 570.5 to 644.7 ps | 497.9 to 668.6 ps | 497.9 to 668.6 (170.7) ps | 364.8 to 497.9 (133.1) ps | 9 / 6 to 7 |
+| `kd_l2data` | clock pin, macro clusters of 40 um and 60 % | 227 um | 410.5 to 479.8 ps | 314.0 to 540.8 ps | 314.0 to 540.8 (226.8) ps | 231.5 to 405.6 (174.1) ps | 8 / 4 to 6 |
+| `kd_l2data` | as above with macro clusters of 20 um | 227 um | 423.0 to 492.3 ps | 281.0 to 724.0 ps | 281.0 to 724.0 (443.0) ps | 212.0 to 547.7 (335.7) ps | 8 / 3 to 5 |
+| `kd_l2data` | as above with clock buffers every 40 um | 227 um | 414.0 to 474.3 ps | 238.3 to 671.4 ps | 238.3 to 671.4 (433.1) ps | 185.7 to 519.8 (334.1) ps | 7 / 2 to 4 |
+| `kd_l2tag` | earlier settings, from the earlier measurement | 190 um | not recorded | not recorded | 425.5 to 561.5 (136.0) ps | 269.1 to 407.3 (138.2) ps | not recorded |
+| `kd_l2tag` | clock pin and macro clusters of 40 um | 190 um | 377.3 to 472.0 ps | 334.3 to 393.2 ps | 334.3 to 472.0 (137.7) ps | 224.1 to 334.6 (110.5) ps | 7 / 6 |
+| `kd_mshr`, 8 entries | earlier settings, from the earlier measurement | 148 um | not recorded | not recorded | 345.9 to 449.3 (103.4) ps | 238.6 to 310.6 (72.0) ps | not recorded |
+| `kd_mshr`, 8 entries | clock pin and macro clusters of 40 um | 148 um | 332.2 to 381.2 ps | 287.0 to 343.6 ps | 287.0 to 381.2 (94.2) ps | 194.2 to 253.3 (59.1) ps | 7 / 5 |
+
+With the three changes the flops of `kd_l2data` are clocked about 165 ps
+earlier and its latest sink 296 ps earlier at WC, but the macros still spread
+over 227 ps. The H-tree of the flow stops dividing once a region holds fewer
+than 15 sinks, so the eight macro clusters hang from a single level, and the
+buffers that the repair of long clock wires adds afterwards are not balanced.
+That limit is not a variable of the flow. Smaller macro clusters and clock
+buffers every 40 um both made the macro spread worse, as the last two
+`kd_l2data` rows show, and are not used.
+
+The die of `kd_l2tag` is set by its 7,533 pins and stays at 190 um, though
+its cells after synthesis take 6,106 um2 (17 % of it). There the changes move
+the whole tree about 90 ps earlier at WC, and its spread is now mostly in the
+flops (95 ps). The tree of `kd_mshr` moves about 60 ps earlier and spreads
+over 94 ps at WC.
+
+Timed against the new SDCs before the timing repair of clock-tree synthesis,
+the `kd_l2data` tree of the third row has -447.2 ps of WC setup on `rsp_o`
+and -55.4 ps of BC hold on the write data of a data macro, whose clock pin is
+among the latest sinks. The new `kd_l2tag` tree has -125.0 ps of WC setup on
+`p1_op_q`, -95.8 ps on `stamp_o` and -39.0 ps of BC hold. The new `kd_mshr`
+tree has -266.3 ps of WC setup and -36.0 ps of BC setup on `info_o`, and
++38.1 ps of BC hold. No layout with the timing repair has been run, so it is
+not known whether these blocks now pass clock-tree synthesis.
 
 The reset check simulates one unit netlist with the ASAP7 cell models and the
 macro models of `dv/macros`. Every flop and macro word starts unknown.
@@ -630,7 +703,7 @@ Layout and synthesis targets not met, and blocks not laid out:
   | `kd_mshr`, 8 entries | 49,788 | -219.0 ps, 2,475 | `far_op_o` | -170.1 ps | 345.9 to 449.3 / 238.6 to 310.6 ps |
 
   The insertion delays were measured on each block's clock tree built again
-  with the timing repair skipped, and are now in the block SDCs. They are two
+  with the timing repair skipped, and were put in the block SDCs. They are two
   to five times the 140 ps that the budgets assumed, so the outputs lost the
   difference at WC and the inputs gained a hold requirement of the same size
   at BC. The second layout of `kd_mshr`, against the measured delays,
@@ -639,9 +712,17 @@ Layout and synthesis targets not met, and blocks not laid out:
   routing with congestion, at the default utilization of 40 %. The second
   layouts of `kd_l2tag` and `kd_l2data` have not finished. After clock-tree
   synthesis `kd_l2tag` had -86.9 ps on `stamp_o` and `kd_l2data` -29.0 ps on
-  `rsp_o`.
-  The clock tree of `kd_l2data` spreads its sinks over 301 ps at WC, which
-  its internal paths must also absorb.
+  `rsp_o`. The clock pin, the macro clusters and the die of `kd_l2data` have
+  since changed (see the clock trees above), and the SDCs of the three blocks
+  now carry the insertion delays measured with the new settings. None of the
+  three has been laid out with them.
+- The macro clock pins of `kd_l2data` still spread over 227 ps at WC, against
+  70 ps for its flops, which its flop-to-macro and macro-to-flop paths must
+  absorb.
+- The SDCs of `kd_epoch`, `kd_scope`, `kd_journal`, `kd_axi` and `kd_l1d`
+  carry insertion delays of trees built before the clock pin and macro
+  cluster settings of `syn/pnr/common.mk`. They must be measured again with
+  `make pnr-clock` before the next layout of those blocks.
 - `kd_l2ingress` and `kd_l2rspq` have not been laid out, and the cut of
   `kd_l2ingress` in three parts has not been run. So `make pnr` fails on the
   blocks not run. The paths from an input to an output that remain in each
