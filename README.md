@@ -488,11 +488,18 @@ block that lacks one of them.
 | `kd_scope` | 826 | 0 | not recorded | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_scope` |
 | `kd_journal` | 2,316 | 8 | not recorded | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_journal` |
 | `kd_epoch` | 551 | 0 | 65.9 um2 (die 2,687 um2) | +44.0 / +42.4 ps | +244.1 / +8.2 ps | 0 | 64 to 75 (11) / 35 to 43 (8) ps | 18 min | 2.1 GB | `make pnr PNR_BLOCKS=kd_epoch` |
-| `kd_axi` | 15,852 | 4 | 3,382.0 um2 (die 8,327.7 um2) | +96.7 / +42.1 ps | +344.9 / -3.4 ps | 0 | 204 to 254 (50) / 118 to 175 (57) ps | 163 min | 6.0 GB | `make pnr PNR_BLOCKS=kd_axi` |
+| `kd_axi` | 16,499 | 4 | 3,426.2 um2 (die 8,327.7 um2) | +48.5 / +34.1 ps | +306.7 / +19.6 ps | 0 | 206 to 269 (63) / 120 to 189 (69) ps | 58 min | 6.4 GB | `make pnr PNR_BLOCKS=kd_axi` |
 
-`make gates` found every control output known after reset in the first three
-of these netlists, started from unknown state in Icarus. The routed `kd_axi`
-has not had the check, and its synthesized netlist passed it (see below).
+`make gates` found every control output known after reset in each of these
+netlists, started from unknown state in Icarus.
+
+The `kd_axi` figures are from its fourth layout, against the insertion
+delays of its third, routed clock tree (229 ps at WC and 146 ps at BC,
+midway), and with the clock pin and macro clusters that the flow chose
+before the settings of `syn/pnr/common.mk` described below. Its run time
+counts the flow steps of the completed run. Two earlier starts of its
+detailed routing were ended by the memory limit of the machine while other
+builds ran, and are not counted.
 
 The `kd_scope` and `kd_journal` figures are from their first layout, against
 a virtual clock of 100 ps. The `kd_epoch` figures are from its third layout,
@@ -741,23 +748,6 @@ Layout and synthesis targets not met, and blocks not laid out:
   not finished a layout with it. The second layout, before the registered boundary, failed at the
   same step by 390.9 ps, and the first, of the design before the register
   files (89,731 cells, cut into four parts), by 246.7 ps.
-- `kd_axi` misses hold at the fast corner by 3.4 ps. Its layout on this
-  release routed with no DRC violation and met setup at both corners
-  (+96.7 ps WC) and hold at WC, but three outputs that leave flops with no
-  logic (`rd_err_valid_o`, `rd_req_ready_o`, `m_axi_ar_o`) miss BC hold by
-  2.3 to 3.4 ps against the minimum output delay. That delay comes from the
-  insertion delays in its SDC (272 ps WC and 181 ps BC, measured on its clock
-  tree before timing repair), while the routed tree has 229 ps and 146 ps
-  midway. Timed again against those routed figures with the sign-off script,
-  the same routed block has +53.7 / -0.9 ps at WC and +301.9 / +31.6 ps at
-  BC. The WC hold miss is the write data of the first-beat register file,
-  fed from `m_axi_r_i` through one buffer, against the 50 ps hold time of the
-  macro, whose clock pin is among the latest sinks of the tree. A layout
-  with the routed figures in its SDC has not been run. The first layout of this release, against the 140 ps virtual
-  clock of a block not yet routed, failed at clock-tree synthesis (520
-  endpoints, -79.0 ps on `fill_o`, which leaves the fill queue register file
-  through a read select) and was stopped. The two layouts before, on older
-  revisions, failed at the same step by about 158 and 151 ps.
 - `kd_evict` is cut into three parts. The first failed setup by about 146
   ps at clock-tree synthesis and was stopped, and the other two have not
   been laid out.
