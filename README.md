@@ -493,9 +493,9 @@ block that lacks one of them.
 `make gates` found every control output known after reset in each of these
 netlists, started from unknown state in Icarus.
 
-The `kd_axi` figures are from its fourth layout, against the insertion
-delays of its third, routed clock tree (229 ps at WC and 146 ps at BC,
-midway), and with the clock pin and macro clusters that the flow chose
+The `kd_axi` figures are from its latest layout, against the insertion
+delays of the routed clock tree of its layout before (229 ps at WC and
+146 ps at BC, midway), and with the clock pin and macro clusters that the flow chose
 before the settings of `syn/pnr/common.mk` described below. Its run time
 counts the flow steps of the completed run. Two earlier starts of its
 detailed routing were ended by the memory limit of the machine while other
