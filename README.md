@@ -842,11 +842,6 @@ Tests that fail or no longer reach their case:
   `l2slice_fill_reserve` and `l2slice_fill_reserve_formal` reach the case,
   hold core requests behind the short fill and check its bound, and fail
   with the reservation removed.
-- `top_acq_evict_stream_guard` holds only 1 of the 2 acquires that it
-  wants on the wrap guard since the ingress and the crossbar input buffers
-  keep their payloads in register files, which move its stamping rounds
-  against the pressed scrub pass. Each of its acquires was answered within
-  the bound of the test.
 
 Weaknesses found and not yet covered:
 
