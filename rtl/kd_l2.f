@@ -5,6 +5,7 @@
 
 rtl/l2/kd_l2_pkg.sv
 rtl/l2/kd_far.sv
+rtl/l2/kd_mshr_list.sv
 rtl/l2/kd_mshr.sv
 rtl/l2/kd_l2action.sv
 rtl/l2/kd_l2tag.sv

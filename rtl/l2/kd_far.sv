@@ -36,6 +36,8 @@ module kd_far
   input  kd_far_rsp_t far_rsp_i,
 
   output mshr_id_t        rsp_id_o,
+  output logic            rsp_read_o,
+  input  logic            rsp_grant_i,
   input  l2_set_t         rsp_set_i,
   input  line_addr_t      rsp_line_i,
   input  amo_lane_t       rsp_lane_i,
@@ -120,18 +122,21 @@ module kd_far
   // --------------------------------------------------------------------------
 
   // A response enters the pipeline as a far op with the atomic's own fields
-  // and the old value copied to every lane of its size. The op is formed at
-  // the queue head and offered from a register, which is loaded only when
-  // empty, so the ready of kd_l2tag moves nothing but that register.
+  // and the old value copied to every lane of its size. The head target of
+  // the queue head is read from the target store while the offer register is
+  // empty, and the op is formed in the next cycle, when the read data is
+  // valid. The ready of kd_l2tag moves nothing but that register.
   kd_far_rsp_t rsp_head;
   logic        rsp_valid;
   logic        rsp_take;
+  logic        rsp_read_q;
   amo_data_t   old_word;
   kd_l2_op_t   far_op_d;
   logic        far_valid_q;
   kd_l2_op_t   far_op_q;
 
-  assign rsp_take = rsp_valid && !far_valid_q;
+  assign rsp_read_o = rsp_valid && !far_valid_q && !rsp_read_q;
+  assign rsp_take   = rsp_read_q;
 
   kd_fifo #(
     .T    (kd_far_rsp_t),
@@ -173,6 +178,14 @@ module kd_far
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rsp_read_q <= 1'b0;
+    end else begin
+      rsp_read_q <= rsp_read_o && rsp_grant_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       far_valid_q <= 1'b0;
       far_op_q    <= '0;
     end else if (rsp_take) begin
@@ -194,7 +207,11 @@ module kd_far
                             (far_req_o))
   `KD_ASSERT(StartWhenFree_A, start_i |-> free_o)
   `KD_ASSERT(SystemAtomicHead_A,
-             state_q != FAR_IDLE |-> head_i.op == XOP_ATOMIC && head_i.scope == SCOPE_SYS)
+             lane_valid_o |-> head_i.op == XOP_ATOMIC && head_i.scope == SCOPE_SYS)
+  `KD_ASSERT(AnswerHead_A,
+             rsp_take |-> rsp_head_i.op == XOP_ATOMIC && rsp_head_i.scope == SCOPE_SYS)
+  `KD_ASSERT(AnswerRead_A, rsp_read_q |-> rsp_valid && !far_valid_q)
+  `KD_ASSERT(GrantRequested_A, rsp_grant_i |-> rsp_read_o)
   `KD_ASSERT(WellFormed_A, lane_valid_o |-> amo_be_ok(payload_i.be, head_i.size))
   `KD_ASSERT(FarOpHeld_A, far_valid_o && !far_ready_i |=> far_valid_o && $stable(far_op_o))
   `KD_ASSERT(TakenWhenOffered_A, far_ready_i |-> far_valid_o)

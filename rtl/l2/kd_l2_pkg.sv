@@ -72,32 +72,40 @@ package kd_l2_pkg;
     MAINT_SCAN_INVAL = 3'd5
   } kd_l2_maint_e;
 
+  // Requester of one response
+  typedef struct packed {
+    core_id_t src;
+    src_tag_t tag;
+  } kd_l2_dest_t;
+
   // Fill ops carry the MSHR index and memory data. Re-issued targets carry the
   // MSHR index and their own request fields. Maintenance and scrub ops carry
   // the set in addr (tag bits zero) and, where they name one, the way. The
   // source forms set, credits and bank_write before its offer register, so
-  // that P0 decides from flops. A fill's credits are its leading loads.
+  // that P0 decides from flops. A fill's credits are its leading loads, and
+  // dest holds their requesters in list order (zero in every other op).
   typedef struct packed {
-    kd_l2_source_e source;
-    l2_set_t       set;
-    target_count_t credits;
-    logic          bank_write;
-    kd_l2_maint_e  maint;
-    l2_way_t       way;
-    kd_xop_e       op;
-    kd_scope_e     scope;
-    kd_amo_e       amo;
-    kd_amo_size_e  size;
-    core_id_t      src;
-    src_tag_t      tag;
-    line_addr_t    addr;
-    byte_mask_t    be;
-    line_data_t    data;
-    amo_data_t     compare;
-    mshr_id_t      mshr;
-    logic          refetch;
-    logic          err;
-    slot_t         slot;
+    kd_l2_source_e                source;
+    l2_set_t                      set;
+    target_count_t                credits;
+    logic                         bank_write;
+    kd_l2_maint_e                 maint;
+    l2_way_t                      way;
+    kd_xop_e                      op;
+    kd_scope_e                    scope;
+    kd_amo_e                      amo;
+    kd_amo_size_e                 size;
+    core_id_t                     src;
+    src_tag_t                     tag;
+    line_addr_t                   addr;
+    byte_mask_t                   be;
+    line_data_t                   data;
+    amo_data_t                    compare;
+    mshr_id_t                     mshr;
+    logic                         refetch;
+    logic                         err;
+    slot_t                        slot;
+    kd_l2_dest_t [L2_TARGETS-1:0] dest;
   } kd_l2_op_t;
 
   // --------------------------------------------------------------------------
@@ -112,13 +120,12 @@ package kd_l2_pkg;
   } kd_mshr_payload_t;
 
   typedef struct packed {
-    l2_way_t                          way;
-    logic                             sys;
-    logic                             fresh_sys;
-    byte_mask_t                       merge_mask;
-    target_idx_t                      head;
-    target_count_t                    tail;
-    kd_mshr_target_t [L2_TARGETS-1:0] targets;
+    l2_way_t       way;
+    logic          sys;
+    logic          fresh_sys;
+    byte_mask_t    merge_mask;
+    target_idx_t   head;
+    target_count_t tail;
   } kd_mshr_info_t;
 
   // MSHR_FAR starts the far sequence of a system atomic at the head of a
@@ -174,11 +181,6 @@ package kd_l2_pkg;
     DATA_MERGED = 2'd2,
     DATA_ATOMIC = 2'd3
   } kd_l2_rsp_data_e;
-
-  typedef struct packed {
-    core_id_t src;
-    src_tag_t tag;
-  } kd_l2_dest_t;
 
   // A fill answers its leading loads one per cycle from rsp_dest. Every other
   // op answers at most one request, from rsp_dest[0]. A system release is not

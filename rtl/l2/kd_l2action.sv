@@ -399,22 +399,11 @@ module kd_l2action
         dop.row               = row_of(set, info_i.way);
         dop.rsp_data          = DATA_MERGED;
         dop.rsp_err           = op.err;
-        dop.rsp_dest          = '0;
         // Exactly the k loads counted at the offer, because P0 took k
         // credits. A load that joined since is re-issued behind the fill.
-        cmd.lead              = '0;
-        for (int unsigned k = 0; k < L2_TARGETS; k++) begin
-          automatic int unsigned slot = 32'(info_i.head) + k;
-          automatic target_idx_t index = target_idx_t'(slot);
-          if (slot < 32'(info_i.tail) && cmd.lead == target_count_t'(k) && cmd.lead < op.credits
-              && info_i.targets[index].op == XOP_READ && !info_i.targets[index].refetch)
-          begin
-            cmd.lead            = cmd.lead + 1'b1;
-            dop.rsp_dest[k].src = info_i.targets[index].src;
-            dop.rsp_dest[k].tag = info_i.targets[index].tag;
-          end
-        end
-        dop.rsp_count = cmd.lead;
+        dop.rsp_dest          = op.dest;
+        dop.rsp_count         = op.credits;
+        cmd.lead              = op.credits;
       end
 
       // Re-issued targets see the line as full and fresh

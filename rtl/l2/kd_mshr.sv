@@ -70,10 +70,6 @@ module kd_mshr
   input logic epoch_adv_i
 );
 
-  localparam int unsigned PayloadW = $bits(kd_mshr_payload_t);
-
-  typedef logic [PAYLOAD_ADDR_W-1:0] payload_addr_t;
-
   // A system atomic at the head of a list waits in FAR_EVICT until its own
   // write-back has left the data stage, in FAR_CHECK until kd_evict holds no
   // entry for the line, in FAR_SEND while its request is formed and offered,
@@ -91,56 +87,61 @@ module kd_mshr
     ENTRY_FAR       = 4'd9
   } entry_state_e;
 
-
-  typedef enum logic [1:0] {
-    TARGET_IDLE = 2'd0,
-    TARGET_READ = 2'd1,
-    TARGET_LOAD = 2'd2,
-    TARGET_SHOW = 2'd3
-  } target_state_e;
-
   // fresh_sys is set when the read in flight, or the line it filled, is fresh
   // for system scope
   typedef struct packed {
-    entry_state_e                     state;
-    line_addr_t                       addr;
-    l2_way_t                          way;
-    logic                             sys;
-    logic                             err;
-    logic                             issued;
-    logic                             current;
-    logic                             fresh_sys;
-    logic                             fwd_plain;
-    logic                             fwd_sys;
-    wb_id_t                           fwd_id;
-    logic                             busy;
-    byte_mask_t                       merge_mask;
-    amo_lane_t                        lane;
-    target_idx_t                      head;
-    target_count_t                    tail;
-    kd_mshr_target_t [L2_TARGETS-1:0] targets;
+    entry_state_e  state;
+    line_addr_t    addr;
+    l2_way_t       way;
+    logic          sys;
+    logic          err;
+    logic          issued;
+    logic          current;
+    logic          fresh_sys;
+    logic          fwd_plain;
+    logic          fwd_sys;
+    wb_id_t        fwd_id;
+    logic          busy;
+    byte_mask_t    merge_mask;
+    amo_lane_t     lane;
+    target_idx_t   head;
+    target_count_t tail;
   } entry_t;
 
   localparam target_count_t TargetsMax = target_count_t'(L2_TARGETS);
 
-  entry_t    entry_q    [L2_MSHRS];
-  entry_t    entry_d    [L2_MSHRS];
+  entry_t                       entry_q     [L2_MSHRS];
+  entry_t                       entry_d     [L2_MSHRS];
 
   // --------------------------------------------------------------------------
   // Address match and view
   // --------------------------------------------------------------------------
 
-  mshr_vec_t active;
-  mshr_vec_t hit_vec;
-  logic      hit_any;
-  l2_set_t   entry_set  [L2_MSHRS];
-  l2_set_t   lookup_set;
+  mshr_vec_t                    active;
+  mshr_vec_t                    hit_vec;
+  logic                         hit_any;
+  l2_set_t                      lookup_set;
+
+  // Entry fields read by the target store
+  line_addr_t    [L2_MSHRS-1:0] entry_addr;
+  l2_set_t       [L2_MSHRS-1:0] entry_set;
+  target_idx_t   [L2_MSHRS-1:0] entry_head;
+  target_count_t [L2_MSHRS-1:0] entry_tail;
+  amo_lane_t     [L2_MSHRS-1:0] entry_lane;
+  mshr_vec_t                    entry_err;
+  mshr_vec_t                    entry_merge;
 
   // The set index folds the tag, so it is formed once per entry
   always_comb begin
     lookup_set = set_of(lookup_addr_i);
     for (int unsigned e = 0; e < L2_MSHRS; e++) begin
-      entry_set[e] = set_of(entry_q[e].addr);
+      entry_set[e]   = set_of(entry_q[e].addr);
+      entry_addr[e]  = entry_q[e].addr;
+      entry_head[e]  = entry_q[e].head;
+      entry_tail[e]  = entry_q[e].tail;
+      entry_lane[e]  = entry_q[e].lane;
+      entry_err[e]   = entry_q[e].err;
+      entry_merge[e] = (entry_q[e].merge_mask != '0);
     end
   end
 
@@ -174,7 +175,6 @@ module kd_mshr
     info_o.merge_mask = entry_q[info_id_i].merge_mask;
     info_o.head       = entry_q[info_id_i].head;
     info_o.tail       = entry_q[info_id_i].tail;
-    info_o.targets    = entry_q[info_id_i].targets;
   end
 
   // --------------------------------------------------------------------------
@@ -197,10 +197,6 @@ module kd_mshr
   logic       forward_busy_q;
   mshr_vec_t  issue_wait;
   mshr_vec_t  issue_grant;
-  // Only the grant index of the re-issue arbiter is used
-  // verilator lint_off UNUSEDSIGNAL
-  mshr_vec_t  reissue_grant;
-  // verilator lint_on UNUSEDSIGNAL
   mshr_id_t   issue_pick;
   logic       issue_pick_valid;
   logic       issue_start;
@@ -328,27 +324,20 @@ module kd_mshr
   // --------------------------------------------------------------------------
 
   // Only one forward is in flight, so its answer always finds the buffer free.
-  // Fills are offered to P0 from a two-entry queue, each with its set and its
-  // count k of leading loads. A load that joins later is re-issued behind it.
-  logic      forward_valid_q;
-  kd_fill_t  forward_fill_q;
-  logic      forward_taken;
-  logic      forward_refused;
-  kd_fill_t  fill_pick;
-  logic      fill_in_valid;
-  logic      fill_in_ready;
-  kd_l2_op_t fill_in_op;
-  // Only the address, merge mask and list of the entry are read
-  // verilator lint_off UNUSEDSIGNAL
-  entry_t    fill_entry;
-  // verilator lint_on UNUSEDSIGNAL
+  // A forward answer goes ahead of a memory fill into the offer queue.
+  logic     forward_valid_q;
+  kd_fill_t forward_fill_q;
+  logic     forward_taken;
+  logic     forward_refused;
+  kd_fill_t fill_pick;
+  logic     fill_in_valid;
+  logic     fill_in_ready;
 
   assign forward_refused  = fwd_rsp_valid_i && !fwd_rsp_ok_i;
   assign fill_in_valid    = forward_valid_q || mem_fill_valid_i;
   assign fill_pick        = forward_valid_q ? forward_fill_q : mem_fill_i;
   assign forward_taken    = forward_valid_q && fill_in_ready;
   assign mem_fill_ready_o = fill_in_ready && !forward_valid_q;
-  assign fill_entry       = entry_q[fill_pick.id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,68 +359,18 @@ module kd_mshr
     end
   end
 
-  always_comb begin
-    fill_in_op            = '0;
-    fill_in_op.source     = SOURCE_FILL;
-    fill_in_op.set        = entry_set[fill_pick.id];
-    fill_in_op.bank_write = (fill_entry.merge_mask != '0);
-    fill_in_op.op         = XOP_READ;
-    fill_in_op.mshr       = fill_pick.id;
-    fill_in_op.addr       = fill_entry.addr;
-    fill_in_op.data       = fill_pick.data;
-    fill_in_op.err        = fill_pick.err;
-    for (int unsigned k = 0; k < L2_TARGETS; k++) begin
-      automatic int unsigned slot = 32'(fill_entry.head) + k;
-      automatic target_idx_t index = target_idx_t'(slot);
-      if (slot < 32'(fill_entry.tail) && fill_in_op.credits == target_count_t'(k)
-          && fill_entry.targets[index].op == XOP_READ && !fill_entry.targets[index].refetch)
-      begin
-        fill_in_op.credits = fill_in_op.credits + 1'b1;
-      end
-    end
-  end
-
-  kd_fifo #(
-    .T    (kd_l2_op_t),
-    .DEPTH(2)
-  ) u_fill_offers (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (fill_in_valid),
-    .in_ready_o (fill_in_ready),
-    .in_data_i  (fill_in_op),
-    .out_valid_o(fill_valid_o),
-    .out_ready_i(fill_ready_i),
-    .out_data_o (fill_op_o),
-    // verilator lint_off PINCONNECTEMPTY
-    .count_o    ()
-    // verilator lint_on PINCONNECTEMPTY
-  );
-
   // --------------------------------------------------------------------------
-  // Target re-issue
+  // Target lists
   // --------------------------------------------------------------------------
 
-  // One target at a time per entry, and one payload read at a time overall.
-  // The pick is registered before the payload read, and the RAM output is
-  // held while the op waits at the arbiter.
-  mshr_vec_t        reissue_wait;
-  mshr_id_t         reissue_pick;
-  logic             reissue_pick_valid;
-  logic             reissue_start;
-  target_state_e    target_state_q;
-  mshr_id_t         target_id_q;
-  target_idx_t      target_slot_q;
-  logic             payload_re;
-  kd_mshr_payload_t payload_rdata;
-  kd_mshr_target_t  target_meta;
-  logic             payload_we;
-  payload_addr_t    payload_waddr;
-  payload_addr_t    payload_raddr;
-  mshr_id_t         payload_id;
-  target_idx_t      payload_slot;
-  mshr_id_t         far_id;
-  logic             far_read;
+  mshr_vec_t reissue_wait;
+  logic      reissue_start;
+  mshr_id_t  reissue_pick;
+  logic      join_refetch;
+  logic      far_sent;
+  logic      far_load;
+  mshr_id_t  far_id;
+  amo_lane_t far_lane;
 
   always_comb begin
     for (int unsigned e = 0; e < L2_MSHRS; e++) begin
@@ -439,147 +378,44 @@ module kd_mshr
     end
   end
 
-  // The far request reads the payload port only while no target holds it
-  assign reissue_start = (target_state_q == TARGET_IDLE) && reissue_pick_valid && !far_read;
-
-  kd_rr_arb #(
-    .N(L2_MSHRS)
-  ) u_reissue_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (reissue_wait),
-    .advance_i  (reissue_start),
-    .gnt_o      (reissue_grant),
-    .gnt_idx_o  (reissue_pick),
-    .gnt_valid_o(reissue_pick_valid)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      target_state_q <= TARGET_IDLE;
-      target_id_q    <= '0;
-      target_slot_q  <= '0;
-    end else begin
-      unique case (target_state_q)
-        TARGET_IDLE: begin
-          if (reissue_start) begin
-            target_state_q <= TARGET_READ;
-            target_id_q    <= reissue_pick;
-          end
-        end
-        TARGET_READ: begin
-          target_state_q <= TARGET_LOAD;
-          target_slot_q  <= entry_q[target_id_q].head;
-        end
-        TARGET_LOAD: begin
-          target_state_q <= TARGET_SHOW;
-        end
-        TARGET_SHOW: begin
-          if (target_ready_i) begin
-            target_state_q <= TARGET_IDLE;
-          end
-        end
-        default: target_state_q <= TARGET_IDLE;
-      endcase
-    end
-  end
-
-  // An allocating atomic is re-issued or sent far from its payload, so the
-  // first target is written too
-  assign payload_re    = (target_state_q == TARGET_READ) || far_read;
-  assign payload_id    = far_read ? far_id : target_id_q;
-  assign payload_raddr = {payload_id, entry_q[payload_id].head};
-  assign payload_we    = cmd_valid_i && (cmd_i.cmd inside {MSHR_ALLOC, MSHR_JOIN});
-  assign payload_slot  = (cmd_i.cmd == MSHR_ALLOC) ? '0 : target_idx_t'(entry_q[cmd_i.id].tail);
-  assign payload_waddr = {cmd_i.id, payload_slot};
-
-  kd_ram_1r1w #(
-    .WIDTH(PayloadW),
-    .DEPTH(PAYLOAD_ROWS)
-  ) u_payload (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (payload_re),
-    .raddr_i(payload_raddr),
-    .rdata_o(payload_rdata),
-    .we_i   (payload_we),
-    .waddr_i(payload_waddr),
-    .wdata_i(cmd_i.payload)
-  );
-
-  // The op is formed from the payload read and the list in TARGET_LOAD and
-  // offered from a register
-  kd_l2_op_t target_op_d;
-  kd_l2_op_t target_op_q;
-
-  assign target_meta    = entry_q[target_id_q].targets[target_slot_q];
-  assign target_valid_o = (target_state_q == TARGET_SHOW);
-  assign target_op_o    = target_op_q;
-
-  always_comb begin
-    target_op_d            = '0;
-    target_op_d.source     = SOURCE_TARGET;
-    target_op_d.set        = entry_set[target_id_q];
-    target_op_d.credits    = target_count_t'(1);
-    target_op_d.bank_write = may_write_d2(target_meta.op, target_meta.scope, payload_rdata.be);
-    target_op_d.op         = target_meta.op;
-    target_op_d.scope      = target_meta.scope;
-    target_op_d.amo        = target_meta.amo;
-    target_op_d.size       = target_meta.size;
-    target_op_d.src        = target_meta.src;
-    target_op_d.tag        = target_meta.tag;
-    target_op_d.refetch    = target_meta.refetch;
-    target_op_d.addr       = entry_q[target_id_q].addr;
-    target_op_d.be         = payload_rdata.be;
-    target_op_d.data       = payload_rdata.data;
-    target_op_d.compare    = payload_rdata.compare;
-    target_op_d.mshr       = target_id_q;
-    target_op_d.err        = entry_q[target_id_q].err;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      target_op_q <= '0;
-    end else if (target_state_q == TARGET_LOAD) begin
-      target_op_q <= target_op_d;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Far-atomic channel
-  // --------------------------------------------------------------------------
-
-  logic      far_sent;
-  logic      far_load;
-  mshr_id_t  far_rsp_id;
-  amo_lane_t far_lane;
-
-  kd_far u_far (
+  kd_mshr_list u_list (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .start_i        (check_far),
-    .start_id_i     (pick_id_q),
-    .free_o         (far_free),
-    .port_idle_i    (target_state_q == TARGET_IDLE),
-    .read_o         (far_read),
-    .id_o           (far_id),
-    .line_i         (entry_q[far_id].addr),
-    .head_i         (entry_q[far_id].targets[entry_q[far_id].head]),
-    .payload_i      (payload_rdata),
-    .lane_valid_o   (far_load),
-    .lane_o         (far_lane),
-    .sent_o         (far_sent),
+    .entry_addr_i   (entry_addr),
+    .entry_set_i    (entry_set),
+    .entry_head_i   (entry_head),
+    .entry_tail_i   (entry_tail),
+    .entry_lane_i   (entry_lane),
+    .entry_err_i    (entry_err),
+    .entry_merge_i  (entry_merge),
+    .reissue_wait_i (reissue_wait),
+    .cmd_valid_i    (cmd_valid_i),
+    .cmd_i          (cmd_i),
+    .join_refetch_i (join_refetch),
+    .fill_in_valid_i(fill_in_valid),
+    .fill_in_ready_o(fill_in_ready),
+    .fill_in_i      (fill_pick),
+    .fill_valid_o   (fill_valid_o),
+    .fill_ready_i   (fill_ready_i),
+    .fill_op_o      (fill_op_o),
+    .reissue_start_o(reissue_start),
+    .reissue_id_o   (reissue_pick),
+    .target_valid_o (target_valid_o),
+    .target_ready_i (target_ready_i),
+    .target_op_o    (target_op_o),
+    .far_start_i    (check_far),
+    .far_start_id_i (pick_id_q),
+    .far_free_o     (far_free),
+    .far_load_o     (far_load),
+    .far_id_o       (far_id),
+    .far_lane_o     (far_lane),
+    .far_sent_o     (far_sent),
     .far_req_valid_o(far_req_valid_o),
     .far_req_ready_i(far_req_ready_i),
     .far_req_o      (far_req_o),
     .far_rsp_valid_i(far_rsp_valid_i),
     .far_rsp_ready_o(far_rsp_ready_o),
     .far_rsp_i      (far_rsp_i),
-    .rsp_id_o       (far_rsp_id),
-    .rsp_set_i      (entry_set[far_rsp_id]),
-    .rsp_line_i     (entry_q[far_rsp_id].addr),
-    .rsp_lane_i     (entry_q[far_rsp_id].lane),
-    .rsp_head_i     (entry_q[far_rsp_id].targets[entry_q[far_rsp_id].head]),
     .far_valid_o    (far_valid_o),
     .far_ready_i    (far_ready_i),
     .far_op_o       (far_op_o)
@@ -596,6 +432,7 @@ module kd_mshr
   // --------------------------------------------------------------------------
 
   always_comb begin
+    join_refetch = 1'b0;
     for (int unsigned e = 0; e < L2_MSHRS; e++) begin
       entry_d[e] = entry_q[e];
 
@@ -655,25 +492,22 @@ module kd_mshr
       if (cmd_valid_i && cmd_i.id == mshr_id_t'(e)) begin
         unique case (cmd_i.cmd)
           MSHR_ALLOC: begin
-            entry_d[e]            = '0;
-            entry_d[e].state      = cmd_i.mask_known ? ENTRY_ISSUE : ENTRY_MASK;
-            entry_d[e].addr       = cmd_i.addr;
-            entry_d[e].way        = cmd_i.way;
-            entry_d[e].sys        = cmd_i.sys;
-            entry_d[e].fwd_plain  = cmd_i.fwd_plain;
-            entry_d[e].fwd_sys    = cmd_i.fwd_sys;
-            entry_d[e].fwd_id     = cmd_i.fwd_id;
-            entry_d[e].tail       = target_count_t'(1);
-            entry_d[e].targets[0] = cmd_i.target;
+            entry_d[e]           = '0;
+            entry_d[e].state     = cmd_i.mask_known ? ENTRY_ISSUE : ENTRY_MASK;
+            entry_d[e].addr      = cmd_i.addr;
+            entry_d[e].way       = cmd_i.way;
+            entry_d[e].sys       = cmd_i.sys;
+            entry_d[e].fwd_plain = cmd_i.fwd_plain;
+            entry_d[e].fwd_sys   = cmd_i.fwd_sys;
+            entry_d[e].fwd_id    = cmd_i.fwd_id;
+            entry_d[e].tail      = target_count_t'(1);
             if (cmd_i.far_atomic) begin
               entry_d[e].state = cmd_i.mask_known ? ENTRY_FAR_CHECK : ENTRY_FAR_EVICT;
             end
           end
           MSHR_JOIN: begin
             // The refetch decision sees a read issued in this same cycle
-            entry_d[e].targets[target_idx_t'(entry_q[e].tail)] = cmd_i.target;
-            entry_d[e].targets[target_idx_t'(entry_q[e].tail)].refetch =
-                entry_d[e].issued && (!entry_d[e].current
+            join_refetch = entry_d[e].issued && (!entry_d[e].current
                 || (cmd_i.target.scope == SCOPE_SYS && !entry_d[e].fresh_sys));
             entry_d[e].tail = entry_q[e].tail + 1'b1;
             if (cmd_i.target.scope == SCOPE_SYS) begin
@@ -735,11 +569,6 @@ module kd_mshr
         endcase
       end
 
-      // Refetch mark spent
-      if (cmd_valid_i && cmd_i.id == mshr_id_t'(e) && cmd_i.cmd == MSHR_REFETCH) begin
-        entry_d[e].targets[entry_q[e].head].refetch = 1'b0;
-      end
-
       // Target op taken out of the list
       if (reissue_start && reissue_pick == mshr_id_t'(e)) begin
         entry_d[e].busy = 1'b1;
@@ -788,7 +617,6 @@ module kd_mshr
   logic          cmd_needs_active;
   logic          read_stall;
   logic          forward_stall;
-  logic          target_stall;
   logic          cmd_fill;
   logic          cmd_target;
   logic          cmd_far_start;
@@ -799,7 +627,6 @@ module kd_mshr
   assign cmd_needs_active = !(cmd_i.cmd inside {MSHR_NONE, MSHR_ALLOC});
   assign read_stall       = rd_req_valid_o && !rd_req_ready_i;
   assign forward_stall    = fwd_req_valid_o && !fwd_req_ready_i;
-  assign target_stall     = target_valid_o && !target_ready_i;
   assign cmd_fill         = cmd_valid_i && cmd_i.cmd == MSHR_FILL;
   assign cmd_target       = cmd_valid_i && cmd_i.cmd inside {MSHR_POP, MSHR_REFETCH, MSHR_RETRY};
   assign cmd_far_start    = cmd_valid_i && cmd_i.cmd == MSHR_FAR;
@@ -828,14 +655,11 @@ module kd_mshr
   `KD_ASSERT(ForwardAlone_A, fwd_req_valid_o |-> !forward_busy_q)
   `KD_ASSERT(ReadHeld_A, read_stall |=> rd_req_valid_o && $stable(rd_req_o))
   `KD_ASSERT(ForwardHeld_A, forward_stall |=> fwd_req_valid_o && $stable(fwd_req_o))
-  `KD_ASSERT(FillHeld_A, fill_valid_o && !fill_ready_i |=> fill_valid_o)
   `KD_ASSERT(FillOfferAwaited_A,
              fill_valid_o |-> entry_q[fill_op_o.mshr].state inside {ENTRY_READ, ENTRY_FORWARD})
   `KD_ASSERT(
       FillCountLeads_A,
       fill_valid_o |-> 32'(entry_q[fill_op_o.mshr].head) + 32'(fill_op_o.credits) <= 32'(entry_q[fill_op_o.mshr].tail))
-  `KD_ASSERT(TargetHeld_A, target_stall |=> target_valid_o && $stable(target_op_o))
-  `KD_ASSERT(PayloadRowApart_A, payload_re && payload_we |-> payload_raddr != payload_waddr)
   `KD_ASSERT(FarSendState_A, !far_free |-> entry_q[far_id].state == ENTRY_FAR_SEND)
   `KD_ASSERT(FarAnswerAwaited_A, far_valid_o |-> entry_q[far_op_o.mshr].state == ENTRY_FAR)
   `KD_ASSERT(FarDoneAwaited_A, cmd_valid_i && cmd_i.cmd == MSHR_FAR_DONE |-> cmd_state == ENTRY_FAR)

@@ -14,7 +14,8 @@ Sources are read with `read_slang` and the defines `FORMAL` and
 
 The three slice proofs share one wrapper, `kd_l2slice_fv`, around the whole
 `kd_l2slice` (`kd_l2ingress`, `kd_l2tag`, `kd_l2action`, `kd_l2data`,
-`kd_l2rspq`, `kd_mshr`, `kd_evict`, `kd_axi`, `kd_journal`, `kd_epoch`). Their properties sit in
+`kd_l2rspq`, `kd_mshr`, `kd_mshr_list`, `kd_far`, `kd_evict`, `kd_axi`, `kd_journal`,
+`kd_epoch`). Their properties sit in
 checker modules that take only slice ports, so the same modules are bound
 into the slice in simulation (section 7). A define selects the checker of
 each proof (`KD_FV_ORDER`, `KD_FV_BOUND`, none for the dirty byte). The
