@@ -280,8 +280,9 @@ synth-hier:
 
 # One block per unit, smallest first, and the parts of kd_evict and
 # kd_l2ingress, which are each cut in three. kd_l2tag holds kd_l2action,
-# kd_l2data holds kd_atomic, kd_mshr holds kd_far and kd_l1d holds
-# kd_l1_mshr and kd_l1_rspbuf. kd_mshr is laid out at 8 of its 48 entries.
+# kd_l2data holds kd_atomic, kd_mshr holds kd_mshr_list and kd_far, and
+# kd_l1d holds kd_l1_mshr and kd_l1_rspbuf. kd_mshr is laid out at 8 of its
+# 48 entries.
 # kd_l1d takes several hours, so it runs only when named, and the report
 # counts it as not run otherwise. The slice shell (kd_l2slice) is not a
 # block. It keeps the wiring, the error events, the write-back credit counter
@@ -364,9 +365,9 @@ gates:
 # core group and slice units in place of their RTL. The shells of
 # kd_core_group and kd_l2slice, kd_xbar, kd_csr and kd_top stay RTL.
 # kd_l2tag holds kd_l2action, kd_l2data holds kd_atomic, kd_mshr holds
-# kd_far and kd_l1d holds kd_l1_mshr and kd_l1_rspbuf. An empty
-# GATES_TOP_UNITS runs the RTL alone on the ASAP7 RAM wrappers, and an empty
-# GATES_TOP_RESYNTH keeps the netlists that are already there.
+# kd_mshr_list and kd_far, and kd_l1d holds kd_l1_mshr and kd_l1_rspbuf. An
+# empty GATES_TOP_UNITS runs the RTL alone on the ASAP7 RAM wrappers, and an
+# empty GATES_TOP_RESYNTH keeps the netlists that are already there.
 # GATES_TOP_COMPARE runs each unit's RTL beside its netlist and prints the
 # outputs where they differ. kd_mshr and kd_evict stay RTL by default,
 # because the AXI memory model of the testbench reads signals inside them

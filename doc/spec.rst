@@ -36,10 +36,12 @@ Unit               Instances       Contents
 ``kd_l2action``    1 per slice     P3 action and replay decision
 ``kd_l2data``      1 per slice     Data and dirty-mask banks, byte merging, D0 to D2
 ``kd_l2rspq``      1 per slice     Response queue and output register
-``kd_mshr``        1 per slice     48 MSHRs, ordered target lists, fill merge,
+``kd_mshr``        1 per slice     48 MSHRs, address match, read issue, entry state,
                                    far-atomic sequence
+``kd_mshr_list``   1 per slice     Target store and payload RAM, fill offers, target
+                                   re-issue, inside ``kd_mshr``
 ``kd_far``         1 per slice     Far-atomic request and response channel, inside
-                                   ``kd_mshr``
+                                   ``kd_mshr_list``
 ``kd_evict``       1 per slice     Write-back and write-combining buffer, forwarding
 ``kd_axi``         1 per slice     AXI4 master, read-beat collection, write responses
 ``kd_journal``     1 per slice     Dirty-line journal, release drains, tag walks
@@ -700,11 +702,12 @@ place decides from the count. Ops that take no credit may still pass it.
 ~~~~~~~~~~~~~~~~~
 
 A fill carries the number k of leading loads that it answers (``credits`` in
-``kd_l2_op_t``). ``kd_mshr`` counts k when it writes the fill into its
-two-entry fill offer queue, and the fill answers exactly those k loads,
-whatever joins the list later. A load that joins after the count, behind the k, is served after the
-fill as a re-issued target, so the credits taken at P0 and the responses in
-D2 always agree.
+``kd_l2_op_t``) and the requesters of those loads (``dest``). ``kd_mshr_list``
+counts k from the target store as it writes the fill into its two-entry fill
+offer queue (section 5.4), and the fill answers exactly those k loads,
+whatever joins the list later. A load that joins after the count, behind the
+k, is served after the fill as a re-issued target, so the credits taken at P0
+and the responses in D2 always agree.
 
 A fill answers its loads one per cycle, so it holds D2 for k cycles. In the k
 minus 1 cycles after a fill, P0 issues no op that may use the data stage, an
@@ -756,8 +759,13 @@ the perform order (Kaduna-L2 Interface Specification, section 13).
 --------------------------
 
 A slice has ``L2_MSHRS`` (48) entries with an address match in flops and
-ordered target lists of ``L2_TARGETS`` (8). The store data, byte enables and
-compare values of the targets sit in a 1R1W RAM beside the list. The MSHR
+ordered target lists of ``L2_TARGETS`` (8). ``kd_mshr`` keeps the state, line,
+way, flags and merge mask of every entry in flops, with the head and tail of
+its list, because several selects read them. The targets are kept in
+``kd_mshr_list``, in a target store of one ``kd_ram_1r1w`` bank per list slot
+addressed by the entry, and their store data, byte enables and compare values
+are kept in a payload RAM addressed by entry and slot. The refetch marks
+change after a join, so they are kept in flops beside the store. The MSHR
 index is the AXI read id.
 
 A load or atomic miss allocates an entry and reserves its way in P4. The
@@ -850,6 +858,41 @@ The lifetime of an entry outside the memory latency (allocation to AR
 handshake, last R beat to free, free to reallocation) is budgeted at 12
 cycles. At 80 cycles of latency, 48 entries then sustain 0.51 lines per cycle
 per slice against the 0.45 that streaming from memory needs.
+
+5.4.1 Target Store Reads
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The target store has one read port, which reads the same entry in every
+bank. A reader names its entry in one cycle and takes the data in the next,
+when it is valid (section 1.2). The following table lists the readers in
+order of priority.
+
+================  ==========================================  ==========================================
+Reader            Entry read                                  Data used for
+================  ==========================================  ==========================================
+Target re-issue   Entry picked by the re-issue arbiter        Head target, beside its payload
+Far request       Entry in ``ENTRY_FAR_SEND``                 Operation and size of the head atomic,
+                                                              beside its payload
+Far response      Entry of the response at the head of the    Requester and fields of the far op
+                  ``kd_far`` queue
+Fill count        Entry of the fill waiting for the offer     k and the requesters of the k leading
+                  queue                                       loads
+================  ==========================================  ==========================================
+
+The re-issue and far-request reads share the payload port and never overlap.
+A fill from ``kd_axi`` or the forward buffer is written into the offer queue
+in the cycle after its list was read, so the fill input takes at most one
+fill every two cycles and holds the R channel meanwhile. The list is read
+only while the queue has room, so the fill is always written in the next
+cycle unless the forward buffer has taken its place. The tail is sampled with
+the read, because a join in that cycle writes the slot at the tail, whose
+read data is then undefined. A join never writes the head slot, so the other
+readers are not disturbed.
+
+The tag pipeline sees of an entry only what P2 and P3 decide on
+(``kd_mshr_info_t``): the way, S, the freshness, the merge mask and the head
+and tail of the list. ``kd_l2action`` reads no target, because a fill carries
+the requesters of its k loads (section 5.2.2).
 
 5.5 Write-Back Buffer
 ---------------------
@@ -1455,11 +1498,12 @@ State                  The entry waits for
 
 The check shares the read-issue pipeline of section 5.4 and its port of
 ``kd_evict``, so a write-back that is still in D0 to D2 is never missed. The
-operand and compare value come from the target payload RAM, read in a cycle
-in which no target re-issue uses its read port. ``kd_far`` forms one far
-request at a time per slice, and far responses wait for the pipeline in its
-two-entry queue. The op of the queue head is formed into an offer register
-when that register is empty.
+operation, operand and compare value come from the target store and the
+payload RAM, read in a cycle in which no target re-issue uses them.
+``kd_far`` forms one far request at a time per slice, and far responses wait
+for the pipeline in its two-entry queue. While the offer register is empty,
+the head target of the queue head is read from the target store (section
+5.4.1), and the op is formed into the register in the next cycle.
 A far op has the priority of re-issued targets and comes after them.
 
 Internal ops are never replayed. A re-issued system atomic that must write
@@ -1810,7 +1854,7 @@ Port                    Dir  Type                Description
 ``mshr_lookup_id_i``    in   ``mshr_id_t``       Index of that entry
 ``mshr_locked_i``       in   ``way_vec_t``       Ways of the P1 set held by an entry
 ``mshr_info_id_o``      out  ``mshr_id_t``       Entry viewed in P2
-``mshr_info_i``         in   ``kd_mshr_info_t``  Way, S, freshness, merge mask and target list
+``mshr_info_i``         in   ``kd_mshr_info_t``  Way, S, freshness, merge mask, head and tail
                                                  of that entry
 ``mshr_free_i``         in   ``mshr_vec_t``      Entries free for allocation
 ``mshr_current_i``      in   ``mshr_vec_t``      Current bit of every entry, read at P4
@@ -2050,7 +2094,8 @@ Port             Dir  Type               Description
 ===============  ===  =================  =====================================================
 
 The far-atomic channel of the slice is driven by ``kd_far``, which
-``kd_mshr`` instances and whose channel ports it passes through. The
+``kd_mshr_list`` instances inside ``kd_mshr`` and whose channel ports both
+pass through. The
 following table lists the ports of ``kd_mshr`` for the channel and for the
 read error log, and ``kd_l2slice`` holds ``far_rsp_ready_o`` low in reset.
 
@@ -2073,6 +2118,43 @@ Port                   Dir  Type               Description
 ``rd_err_id_i``        in   ``mshr_id_t``      MSHR index of that read
 ``rd_err_addr_o``      out  ``line_addr_t``    Line of that entry
 =====================  ===  =================  =====================================================
+
+``kd_mshr`` keeps its entries and read issue and instances ``kd_mshr_list``
+for the target store, the fill offers and the target re-issue. The entry
+fields arrive as packed vectors with one element per entry, and the list
+unit selects from them by its own entry numbers. The fill, target and far
+ports not listed below have the names, types and timing of the ``kd_mshr``
+ports that they drive. The following table lists the other ports of
+``kd_mshr_list``.
+
+=====================  ===  =====================  =================================================
+Port                   Dir  Type                   Description
+=====================  ===  =====================  =================================================
+``entry_addr_i``       in   ``line_addr_t`` each   Line of every entry
+``entry_set_i``        in   ``l2_set_t`` each      Set of every entry
+``entry_head_i``       in   ``target_idx_t`` each  List head of every entry
+``entry_tail_i``       in   ``target_count_t``     List length of every entry, counted from slot 0
+                            each
+``entry_lane_i``       in   ``amo_lane_t`` each    Lane of the far atomic of every entry
+``entry_err_i``        in   ``mshr_vec_t``         The last fill of the entry had ``err``
+``entry_merge_i``      in   ``mshr_vec_t``         The merge mask of the entry is not empty
+``reissue_wait_i``     in   ``mshr_vec_t``         The entry has a head target to re-issue
+``cmd_valid_i``        in   logic                  P4 command, applied at the end of the cycle
+``cmd_i``              in   ``kd_mshr_cmd_t``      Command, entry, target and payload
+``join_refetch_i``     in   logic                  A join in this cycle takes a refetch mark
+``fill_in_valid_i``    in   logic                  A fill waits for the offer queue
+``fill_in_ready_o``    out  logic                  The fill is written this cycle
+``fill_in_i``          in   ``kd_fill_t``          Entry, data and error of the fill
+``reissue_start_o``    out  logic                  A target re-issue starts, its entry is busy
+``reissue_id_o``       out  ``mshr_id_t``          Entry of that re-issue
+``far_start_i``        in   logic                  The far request of an entry starts
+``far_start_id_i``     in   ``mshr_id_t``          Entry of that request
+``far_free_o``         out  logic                  No far request is being formed
+``far_load_o``         out  logic                  The lane of the far atomic is known
+``far_id_o``           out  ``mshr_id_t``          Entry of the far request being formed
+``far_lane_o``         out  ``amo_lane_t``         Lane of that atomic
+``far_sent_o``         out  logic                  The far request was accepted
+=====================  ===  =====================  =================================================
 
 9.11 Paths Through Units
 ------------------------

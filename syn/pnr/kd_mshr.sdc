@@ -1,6 +1,6 @@
 # ============================================================================
 # kd_mshr.sdc
-# Port budgets of kd_mshr with kd_far in the reduced slice
+# Port budgets of kd_mshr with its list unit in the reduced slice
 # ============================================================================
 
 # Clock insertion delay, midway between the earliest and latest sink of the
@@ -68,8 +68,8 @@ kd_output reg   current_o*
 kd_output near {target_valid_o fill_valid_o fill_op_o*}
 kd_output reg  {target_op_o* far_valid_o far_op_o*}
 
-# Into kd_axi: the read request from the send register, and the room of the
-# fill offer queue
+# Into kd_axi: the read request from the send register, and the take of a
+# fill whose list was read in the cycle before
 kd_output reg  {rd_req_valid_o rd_req_o*}
 kd_output near mem_fill_ready_o
 
