@@ -2143,6 +2143,7 @@ Port                   Dir  Type                   Description
 ``cmd_i``              in   ``kd_mshr_cmd_t``      Command, entry, target and payload
 ``join_refetch_i``     in   logic                  A join in this cycle takes a refetch mark
 ``fill_in_valid_i``    in   logic                  A fill waits for the offer queue
+``fill_in_forward_i``  in   logic                  That fill is the forward buffer
 ``fill_in_ready_o``    out  logic                  The fill is written this cycle
 ``fill_in_i``          in   ``kd_fill_t``          Entry, data and error of the fill
 ``reissue_start_o``    out  logic                  A target re-issue starts, its entry is busy

@@ -29,6 +29,7 @@ module kd_mshr_list
   input logic         join_refetch_i,
 
   input  logic      fill_in_valid_i,
+  input  logic      fill_in_forward_i,
   output logic      fill_in_ready_o,
   input  kd_fill_t  fill_in_i,
   output logic      fill_valid_o,
@@ -196,7 +197,10 @@ module kd_mshr_list
   // is made only while the offer queue has room, so the fill is always taken
   // in the next cycle unless the forward buffer took its place. The tail is
   // sampled with the read because a join in that cycle writes past it.
+  // A memory fill is held until taken, so the match is decided by the source
+  // alone and the ready of kd_axi depends on no input.
   logic          count_valid_q;
+  logic          count_forward_q;
   mshr_id_t      count_id_q;
   target_count_t count_tail_q;
   logic          count_hit;
@@ -205,7 +209,7 @@ module kd_mshr_list
   target_idx_t   fill_head;
   slot_vec_t     fill_refetch;
 
-  assign count_hit       = count_valid_q && (count_id_q == fill_in_i.id);
+  assign count_hit       = count_valid_q && (count_forward_q == fill_in_forward_i);
   assign count_want      = fill_in_valid_i && !count_hit && offer_ready;
   assign fill_in_ready_o = count_hit && offer_ready;
   assign fill_head       = entry_head_i[fill_in_i.id];
@@ -213,14 +217,16 @@ module kd_mshr_list
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_valid_q <= 1'b0;
-      count_id_q    <= '0;
-      count_tail_q  <= '0;
+      count_valid_q   <= 1'b0;
+      count_forward_q <= 1'b0;
+      count_id_q      <= '0;
+      count_tail_q    <= '0;
     end else begin
       count_valid_q <= count_read;
       if (count_read) begin
-        count_id_q   <= fill_in_i.id;
-        count_tail_q <= entry_tail_i[fill_in_i.id];
+        count_forward_q <= fill_in_forward_i;
+        count_id_q      <= fill_in_i.id;
+        count_tail_q    <= entry_tail_i[fill_in_i.id];
       end
     end
   end
@@ -482,6 +488,7 @@ module kd_mshr_list
   `KD_ASSERT(FarReadClean_A, far_loading |-> far_clean)
   `KD_ASSERT(CountReadClean_A, count_hit |-> count_clean)
   `KD_ASSERT(CountTaken_A, count_hit && fill_in_valid_i |-> offer_ready)
+  `KD_ASSERT(CountSameFill_A, count_hit |-> fill_in_valid_i && count_id_q == fill_in_i.id)
   `KD_ASSERT(OneReaderTakes_A, $onehot0({target_state_q == TARGET_LOAD, far_loading, count_valid_q,
                                          far_rsp_read_q}))
   `KD_ASSERT(TargetHeld_A, target_valid_o && !target_ready_i |=> target_valid_o && $stable
