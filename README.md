@@ -408,6 +408,24 @@ and two layouts sharing the machine.
 | `kd_scope`, per core | 2,113 | 0 | 201 | +607.5 ps | 1 min | `make synth-hier SYNH_UNITS=kd_scope_core0 SYNH_STEPS=units` |
 | `kd_top`, full build, units linked | 2,966,965 | 920 | 1,308,045 | +287.1 ps | 6 min and 10.5 GB for the link | `make synth-hier` |
 
+`kd_mshr` was synthesized alone again after its target lists moved into
+`kd_mshr_list` (Kaduna-L2 Specification, section 5.4.1). The following table
+gives that run beside the row above. The top has not been linked again with
+it.
+
+| Design | Cells | Macros | Area (um2) | Worst setup slack | Run time | Make target |
+|--------|-------|--------|------------|-------------------|----------|-------------|
+| `kd_mshr` with `kd_mshr_list` and `kd_far` | 191,057 | 30 | 30,957 | -111.0 ps | 12 min | `make synth-hier SYNH_UNITS=kd_mshr SYNH_STEPS=units` |
+
+The 30 macros are still those of the payload RAM. Each of the eight target
+store banks holds 48 rows of 37 bits, below the 4,096 bits from which
+`kd_ram_1r1w` uses register-file macros, so the ASAP7 wrapper keeps the
+14,208 target bits in flops as before, and the saving is in the entry
+selects that are gone. The worst paths now run from `lookup_addr_i` to
+`lookup_locked_o` (-111.0 to -85.1 ps over the ten worst), the set compare
+of the P1 lookup, which this change did not touch and which was not among
+the worst paths of the run above.
+
 The linked top has no failing path. Its worst paths are those of the linked
 slice above, from `pick_grant_q` of `kd_mshr` through the `kd_evict` check
 to `entry_q` (+287.1 ps, 38 levels, the same in all four slices). The first
@@ -641,7 +659,9 @@ Layout and synthesis targets not met, and blocks not laid out:
   synthesis `kd_l2tag` had -86.9 ps on `stamp_o` and `kd_l2data` -29.0 ps on
   `rsp_o`.
   The clock tree of `kd_l2data` spreads its sinks over 301 ps at WC, which
-  its internal paths must also absorb.
+  its internal paths must also absorb. The target lists have since left the
+  entry view of `kd_mshr` (Kaduna-L2 Specification, section 5.4.1), and no
+  layout of `kd_mshr` has been run on that design.
 - `kd_l2ingress` and `kd_l2rspq` have not been laid out, and the cut of
   `kd_l2ingress` in three parts has not been run. So `make pnr` fails on the
   blocks not run. The paths from an input to an output that remain in each
