@@ -704,7 +704,7 @@ place decides from the count. Ops that take no credit may still pass it.
 A fill carries the number k of leading loads that it answers (``credits`` in
 ``kd_l2_op_t``) and the requesters of those loads (``dest``). ``kd_mshr_list``
 counts k from the target store as it writes the fill into its two-entry fill
-offer queue (section 5.4), and the fill answers exactly those k loads,
+offer queue (section 5.4.1), and the fill answers exactly those k loads,
 whatever joins the list later. A load that joins after the count, behind the
 k, is served after the fill as a re-issued target, so the credits taken at P0
 and the responses in D2 always agree.
