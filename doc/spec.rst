@@ -63,9 +63,9 @@ Specification, section 1.1.
 
 The layout of ``kd_mshr`` adds the define ``KD_LAYOUT_MSHRS`` to the reduced
 build, which sets ``L2_MSHRS`` to 8, because the unit at 48 entries (about
-205,000 cells) is far past one layout block. Every entry is the same logic, so
-the block keeps every path of the unit, with a smaller fan-in on the entry
-selects and the arbiters.
+191,000 cells in the full build) is far past one layout block. Every entry
+is the same logic, so the block keeps every path of the unit, with a smaller
+fan-in on the entry selects and the arbiters.
 
 1.2 Primitives
 --------------
