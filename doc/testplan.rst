@@ -154,6 +154,15 @@ Reset with misses outstanding                         ``l2s_reset_mid_traffic``,
                                                       ``top_reset``
 Re-issued store and queued responses held for 24      ``l2slice_target_stall``,                  Checked by the slice bench
 cycles behind a stopped response port                 ``l2slice_target_stall_full``
+A fill whose list is read from the target store,      ``l2s_formal_targets_full``,               ``kd_mshr_list_cover.fill_count_read``,
+with every slot a leading load                        ``l2s_formal_random``                      ``kd_mshr_list_cover.fill_count_all_targets``
+A fill count that waits behind a re-issue or far      ``l2s_atomic_random``,                     ``kd_mshr_list_cover.fill_count_behind_reader``,
+read, and a far answer that waits behind a re-issue   ``l2s_formal_atomic_lists``                ``kd_mshr_list_cover.far_answer_read``,
+                                                                                                 ``kd_mshr_list_cover.far_answer_behind_reader``
+A join in the cycle that the list of a fill is read   ``l2s_fill_store_sweep``,                  ``kd_mshr_list_cover.fill_count_join_clash``
+                                                      ``l2s_atomic_random``
+A forward answer that takes the place of a counted    ``l2s_evictions``,                         ``kd_mshr_list_cover.fill_count_overtaken``
+memory fill                                           ``l2s_atomic_random``
 ====================================================  =========================================  ==========================================
 
 4.2 Write-Back Buffer
