@@ -703,6 +703,18 @@ Proofs short of the case they must cover:
 - Same-address order is not proved for the response network, and the
   composition of the crossbar and slice order proofs is an argument.
 
+Open points of the target store of `kd_mshr_list`:
+
+- A fill now enters the offer queue one cycle after its list is read, so
+  the fill input takes at most one fill every two cycles, the rate of the
+  two R beats of a line. Neither the pipeline model of `make model` nor the
+  use-case tests of the full build (`top_uc2_aligned` among them) have been
+  run since, so the cost in read-data busy is not known.
+- The store-read hazards (a join in the cycle of a fill's list read, a
+  forward answer that takes the place of a counted memory fill) are checked
+  by assertions and reached by the random slice tests, and have no directed
+  test of their own.
+
 Tests that fail or no longer reach their case:
 
 - `top_flow_fill_reserve` (review row 25 at the top level) never offers a
