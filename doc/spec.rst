@@ -875,19 +875,18 @@ Far request       Entry in ``ENTRY_FAR_SEND``                 Operation and size
                                                               beside its payload
 Far response      Entry of the response at the head of the    Requester and fields of the far op
                   ``kd_far`` queue
-Fill count        Entry of the fill waiting for the offer     k and the requesters of the k leading
-                  queue                                       loads
+Fill count        Entry of the fill taken into the count      k and the requesters of the k leading
+                  register, or held there                     loads
 ================  ==========================================  ==========================================
 
 The re-issue and far-request reads share the payload port and never overlap.
-A fill from ``kd_axi`` or the forward buffer is written into the offer queue
-in the cycle after its list was read, so the fill input takes at most one
-fill every two cycles and holds the R channel meanwhile. The list is read
-only while the queue has room, so the fill is always written in the next
-cycle unless the forward buffer has taken its place. The tail is sampled with
-the read, because a join in that cycle writes the slot at the tail, whose
-read data is then undefined. A join never writes the head slot, so the other
-readers are not disturbed.
+A fill from ``kd_axi`` or the forward buffer is taken into a count register
+while its list is read, and is written into the offer queue in the next
+cycle, so fills can be taken in consecutive cycles. A fill that stays in the
+count register, because the queue is full or its read lost the port, reads
+its list again. The tail is sampled with the read, because a join in that
+cycle writes the slot at the tail, whose read data is then undefined. A join
+never writes the head slot, so the other readers are not disturbed.
 
 The tag pipeline sees of an entry only what P2 and P3 decide on
 (``kd_mshr_info_t``): the way, S, the freshness, the merge mask and the head
@@ -2142,9 +2141,8 @@ Port                   Dir  Type                   Description
 ``cmd_valid_i``        in   logic                  P4 command, applied at the end of the cycle
 ``cmd_i``              in   ``kd_mshr_cmd_t``      Command, entry, target and payload
 ``join_refetch_i``     in   logic                  A join in this cycle takes a refetch mark
-``fill_in_valid_i``    in   logic                  A fill waits for the offer queue
-``fill_in_forward_i``  in   logic                  That fill is the forward buffer
-``fill_in_ready_o``    out  logic                  The fill is written this cycle
+``fill_in_valid_i``    in   logic                  A fill is offered to the count register
+``fill_in_ready_o``    out  logic                  The count register takes it, from flops alone
 ``fill_in_i``          in   ``kd_fill_t``          Entry, data and error of the fill
 ``reissue_start_o``    out  logic                  A target re-issue starts, its entry is busy
 ``reissue_id_o``       out  ``mshr_id_t``          Entry of that re-issue

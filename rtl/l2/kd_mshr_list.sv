@@ -29,7 +29,6 @@ module kd_mshr_list
   input logic         join_refetch_i,
 
   input  logic      fill_in_valid_i,
-  input  logic      fill_in_forward_i,
   output logic      fill_in_ready_o,
   input  kd_fill_t  fill_in_i,
   output logic      fill_valid_o,
@@ -176,7 +175,7 @@ module kd_mshr_list
     end else if (far_rsp_read) begin
       store_raddr = far_rsp_id;
     end else begin
-      store_raddr = fill_in_i.id;
+      store_raddr = count_id;
     end
   end
 
@@ -192,41 +191,49 @@ module kd_mshr_list
   // Fill count
   // --------------------------------------------------------------------------
 
-  // A fill is taken one cycle after its list was read, when k and the
-  // requesters of its leading loads are formed from the read data. The read
-  // is made only while the offer queue has room, so the fill is always taken
-  // in the next cycle unless the forward buffer took its place. The tail is
-  // sampled with the read because a join in that cycle writes past it.
-  // A memory fill is held until taken, so the match is decided by the source
-  // alone and the ready of kd_axi depends on no input.
-  logic          count_valid_q;
-  logic          count_forward_q;
-  mshr_id_t      count_id_q;
-  target_count_t count_tail_q;
-  logic          count_hit;
+  // A fill is taken into a count register while its list is read, and goes
+  // on to the offer queue in the next cycle with k and the requesters of its
+  // leading loads. A fill held there by a full queue, or whose read lost the
+  // port, reads its list again. The tail is sampled with the read because a
+  // join in that cycle writes past it.
+  logic          stage_valid_q;
+  logic          stage_read_q;
+  kd_fill_t      stage_fill_q;
+  target_count_t stage_tail_q;
+  logic          stage_push;
+  logic          stage_free;
+  logic          stage_take;
+  mshr_id_t      count_id;
   logic          offer_ready;
   kd_l2_op_t     fill_in_op;
   target_idx_t   fill_head;
   slot_vec_t     fill_refetch;
 
-  assign count_hit       = count_valid_q && (count_forward_q == fill_in_forward_i);
-  assign count_want      = fill_in_valid_i && !count_hit && offer_ready;
-  assign fill_in_ready_o = count_hit && offer_ready;
-  assign fill_head       = entry_head_i[fill_in_i.id];
-  assign fill_refetch    = refetch_q[fill_in_i.id];
+  assign stage_push      = stage_valid_q && stage_read_q && offer_ready;
+  assign stage_free      = !stage_valid_q || stage_push;
+  assign stage_take      = fill_in_valid_i && stage_free;
+  assign fill_in_ready_o = stage_free;
+  assign count_want      = stage_take || (stage_valid_q && !stage_push);
+  assign count_id        = stage_take ? fill_in_i.id : stage_fill_q.id;
+  assign fill_head       = entry_head_i[stage_fill_q.id];
+  assign fill_refetch    = refetch_q[stage_fill_q.id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_valid_q   <= 1'b0;
-      count_forward_q <= 1'b0;
-      count_id_q      <= '0;
-      count_tail_q    <= '0;
+      stage_valid_q <= 1'b0;
+      stage_read_q  <= 1'b0;
+      stage_fill_q  <= '0;
+      stage_tail_q  <= '0;
     end else begin
-      count_valid_q <= count_read;
+      if (stage_take) begin
+        stage_valid_q <= 1'b1;
+        stage_fill_q  <= fill_in_i;
+      end else if (stage_push) begin
+        stage_valid_q <= 1'b0;
+      end
+      stage_read_q <= count_read;
       if (count_read) begin
-        count_forward_q <= fill_in_forward_i;
-        count_id_q      <= fill_in_i.id;
-        count_tail_q    <= entry_tail_i[fill_in_i.id];
+        stage_tail_q <= entry_tail_i[count_id];
       end
     end
   end
@@ -234,17 +241,17 @@ module kd_mshr_list
   always_comb begin
     fill_in_op            = '0;
     fill_in_op.source     = SOURCE_FILL;
-    fill_in_op.set        = entry_set_i[fill_in_i.id];
-    fill_in_op.bank_write = entry_merge_i[fill_in_i.id];
+    fill_in_op.set        = entry_set_i[stage_fill_q.id];
+    fill_in_op.bank_write = entry_merge_i[stage_fill_q.id];
     fill_in_op.op         = XOP_READ;
-    fill_in_op.mshr       = fill_in_i.id;
-    fill_in_op.addr       = entry_addr_i[fill_in_i.id];
-    fill_in_op.data       = fill_in_i.data;
-    fill_in_op.err        = fill_in_i.err;
+    fill_in_op.mshr       = stage_fill_q.id;
+    fill_in_op.addr       = entry_addr_i[stage_fill_q.id];
+    fill_in_op.data       = stage_fill_q.data;
+    fill_in_op.err        = stage_fill_q.err;
     for (int unsigned k = 0; k < L2_TARGETS; k++) begin
       automatic int unsigned slot = 32'(fill_head) + k;
       automatic target_idx_t index = target_idx_t'(slot);
-      if (slot < 32'(count_tail_q) && fill_in_op.credits == target_count_t'(k)
+      if (slot < 32'(stage_tail_q) && fill_in_op.credits == target_count_t'(k)
           && bank_rdata[index].op == XOP_READ && !fill_refetch[index]) begin
         fill_in_op.credits     = fill_in_op.credits + 1'b1;
         fill_in_op.dest[k].src = bank_rdata[index].src;
@@ -259,7 +266,7 @@ module kd_mshr_list
   ) u_fill_offers (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (fill_in_valid_i && count_hit),
+    .in_valid_i (stage_valid_q && stage_read_q),
     .in_ready_o (offer_ready),
     .in_data_i  (fill_in_op),
     .out_valid_o(fill_valid_o),
@@ -479,17 +486,16 @@ module kd_mshr_list
 
   assign target_clean  = !store_clash_q[target_slot_q];
   assign far_clean     = !store_clash_q[far_head_slot];
-  assign count_clean   = (store_clash_q & ~(slot_vec_t'(1) << target_idx_t'(count_tail_q))) == '0;
+  assign count_clean   = (store_clash_q & ~(slot_vec_t'(1) << target_idx_t'(stage_tail_q))) == '0;
   assign far_loading   = far_load_o;
   assign far_answering = far_valid_o && far_ready_i;
 
   `KD_ASSERT(PayloadRowApart_A, payload_re && payload_we |-> payload_raddr != payload_waddr)
   `KD_ASSERT(TargetReadClean_A, target_state_q == TARGET_LOAD |-> target_clean)
   `KD_ASSERT(FarReadClean_A, far_loading |-> far_clean)
-  `KD_ASSERT(CountReadClean_A, count_hit |-> count_clean)
-  `KD_ASSERT(CountTaken_A, count_hit && fill_in_valid_i |-> offer_ready)
-  `KD_ASSERT(CountSameFill_A, count_hit |-> fill_in_valid_i && count_id_q == fill_in_i.id)
-  `KD_ASSERT(OneReaderTakes_A, $onehot0({target_state_q == TARGET_LOAD, far_loading, count_valid_q,
+  `KD_ASSERT(CountReadClean_A, stage_valid_q && stage_read_q |-> count_clean)
+  `KD_ASSERT(StageHeld_A, stage_valid_q && !stage_push |=> stage_valid_q && $stable(stage_fill_q))
+  `KD_ASSERT(OneReaderTakes_A, $onehot0({target_state_q == TARGET_LOAD, far_loading, stage_read_q,
                                          far_rsp_read_q}))
   `KD_ASSERT(TargetHeld_A, target_valid_o && !target_ready_i |=> target_valid_o && $stable
                            (target_op_o))
