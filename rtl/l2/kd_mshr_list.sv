@@ -164,6 +164,7 @@ module kd_mshr_list
   logic     far_rsp_grant;
   logic     count_want;
   logic     count_read;
+  mshr_id_t count_id;
 
   assign far_rsp_grant = far_rsp_read && !payload_re;
   assign count_read    = count_want && !payload_re && !far_rsp_read;
@@ -203,7 +204,6 @@ module kd_mshr_list
   logic          stage_push;
   logic          stage_free;
   logic          stage_take;
-  mshr_id_t      count_id;
   logic          offer_ready;
   kd_l2_op_t     fill_in_op;
   target_idx_t   fill_head;
