@@ -28,7 +28,7 @@ module kd_mshr_list_cover (
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_blocked_i);
   fill_count_join_clash :
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_hit_i && count_clash_i);
-  fill_count_overtaken :
+  fill_count_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) count_valid_i && !count_hit_i);
 
   // --------------------------------------------------------------------------
@@ -46,8 +46,8 @@ bind kd_mshr_list kd_mshr_list_cover u_cover (
   .clk_i            (clk_i),
   .rst_ni           (rst_ni),
   .count_read_i     (count_read),
-  .count_valid_i    (count_valid_q),
-  .count_hit_i      (count_hit),
+  .count_valid_i    (stage_valid_q),
+  .count_hit_i      (stage_push),
   .count_blocked_i  (count_want && !count_read),
   .count_clash_i    (store_clash_q != '0),
   .far_rsp_read_i   (far_rsp_grant),

@@ -250,7 +250,7 @@ clean-clone run of `bash .ci/run` given below.
 |-------------|--------|--------|-------------|
 | Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.83 | `make test` (`top_uc1`) |
 | Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 98.4 % on every port | `make test` (`top_uc2`) |
-| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 89.7 % on the slowest port, missed (see the known issues) | `make test` (`top_uc2_aligned`) |
+| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 90.2 % on the slowest port (see the known issues) | `make test` (`top_uc2_aligned`) |
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 290 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
@@ -705,15 +705,12 @@ Proofs short of the case they must cover:
 
 Open points of the target store of `kd_mshr_list`:
 
-- A fill now enters the offer queue one cycle after its list is read, so
-  the fill input takes at most one fill every two cycles, the rate of the
-  two R beats of a line. Neither the pipeline model of `make model` nor the
-  use-case tests of the full build (`top_uc2_aligned` among them) have been
-  run since, so the cost in read-data busy is not known.
-- The store-read hazards (a join in the cycle of a fill's list read, a
-  forward answer that takes the place of a counted memory fill) are checked
-  by assertions and reached by the random slice tests, and have no directed
-  test of their own.
+- A fill now passes a count register, where its list is read, before the
+  offer queue, which adds one cycle to every fill. The pipeline model of
+  `make model` has not been run since.
+- The store-read hazards (a join in the cycle of a fill's list read, a fill
+  held in the count register) are checked by assertions and reached by the
+  random slice tests, and have no directed test of their own.
 
 Tests that fail or no longer reach their case:
 
@@ -788,21 +785,10 @@ Weaknesses found and not yet covered:
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
   specification does not bound.
-- `top_uc2_aligned` misses use case 2 with the streams aligned: 89.7 %
-  of read-data beats busy on the slowest port against the 90 % target
-  (89.8 % on the last release, 90.3 % before the registered `kd_l1d`
-  request, which sends every miss to the crossbar one cycle later, and the
-  registered `kd_epoch` clear). The test is listed in
-  `dv/known_failures.txt`. Counters added to a run of the test for its
-  analysis (not kept) showed that P0 is the limit: every streamed line takes
-  two P0 slots, one for the request and one for its fill. Over 20,000 cycles
-  on the slowest slice the ingress head issued in 46.4 % of cycles, lost P0
-  to a fill in 44.8 %, and was held by the set-conflict check in 8.4 %,
-  because the folded streams still meet in one set of a slice a few lines
-  apart. The ingress was never empty, and memory never held an AR back. A
-  change that lets a core request or fill of another line follow one in P4
-  of the same set reached 93.7 % on that test, but it is not part of this
-  release, because its seed sweeps and proofs have not been run in full.
+- `top_uc2_aligned` passes use case 2 with the streams aligned by a margin
+  of 0.2 points on one seed (90.2 % of read-data beats busy on the slowest
+  port after the MSHR target store, 89.7 % before it), and no seed sweep of
+  the test has been run.
 - Store and atomic targets re-issued from an MSHR leave it at most one every
   three cycles per slice. No measured target depends on it.
 - Some top-level tests hold a line's read or write response by raising the
