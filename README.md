@@ -410,8 +410,9 @@ and two layouts sharing the machine.
 
 `kd_mshr` was synthesized alone again after its target lists moved into
 `kd_mshr_list` (Kaduna-L2 Specification, section 5.4.1). The following table
-gives that run beside the row above. The top has not been linked again with
-it.
+gives that run beside the row above. It was made before fills passed the
+count register, which adds the register of one fill (about 550 bits), and
+has not been repeated since. The top has not been linked again with it.
 
 | Design | Cells | Macros | Area (um2) | Worst setup slack | Run time | Make target |
 |--------|-------|--------|------------|-------------------|----------|-------------|
