@@ -458,6 +458,25 @@ and two layouts sharing the machine.
 | `kd_scope`, per core | 2,113 | 0 | 201 | +607.5 ps | 1 min | `make synth-hier SYNH_UNITS=kd_scope_core0 SYNH_STEPS=units` |
 | `kd_top`, full build, units linked | 2,966,965 | 920 | 1,308,045 | +287.1 ps | 6 min and 10.5 GB for the link | `make synth-hier` |
 
+`kd_mshr` was synthesized alone again after its target lists moved into
+`kd_mshr_list` (Kaduna-L2 Specification, section 5.4.1). The following table
+gives that run beside the row above. It was made before fills passed the
+count register, which adds the register of one fill (about 550 bits), and
+has not been repeated since. The top has not been linked again with it.
+
+| Design | Cells | Macros | Area (um2) | Worst setup slack | Run time | Make target |
+|--------|-------|--------|------------|-------------------|----------|-------------|
+| `kd_mshr` with `kd_mshr_list` and `kd_far` | 191,057 | 30 | 30,957 | -111.0 ps | 12 min | `make synth-hier SYNH_UNITS=kd_mshr SYNH_STEPS=units` |
+
+The 30 macros are still those of the payload RAM. Each of the eight target
+store banks holds 48 rows of 37 bits, below the 4,096 bits from which
+`kd_ram_1r1w` uses register-file macros, so the ASAP7 wrapper keeps the
+14,208 target bits in flops as before, and the saving is in the entry
+selects that are gone. The worst paths now run from `lookup_addr_i` to
+`lookup_locked_o` (-111.0 to -85.1 ps over the ten worst), the set compare
+of the P1 lookup, which this change did not touch and which was not among
+the worst paths of the run above.
+
 The linked top has no failing path. Its worst paths are those of the linked
 slice above, from `pick_grant_q` of `kd_mshr` through the `kd_evict` check
 to `entry_q` (+287.1 ps, 38 levels, the same in all four slices). The first
@@ -777,7 +796,9 @@ Layout and synthesis targets not met, and blocks not laid out:
   `rsp_o`. The clock pin, the macro clusters and the die of `kd_l2data` have
   since changed (see the clock trees above), and the SDCs of the three blocks
   now carry the insertion delays measured with the new settings. None of the
-  three has been laid out with them.
+  three has been laid out with them. The target lists have since left the
+  entry view of `kd_mshr` (Kaduna-L2 Specification, section 5.4.1), and no
+  layout of `kd_mshr` has been run on that design.
 - The macro clock pins of `kd_l2data` still spread over 227 ps at WC, against
   70 ps for its flops, which its flop-to-macro and macro-to-flop paths must
   absorb.
@@ -830,6 +851,15 @@ Proofs short of the case they must cover:
   `kd_evict_once` (15 cycles) runs by hand.
 - Same-address order is not proved for the response network, and the
   composition of the crossbar and slice order proofs is an argument.
+
+Open points of the target store of `kd_mshr_list`:
+
+- A fill now passes a count register, where its list is read, before the
+  offer queue, which adds one cycle to every fill. The pipeline model of
+  `make model` has not been run since.
+- The store-read hazards (a join in the cycle of a fill's list read, a fill
+  held in the count register) are checked by assertions and reached by the
+  random slice tests, and have no directed test of their own.
 
 Tests that fail or no longer reach their case:
 
