@@ -195,8 +195,7 @@ each.
      - The delayed advance is an op of its own that advances at P3 exactly as
        an acquire does, so no other op takes a credit at P3 in its cycle, and
        it advances only when no victim is in flight.
-     - ``l2slice_delayed_advance_victim``, ``top_acq_guard_victims`` (listed as
-       failing, because its traffic no longer closes the guard)
+     - ``l2slice_delayed_advance_victim``, ``top_acq_guard_victims``
    * - 20
      - An acquire is parked while other cores stream evicting stores through
        the slice. A victim is always in flight, and the acquire is never
@@ -208,8 +207,7 @@ each.
        advance has passed P3. The longest wait of an acquire is specified.
      - ``l2slice_parked_acquire_stream``,
        ``l2slice_parked_acquire_stream_formal``, ``top_acq_evict_stream``,
-       ``top_acq_parked_stream`` (listed as failing, because it parks only 2
-       of its 3 wanted acquires)
+       ``top_acq_parked_stream``
    * - 21
      - A fill reads its MSHR current bit as set at P4 in the cycle in which an
        acquire without an advance clears it. The fill installs data from
@@ -311,23 +309,30 @@ each.
      - ``l2slice_wb_credit_starve_formal``, ``top_release_under_stream``
    * - 30
      - A drain or walk op ranks below fills and re-issued targets and waits on
-       the set-conflict check. Fills and targets of its set, or writers of
-       its bank, keep coming while MSHRs refill, so the op waits as long as
-       they do and no release bound can be stated.
-     - Hang
+       the set-conflict check, so it waits as long as fills and targets of its
+       set keep coming. With a bounded wait, the op becomes urgent and waits
+       for its set to empty, but P0 may still take a fill of another set that
+       answers several loads, whose data-stage hold delays the op by up to
+       the length of a target list, and a partial store of another set in
+       its bank delays it by a cycle.
+     - Missed bound
      - After ``MAINT_WAIT`` cycles the op is urgent. It ranks below the
        delayed advance only, and P0 issues no other op of its set, no writer
        of its bank and no fill that answers more than one load, so it issues
        within ``URGENT_WAIT`` cycles.
      - ``l2slice_urgent_walk_formal``
    * - 31
-     - A system release carries the slice number as its address and waited
-       on the set-conflict check of that set (set 0). It also ranks below
-       the internal ops, so fills and targets of set 0 hold it for as long as
-       they come.
-     - Hang
+     - A system release carries the slice number as its address, so it waited
+       on the set-conflict check of set 0 below every internal source. With
+       the ways of set 0 held by MSHRs whose fills each answer a load and
+       re-issue seven stores, the release waits about 512 cycles at the
+       ingress head before its drain starts, and the release bound had no
+       term for it.
+     - Missed bound
      - A system release has no set at P0, like a system acquire, and reads no
-       tag row.
+       tag row. The release bound of the Kaduna-L2 Specification, section
+       5.7.1, counts its wait below the internal sources and a pass already
+       running.
      - ``l2slice_release_behind_fills_formal``
    * - 32
      - With eight streams aligned on one set of every slice, each streamed
@@ -419,8 +424,7 @@ The following table gives the effect on each row.
    * - 20
      - The hold is unchanged. The answer of a parked acquire is offered one
        cycle later, after the pulse, so the longest wait grows by one cycle.
-     - ``l2slice_parked_acquire_stream``, ``top_acq_parked_stream`` (listed
-       as failing)
+     - ``l2slice_parked_acquire_stream``, ``top_acq_parked_stream``
    * - 21
      - The pulse of a no-advance acquire comes when the acquire is in P4, one
        cycle after the fill ahead of it has read its bit. ``kd_l2tag`` reads
