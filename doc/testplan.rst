@@ -428,13 +428,18 @@ behind it
 A system release sent 0 to 23 cycles after the reads   ``l2slice_release_behind_fills_formal``     In at least half the rounds the release
 of two set 0 misses are let go, each miss holding one                                              waits between the ingress and P0 while a
 load and ``L2_TARGETS`` - 1 stores                                                                 set 0 fill or target is offered or in
-                                                                                                   P1 to P3
+                                                                                                   P1 to P3, and in at least one cycle the
+                                                                                                   release is offered at P0 with an op of
+                                                                                                   set 0 in P1 to P3 and no rule to refuse
+                                                                                                   it
 A load, store, atomic or fill of the same line or      ``l2slice_follow_sweep_formal``             Every pair of kinds, line and distance
 another line of the set, offered 1 to 5 cycles after                                               from 1 to 5 is counted at least once
 an older op of the set is taken, behind a load miss,                                               (see below)
 a store miss without fetch, a store hit, a dirty
 victim eviction, a fill, a re-issued target, a drain
-or walk op and a scrub op
+or walk op and a scrub op. Behind a dirty victim
+eviction, a load, store or atomic of the victim line
+is sent as well
 A system release of core 0 while three cores stream    ``top_release_under_stream``                The other cores are answered and the
 aligned load misses and four stream full-line stores                                               evicting stores advance during every
 that evict dirty lines of set 5 of every slice                                                     release
@@ -454,15 +459,26 @@ Test                                       Checks                               
                                            set, writer of its bank or fill of more     release waits on the walk
                                            than one load taken while it is urgent,
                                            release within 12,949 cycles
-``l2slice_release_behind_fills_formal``    Release within 12,949 cycles and the        The release waits on set 0 behind the
-                                           bench's data checks                         internal ops for as long as they come
+``l2slice_release_behind_fills_formal``    Release within 12,949 cycles, the bench's   The release waits on set 0 behind the
+                                           data checks, and the release taken at P0    internal ops, or the set-conflict check
+                                           in every cycle in which it is offered and   holds it at all
+                                           none of the reasons listed below applies
 ``l2slice_follow_sweep_formal``            The reference model, the write log and      A follower misses the P4 update of the
-                                           the slice checkers, and no two ops of one   older op, or P0 lets two ops of one set
-                                           set taken less than 4 cycles apart          closer than the rule allows
+                                           the slice checkers, and no two ops of one   older op, a follower of the victim line
+                                           set taken less than 4 cycles apart          misses the write-back forward and reads
+                                                                                       stale memory, or P0 lets two ops of one
+                                                                                       set closer than the rule allows
 ``top_release_under_stream``               Each release within 817,043 cycles, the     The release is starved by the streams
                                            environment's release and data checks,      at the top level
                                            and the latency printed
 =========================================  ==========================================  ==========================================
+
+The release is a setless op that uses no bank, so P0 may refuse it only in a
+cycle in which it takes an op of another source, no response credit is left,
+a fill offered at P0 needs more credits than are left, the data hold of a
+fill of k loads applies (k - 1 cycles), or an urgent way op is offered
+(Kaduna-L2 Specification, sections 5.2.1, 5.2.2 and 5.2.4). Any other
+refusal fails the test.
 
 The bounds are those of the formal and the full build, with write responses
 80 cycles after the last W beat and every ready high. The held reads of the
@@ -478,19 +494,25 @@ Test                                       Measured
 ``l2slice_wb_credit_starve_formal``        Release in 394 to 571 cycles
 ``l2slice_urgent_walk_formal``             Longest maintenance wait 10 cycles, 39 ops urgent,
                                            release in at most 141 cycles
-``l2slice_release_behind_fills_formal``    Release in at most 116 cycles
-``l2slice_follow_sweep_formal``            Every bin reached, ops of one set at least 4 cycles
-                                           apart
+``l2slice_release_behind_fills_formal``    Release in 113 to 117 cycles. The release was offered
+                                           at P0 in 29 cycles, 24 of them with an op of set 0 in
+                                           P1 to P3 and no rule to refuse it, and was taken in
+                                           all 24
+``l2slice_follow_sweep_formal``            Every bin reached, each victim-line bin 4 times, ops
+                                           of one set at least 4 cycles apart
 ``top_release_under_stream``               Release in 186 to 193 cycles
 =========================================  =====================================================
 
 The follow sweep classifies the older op from the events of its P3 and P4
 cycles (a credit taken, a hit or a miss, an MSHR allocated) and takes its
-line from the tag row for a way op. A distance d means that the follower was
-first offered d cycles after the older op was taken, so d = 4 offers it while
-the older op is in P4. The older misses find clean victims, and the read of a
-fill follower is let go from 6 cycles before the older op is made to 31
-after. A far completion is not made, because the bring-up bench has no far
+line from the tag row for a way op. The victim line of an eviction is taken
+from the eviction address that the op carries to the data stage. A distance
+d means that the follower was first offered d cycles after the older op was
+taken, so d = 4 offers it while the older op is in P4. The older misses find
+clean victims, except in the dirty victim eviction, whose victim is the first
+of two partial stores to the set and so the older way in the tree PLRU. The
+read of a fill follower is let go from 6 cycles before the older op is made
+to 31 after. A far completion is not made, because the bring-up bench has no far
 end, a fill of the same line cannot follow any of these ops within five
 cycles, and a scrub op has no line, so only the other-line pairs of a scrub
 op are counted.

@@ -27,6 +27,10 @@ localparam int FollowStore = 1;
 localparam int FollowAtomic = 2;
 localparam int FollowFill = 3;
 
+localparam int TargetOther = 0;
+localparam int TargetSame = 1;
+localparam int TargetVictim = 2;
+
 string older_names[OlderKinds] = '{
     "load miss",
     "store miss without fetch",
@@ -39,6 +43,7 @@ string older_names[OlderKinds] = '{
     "scrub op"
 };
 string follower_names[FollowerKinds] = '{"load", "store", "atomic", "fill"};
+string target_names[3] = '{"other line", "same line", "victim line"};
 
 typedef struct {
   int unsigned source;
@@ -49,20 +54,22 @@ typedef struct {
   longint      taken;
   logic        passed;
   logic        evicts;
+  logic        victim_known;
+  line_addr_t  victim;
   int          older_kind;
   int          follower_kind;
 } p0_entry_t;
 
-p0_entry_t            p0_log                 [          $];
-int unsigned          p0_log_at              [longint];
-logic                 p0_valid_q             [SourceCount];
-logic                 p0_taken_q             [SourceCount];
-kd_l2_pkg::kd_l2_op_t p0_op_q                [SourceCount];
-longint               p0_offer_start         [SourceCount];
+p0_entry_t            p0_log                  [          $];
+int unsigned          p0_log_at               [longint];
+logic                 p0_valid_q              [SourceCount];
+logic                 p0_taken_q              [SourceCount];
+kd_l2_pkg::kd_l2_op_t p0_op_q                 [SourceCount];
+longint               p0_offer_start          [SourceCount];
 logic                 p0_watch;
 int unsigned          p0_step_errors;
-int unsigned          set_field_differs      [          2];
-int unsigned          follow_seen            [ OlderKinds] [FollowerKinds][2][FollowDistances];
+int unsigned          set_field_differs       [          2];
+int unsigned          follow_seen             [ OlderKinds] [FollowerKinds][3][FollowDistances];
 
 // Maintenance wait and what P0 was offered behind an op that has waited
 int unsigned          maint_wait;
@@ -87,6 +94,13 @@ int unsigned          release_internal_waits;
 logic                 release_watch;
 longint               set0_internal_taken;
 logic                 release_before_p0;
+
+// Release offers at P0 and the refusals that no rule explains
+longint               fill_data_hold_until;
+int unsigned          release_offer_cycles;
+int unsigned          release_free_offers;
+int unsigned          release_conflict_offers;
+int unsigned          release_refusals;
 
 function automatic int unsigned bank_of(int unsigned set);
   return set % 4;
@@ -147,6 +161,63 @@ always @(posedge clk) begin
     ready[kd_l2_pkg::SOURCE_EPOCH]  = dut.u_tag.delayed_ready_o;
     op[kd_l2_pkg::SOURCE_EPOCH]     = dut.u_tag.delayed_op_i;
 
+    // System release at P0. It has no set and uses no bank, so it may be
+    // refused only for a taken op of another source, short or reserved
+    // response credits, the data hold behind a fill or an urgent way op.
+    if (release_watch && valid[kd_l2_pkg::SOURCE_CORE]
+          && op[kd_l2_pkg::SOURCE_CORE].op == XOP_SYS_REL) begin
+      logic        other_taken;
+      logic        credits_short;
+      logic        credits_reserved;
+      logic        data_held;
+      logic        urgent_way_op;
+      logic        set_busy;
+      int unsigned release_set;
+
+      other_taken = 1'b0;
+      for (int unsigned source = 0; source < SourceCount; source++) begin
+        if (source != int'(kd_l2_pkg::SOURCE_CORE) && valid[source] && ready[source]) begin
+          other_taken = 1'b1;
+        end
+      end
+      credits_short = dut.u_tag.rsp_credits_o == '0;
+      credits_reserved = dut.u_tag.fill_valid_i
+            && 32'(dut.u_tag.fill_op_i.credits) > 32'(dut.u_tag.rsp_credits_o);
+      data_held = cycle <= fill_data_hold_until;
+      urgent_way_op = dut.u_tag.maint_valid_i && dut.u_tag.maint_urgent_i;
+
+      // Ops of the release's set index in P1 to P3
+      release_set = 32'(op[kd_l2_pkg::SOURCE_CORE].set);
+      set_busy = 1'b0;
+      for (longint back = 1; back <= 3; back++) begin
+        if (p0_log_at.exists(cycle - back)) begin
+          p0_entry_t older;
+          older = p0_log[p0_log_at[cycle-back]];
+          if (older.set == release_set && older.source != int'(kd_l2_pkg::SOURCE_EPOCH)
+                && !(older.source == int'(kd_l2_pkg::SOURCE_CORE)
+                     && older.op inside {XOP_SYS_REL, XOP_SYS_ACQ})) begin
+            set_busy = 1'b1;
+          end
+        end
+      end
+
+      release_offer_cycles++;
+      if (!(other_taken || credits_short || credits_reserved || data_held || urgent_way_op)) begin
+        release_free_offers++;
+        release_conflict_offers += 32'(set_busy);
+        if (!ready[kd_l2_pkg::SOURCE_CORE]) begin
+          release_refusals++;
+          $display("[%0d] release refused at P0: %0d credits, set %0d busy %0d", cycle,
+                   dut.u_tag.rsp_credits_o, release_set, set_busy);
+        end
+      end
+    end
+
+    // Data hold behind a fill of k loads
+    if (dut.u_tag.fill_valid_i && dut.u_tag.fill_ready_o && dut.u_tag.fill_op_i.credits > 1) begin
+      fill_data_hold_until = cycle + longint'(dut.u_tag.fill_op_i.credits) - 1;
+    end
+
     for (int unsigned source = 0; source < SourceCount; source++) begin
       if (valid[source] && (!p0_valid_q[source] || p0_taken_q[source]
                               || op[source] != p0_op_q[source])) begin
@@ -173,6 +244,8 @@ always @(posedge clk) begin
         entry.taken         = cycle;
         entry.passed        = (source != int'(kd_l2_pkg::SOURCE_CORE));
         entry.evicts        = 1'b0;
+        entry.victim_known  = 1'b0;
+        entry.victim        = '0;
         entry.older_kind    = -1;
         entry.follower_kind = -1;
         case (source)
@@ -215,6 +288,12 @@ always @(posedge clk) begin
     // earlier, and a core op without one was replayed.
     if (p0_watch && dut.u_tag.wb_credit_take_o) begin
       if (p0_log_at.exists(cycle - 3)) p0_log[p0_log_at[cycle-3]].evicts = 1'b1;
+    end
+    if (p0_watch && dut.u_tag.dop_valid_o && dut.u_tag.dop_o.evict && p0_log_at.exists(
+            cycle - 4
+        ) && p0_log[p0_log_at[cycle-4]].evicts) begin
+      p0_log[p0_log_at[cycle-4]].victim_known = 1'b1;
+      p0_log[p0_log_at[cycle-4]].victim       = dut.u_tag.dop_o.evict_addr;
     end
     counted_now = dut.u_tag.stat_hit_o || dut.u_tag.stat_miss_o;
     if (p0_watch && counted_now) begin
@@ -342,7 +421,11 @@ task automatic score_follow(output int unsigned closest);
       distance = follower.offered - older.taken;
       if (older.older_kind >= 0 && follower.follower_kind >= 0 && distance >= 1
             && distance <= FollowDistances) begin
-        follow_seen[older.older_kind][follower.follower_kind][follower.line == older.line][distance-1]++;
+        int target;
+        target = TargetOther;
+        if (follower.line == older.line) target = TargetSame;
+        else if (older.victim_known && follower.line == older.victim) target = TargetVictim;
+        follow_seen[older.older_kind][follower.follower_kind][target][distance-1]++;
       end
     end
     last_of_set[follower.set] = index;
@@ -603,6 +686,19 @@ task automatic test_release_behind_fills();
   end
   $display("release_behind_fills: %0d of %0d rounds held the release behind set 0 ops", reached,
            rounds);
+  $display(
+      "release_behind_fills: release offered at P0 in %0d cycles, %0d with no reason to refuse",
+      release_offer_cycles, release_free_offers);
+  $display(
+      "release_behind_fills: %0d of those with an op of its set index in P1 to P3, %0d refused",
+      release_conflict_offers, release_refusals);
+  if (release_conflict_offers == 0) begin
+    fail("the release was never offered at P0 behind an op of its set index");
+  end
+  if (release_refusals != 0) begin
+    fail($sformatf("P0 refused the release in %0d cycles with no rule to hold it", release_refusals
+         ));
+  end
   if (reached == 0 || reached < rounds / 2) begin
     fail($sformatf("%0d of %0d rounds reached the case", reached, rounds));
   end
@@ -641,16 +737,19 @@ task automatic follow_send(int follower, line_addr_t line, line_addr_t held);
 endtask
 
 // One older op of a kind and one follower sent gap cycles after it
-task automatic follow_round(int older, int follower, logic same, int unsigned gap);
+task automatic follow_round(int older, int follower, int target, int unsigned gap);
   int unsigned set;
   line_addr_t  line;
   line_addr_t  other;
   line_addr_t  held;
+  line_addr_t  victim;
+  line_addr_t  aim;
 
-  set   = $urandom_range(L2_SETS - 1);
-  line  = fresh_line(set);
-  other = fresh_line(set);
-  held  = '0;
+  set    = $urandom_range(L2_SETS - 1);
+  line   = fresh_line(set);
+  other  = fresh_line(set);
+  held   = '0;
+  victim = '0;
 
   // A miss of another line of the set, its read held for the fill follower
   if (follower == FollowFill) begin
@@ -666,8 +765,11 @@ task automatic follow_round(int older, int follower, logic same, int unsigned ga
       if (follower != FollowFill) load(fresh_line(set), SCOPE_WG, 0);
     end
     OlderStoreHit: load(line, SCOPE_WG, 0);
+    // The first store is the older of the two ways, so the tree PLRU
+    // gives it up to the trigger load
     OlderVictim: begin
-      store(fresh_line(set), partial_be(), SCOPE_WG, 0);
+      victim = fresh_line(set);
+      store(victim, partial_be(), SCOPE_WG, 0);
       if (follower != FollowFill) store(fresh_line(set), partial_be(), SCOPE_WG, 0);
     end
     OlderFill: begin
@@ -695,6 +797,10 @@ task automatic follow_round(int older, int follower, logic same, int unsigned ga
   end
 
   // The held fill is let go from 6 cycles before the trigger on
+  aim = other;
+  if (target == TargetSame) aim = line;
+  if (target == TargetVictim) aim = victim;
+
   if (follower == FollowFill && gap < 6) begin
     follow_send(follower, line, held);
     repeat (6 - gap) @(posedge clk);
@@ -702,7 +808,7 @@ task automatic follow_round(int older, int follower, logic same, int unsigned ga
   end else begin
     follow_trigger(older, set, line);
     repeat ((follower == FollowFill) ? gap - 6 : gap) @(posedge clk);
-    follow_send(follower, same ? line : other, held);
+    follow_send(follower, aim, held);
   end
   if (follower == FollowFill) held_lines.delete(held);
   held_lines.delete(line);
@@ -729,11 +835,12 @@ task automatic test_follow_sweep();
     gaps = (olders[index] inside {OlderLoadMiss, OlderStoreMiss, OlderStoreHit, OlderVictim}) ?
           8 : 32;
     for (int follower = 0; follower < FollowerKinds; follower++) begin
-      for (int same = 0; same < 2; same++) begin
-        if (follower == FollowFill && same == 1) continue;
+      for (int target = 0; target < 3; target++) begin
+        if (follower == FollowFill && target != TargetOther) continue;
+        if (olders[index] != OlderVictim && target == TargetVictim) continue;
         for (int unsigned gap = 0; gap < gaps + ((follower == FollowFill) ? 6 : 0); gap++) begin
           for (int unsigned repeat_count = 0; repeat_count < rounds; repeat_count++) begin
-            follow_round(olders[index], follower, same[0], gap);
+            follow_round(olders[index], follower, target, gap);
           end
         end
       end
@@ -744,25 +851,25 @@ task automatic test_follow_sweep();
   missing = 0;
   foreach (olders[index]) begin
     for (int follower = 0; follower < FollowerKinds; follower++) begin
-      for (int same = 0; same < 2; same++) begin
+      for (int target = 0; target < 3; target++) begin
         string counts;
         logic  short;
-        if (follower == FollowFill && same == 1) continue;
-        if (olders[index] == OlderScrub && same == 1) continue;
+        if (follower == FollowFill && target != TargetOther) continue;
+        if (olders[index] != OlderVictim && target == TargetVictim) continue;
+        if (olders[index] == OlderScrub && target == TargetSame) continue;
         counts = "";
         short  = 1'b0;
         for (int unsigned distance = 0; distance < FollowDistances; distance++) begin
           counts = {
-            counts, $sformatf(" %4d", follow_seen[olders[index]][follower][same][distance])
+            counts, $sformatf(" %4d", follow_seen[olders[index]][follower][target][distance])
           };
-          if (follow_seen[olders[index]][follower][same][distance] == 0) begin
+          if (follow_seen[olders[index]][follower][target][distance] == 0) begin
             short = 1'b1;
             missing++;
           end
         end
-        $display("follow: %-24s %-6s %-10s%s%s", older_names[olders[index]],
-                 follower_names[follower], same ? "same line" : "other line", counts,
-                 short ? "  missing" : "");
+        $display("follow: %-24s %-6s %-11s%s%s", older_names[olders[index]],
+                 follower_names[follower], target_names[target], counts, short ? "  missing" : "");
       end
     end
   end
