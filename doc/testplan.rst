@@ -452,13 +452,17 @@ each is meant to catch.
 Test                                       Checks                                      Fails when
 =========================================  ==========================================  ==========================================
 ``l2slice_wb_credit_starve_formal``        Release within 12,949 cycles, the bench's   Core stores take every returned credit
-                                           data and write checks, and the slice        and the way op is never offered
-                                           release checker (4,032 cycles)
+                                           data and write checks, the slice release    and the way op is never offered
+                                           checker (4,032 cycles), and no refusal of
+                                           the release at P0 without a reason listed
+                                           below
 ``l2slice_urgent_walk_formal``             Every maintenance op taken within 11        An urgent op waits behind another set's
                                            cycles of its first offer, no op of its     fill or a writer of its bank, or the
                                            set, writer of its bank or fill of more     release waits on the walk
                                            than one load taken while it is urgent,
-                                           release within 12,949 cycles
+                                           release within 12,949 cycles, and no
+                                           refusal of the release at P0 without a
+                                           reason listed below
 ``l2slice_release_behind_fills_formal``    Release within 12,949 cycles, the bench's   The release waits on set 0 behind the
                                            data checks, and the release taken at P0    internal ops, or the set-conflict check
                                            in every cycle in which it is offered and   holds it at all
@@ -478,7 +482,8 @@ cycle in which it takes an op of another source, no response credit is left,
 a fill offered at P0 needs more credits than are left, the data hold of a
 fill of k loads applies (k - 1 cycles), or an urgent way op is offered
 (Kaduna-L2 Specification, sections 5.2.1, 5.2.2 and 5.2.4). Any other
-refusal fails the test.
+refusal fails ``l2slice_release_behind_fills_formal``,
+``l2slice_wb_credit_starve_formal`` and ``l2slice_urgent_walk_formal``.
 
 The bounds are those of the formal and the full build, with write responses
 80 cycles after the last W beat and every ready high. The held reads of the

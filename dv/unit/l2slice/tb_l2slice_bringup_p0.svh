@@ -473,6 +473,17 @@ function automatic void check_release_bound(string what, int unsigned round);
   end
 endfunction
 
+function automatic void check_release_offers(string what);
+  $display("%s: release offered at P0 in %0d cycles, %0d with no reason to refuse", what,
+           release_offer_cycles, release_free_offers);
+  $display("%s: %0d of those with an op of its set index in P1 to P3, %0d refused", what,
+           release_conflict_offers, release_refusals);
+  if (release_refusals != 0) begin
+    fail($sformatf("P0 refused the release in %0d cycles with no rule to hold it", release_refusals
+         ));
+  end
+endfunction
+
 // --------------------------------------------------------------------------
 // Way op short of write-back credits
 // --------------------------------------------------------------------------
@@ -540,6 +551,7 @@ task automatic test_wb_credit_starve();
   end
   $display("wb_credit_starve: %0d of %0d rounds short of credits with core takes, longest %0d",
            reached, rounds, longest_release);
+  check_release_offers("wb_credit_starve");
   if (reached < rounds) begin
     fail($sformatf("%0d of %0d rounds reached the case", reached, rounds));
   end
@@ -621,6 +633,7 @@ task automatic test_urgent_walk();
            urgent_writer_offers, urgent_writer_takes);
   $display("urgent_walk: %0d ops of the waiting op's set taken while it was urgent",
            urgent_set_takes);
+  check_release_offers("urgent_walk");
   if (walks - walks_before < rounds) begin
     fail($sformatf("%0d walks in %0d rounds", walks - walks_before, rounds));
   end
@@ -686,18 +699,9 @@ task automatic test_release_behind_fills();
   end
   $display("release_behind_fills: %0d of %0d rounds held the release behind set 0 ops", reached,
            rounds);
-  $display(
-      "release_behind_fills: release offered at P0 in %0d cycles, %0d with no reason to refuse",
-      release_offer_cycles, release_free_offers);
-  $display(
-      "release_behind_fills: %0d of those with an op of its set index in P1 to P3, %0d refused",
-      release_conflict_offers, release_refusals);
+  check_release_offers("release_behind_fills");
   if (release_conflict_offers == 0) begin
     fail("the release was never offered at P0 behind an op of its set index");
-  end
-  if (release_refusals != 0) begin
-    fail($sformatf("P0 refused the release in %0d cycles with no rule to hold it", release_refusals
-         ));
   end
   if (reached == 0 || reached < rounds / 2) begin
     fail($sformatf("%0d of %0d rounds reached the case", reached, rounds));
