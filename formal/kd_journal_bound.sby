@@ -3,33 +3,37 @@
 # Release pass of the journal under the pipeline contract
 # ============================================================================
 
-# The tasks bmc and serve check that open releases are held and served, to a
-# depth and for abc pdr. The task parts states the parts of a pass from which
-# the pass bound is composed, and the task pass states the pass bound itself.
+# The tasks bmc and serve check that open releases are held and served. The
+# task induct proves the pass bound and its parts by 20-induction, with the
+# state invariants of the wrapper. The task pass_bmc is its base case alone,
+# for planted faults, because smtbmc reports a failed induction step as an
+# error and not as a counterexample.
 [tasks]
 bmc default
 serve
-parts
-pass
+induct
+pass_bmc
 
 [options]
 bmc: mode bmc
 bmc: depth 70
 serve: mode prove
-parts: mode prove
-pass: mode prove
+induct: mode prove
+induct: depth 20
+pass_bmc: mode bmc
+pass_bmc: depth 24
 
 [engines]
 bmc: abc bmc3
 serve: abc pdr
-parts: abc pdr
-pass: abc pdr
+induct: smtbmc yices
+pass_bmc: smtbmc yices
 
 [script]
 bmc: read_slang -DFORMAL -DKD_CFG_FORMAL -G CHECK_PASS=0 -G CHECK_PARTS=0 --top kd_journal_fv kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_fv.sv
 serve: read_slang -DFORMAL -DKD_CFG_FORMAL -G CHECK_PASS=0 -G CHECK_PARTS=0 --top kd_journal_fv kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_fv.sv
-parts: read_slang -DFORMAL -DKD_CFG_FORMAL -G CHECK_PASS=0 -G GAP_MAX=30 -G TAIL_MAX=30 --top kd_journal_fv kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_fv.sv
-pass: read_slang -DFORMAL -DKD_CFG_FORMAL -G CHECK_PARTS=0 -G PASS_MAX=256 --top kd_journal_fv kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_fv.sv
+induct: read_slang -DFORMAL -DKD_CFG_FORMAL -G CHECK_SERVE=0 -G CHECK_STATE=1 --top kd_journal_fv kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_fv.sv
+pass_bmc: read_slang -DFORMAL -DKD_CFG_FORMAL -G CHECK_SERVE=0 -G CHECK_STATE=1 --top kd_journal_fv kd_pkg.sv kd_l2_pkg.sv kd_fifo.sv kd_prio_enc.sv kd_ram_1r1w.sv kd_journal.sv kd_journal_fv.sv
 prep -top kd_journal_fv
 flatten
 memory_map

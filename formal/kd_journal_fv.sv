@@ -19,11 +19,14 @@ module kd_journal_fv
   parameter int unsigned RETIRE_MAX  = 8,
   // Claimed bounds of a pass: cycles between issues while ops remain, ops
   // issued, cycles from the last op to idle and cycles from start to idle
-  parameter int unsigned GAP_MAX     = 16,
-  parameter int unsigned TAIL_MAX    = 32,
-  parameter int unsigned PASS_MAX    = 64,
+  parameter int unsigned GAP_MAX     = 17,
+  parameter int unsigned TAIL_MAX    = 16,
+  parameter int unsigned PASS_MAX    = 237,
   parameter bit          CHECK_PASS  = 1'b1,
-  parameter bit          CHECK_PARTS = 1'b1
+  parameter bit          CHECK_PARTS = 1'b1,
+  parameter bit          CHECK_SERVE = 1'b1,
+  // Invariants on the state of the unit, for k-induction
+  parameter bit          CHECK_STATE = 1'b0
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -337,6 +340,140 @@ module kd_journal_fv
   `KD_PROVE_ASSUME(AckDue_M, !(ack_valid && ack_waited_q) || ack_ready_i)
 
   // --------------------------------------------------------------------------
+  // State invariants
+  // --------------------------------------------------------------------------
+
+  // Ops still owed by the pass are counted from the queues: a drain entry
+  // not yet read, a set not yet scanned (its scan and up to L2_WAYS way ops),
+  // a scan in flight (its way ops) and the ways of a reported set not yet
+  // offered. With the ops issued and queued they never exceed the pass size.
+  localparam int unsigned ScanOps = 1 + L2_WAYS;
+
+  function automatic bit is_scan(kd_l2_maint_e kind);
+    return kind inside {MAINT_SCAN_SYS, MAINT_SCAN_FLUSH, MAINT_SCAN_INVAL};
+  endfunction
+
+  function automatic int unsigned ones(logic [31:0] bits);
+    int unsigned total;
+    total = 0;
+    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
+      total += 32'(bits[bit_index]);
+    end
+    return total;
+  endfunction
+
+  int unsigned ops_count;
+  int unsigned ops_scans;
+  int unsigned offer_count;
+  int unsigned result_count;
+  int unsigned ways_left;
+  logic        results_nonzero;
+  int unsigned done_in_line;
+  int unsigned scans_in_line;
+  int unsigned drain_left;
+  int unsigned sets_left;
+
+  always_comb begin
+    way_vec_t    slot_ways;
+    kd_l2_op_t   slot_op;
+    int unsigned slot_index;
+
+    ops_count     = 32'(u_journal.u_ops.count_q);
+    offer_count   = 32'(u_journal.u_offers.count_q);
+    result_count  = 32'(u_journal.u_results.count_q);
+    done_in_line  = ones(32'(done_line_q));
+    scans_in_line = ones(32'(scan_line_q));
+    drain_left    = 32'(journal_count_t'(u_journal.drain_end_q - u_journal.head_q));
+    sets_left     = L2_SETS - 32'(u_journal.scan_next_q);
+
+    ops_scans     = 0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      slot_index = (32'(u_journal.u_ops.read_ptr_q) + slot) % 2;
+      slot_op    = u_journal.u_ops.storage_q[slot_index];
+      if (slot < ops_count && is_scan(slot_op.maint)) begin
+        ops_scans++;
+      end
+    end
+
+    ways_left       = 0;
+    results_nonzero = 1'b1;
+    for (int unsigned slot = 0; slot < 4; slot++) begin
+      slot_index = (32'(u_journal.u_results.read_ptr_q) + slot) % 4;
+      slot_ways  = u_journal.u_results.storage_q[slot_index].ways;
+      if (slot == 0) begin
+        slot_ways &= ~u_journal.taken_q;
+      end
+      if (slot < result_count) begin
+        ways_left += ones(32'(slot_ways));
+        if (slot_ways == '0) begin
+          results_nonzero = 1'b0;
+        end
+      end
+    end
+  end
+
+  if (CHECK_STATE) begin : g_state
+    // Queues
+    `KD_PROVE(StateLegal_A,
+              u_journal.state_q != 2'd3
+              && u_journal.mode_q inside {MAINT_DRAIN, MAINT_FLUSH, MAINT_INVAL})
+    `KD_PROVE(OpsPtrs_A,
+              ops_count <= 2
+              && 32'(u_journal.u_ops.write_ptr_q)
+                 == (32'(u_journal.u_ops.read_ptr_q) + ops_count) % 2)
+    `KD_PROVE(OfferPtrs_A,
+              offer_count <= 3 && 32'(u_journal.u_offers.read_ptr_q) < 3
+              && 32'(u_journal.u_offers.write_ptr_q)
+                 == (32'(u_journal.u_offers.read_ptr_q) + offer_count) % 3)
+    `KD_PROVE(ResultPtrs_A,
+              result_count <= 4
+              && 32'(u_journal.u_results.write_ptr_q)
+                 == (32'(u_journal.u_results.read_ptr_q) + result_count) % 4)
+    `KD_PROVE(OfferRoom_A, offer_count + 32'(u_journal.read_pending_q) <= 3)
+    `KD_PROVE(JournalCount_A, 32'(u_journal.count) <= JOURNAL_DEPTH)
+
+    // Ops in flight
+    `KD_PROVE(Inflight_A, 32'(u_journal.inflight_q) == ops_count + done_in_line)
+    `KD_PROVE(ScansOut_A, 32'(u_journal.scans_out_q) == ops_scans + scans_in_line)
+    `KD_PROVE(ScanRoom_A, 32'(u_journal.scans_out_q) + result_count <= 4)
+    `KD_PROVE(ScanNext_A, 32'(u_journal.scan_next_q) <= L2_SETS)
+    `KD_PROVE(ResultWays_A, results_nonzero && (result_count != 0 || u_journal.taken_q == '0))
+    `KD_PROVE(WaitRange_A, 32'(wait_q) <= WAIT_MAX && (u_journal.head_valid || wait_q == '0))
+
+    // Quiet outside the ops of a pass and outside the mode
+    `KD_PROVE(QuietOutsideOps_A,
+              pass_ops || (ops_count == 0 && offer_count == 0
+              && result_count == 0 && !u_journal.read_pending_q
+              && u_journal.scans_out_q == '0 && done_line_q == '0))
+    `KD_PROVE(DrainQuiet_A, u_journal.walk_q || (result_count == 0 && u_journal.scans_out_q == '0))
+    `KD_PROVE(WalkQuiet_A, !u_journal.walk_q || (offer_count == 0 && !u_journal.read_pending_q))
+
+    // Ops owed by the pass
+    `KD_PROVE(DrainOps_A,
+              !pass_ops || u_journal.walk_q
+              || 32'(issued_q) + ops_count + offer_count + 32'(u_journal.read_pending_q) + drain_left
+                 <= JOURNAL_DEPTH)
+    `KD_PROVE(WalkOps_A,
+              !pass_ops || !u_journal.walk_q
+              || 32'(issued_q) + ops_count + ScanOps * sets_left
+                 + L2_WAYS * 32'(u_journal.scans_out_q) + ways_left <= WalkOps)
+
+    // Write-back snapshot
+    `KD_PROVE(PendingBusy_A,
+              (u_journal.pending_q & ~busy_q) == '0
+              && (u_journal.state_q == 2'd2 || u_journal.pending_q == '0))
+
+    // Pass age against ops issued. Every op taken adds at most GAP_MAX
+    // cycles and the tail at most TAIL_MAX, which bounds the age by the op
+    // count without a proof as deep as the pass.
+    `KD_PROVE(AgeInOps_A,
+              !(pass_ops && !tail) || 32'(pass_age_q) <= 32'(issued_q) * GAP_MAX + 32'(issue_gap_q))
+    `KD_PROVE(AgeInTail_A,
+              !ending || 32'(pass_age_q) <= 32'(issued_q) * GAP_MAX + GAP_MAX + 32'(tail_age_q))
+    `KD_PROVE(AgeAtIdle_A, !idle || 32'(pass_age_q) <= 32'(issued_q) * GAP_MAX + GAP_MAX + TAIL_MAX)
+  end
+
+  // --------------------------------------------------------------------------
   // Assumptions
   // --------------------------------------------------------------------------
 
@@ -352,8 +489,10 @@ module kd_journal_fv
   if (CHECK_PASS) begin : g_pass
     `KD_PROVE(PassBound_A, pass_age_q <= age_t'(PASS_MAX))
   end
-  `KD_PROVE(OpenHeld_A, open_q == held)
-  `KD_PROVE(IdleStarts_A, !(idle && u_journal.wait_q != '0) || u_journal.start)
-  `KD_PROVE(AckEachCycle_A, u_journal.ack_q == '0 || ack_valid)
+  if (CHECK_SERVE) begin : g_serve
+    `KD_PROVE(OpenHeld_A, open_q == held)
+    `KD_PROVE(IdleStarts_A, !(idle && u_journal.wait_q != '0) || u_journal.start)
+    `KD_PROVE(AckEachCycle_A, u_journal.ack_q == '0 || ack_valid)
+  end
 
 endmodule
