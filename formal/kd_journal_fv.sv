@@ -451,8 +451,8 @@ module kd_journal_fv
     // Ops owed by the pass
     `KD_PROVE(DrainOps_A,
               !pass_ops || u_journal.walk_q
-              || 32'(issued_q) + ops_count + offer_count + 32'(u_journal.read_pending_q) + drain_left
-                 <= JOURNAL_DEPTH)
+              || 32'(issued_q) + ops_count + offer_count + 32'(u_journal.read_pending_q)
+                 + drain_left <= JOURNAL_DEPTH)
     `KD_PROVE(WalkOps_A,
               !pass_ops || !u_journal.walk_q
               || 32'(issued_q) + ops_count + ScanOps * sets_left
