@@ -290,7 +290,7 @@ exceeds the longest trace the scenario allows.
 | No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, where a release or walk after the tracked store is not reached (first reached at steps 47 and 42 in the narrow scenarios). The store-then-walk scenario is covered past its longest trace (52 cycles, every trace done by step 48), and so is the store-then-release scenario (61 cycles, every trace done by step 58) |
 | No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at both, by 2-induction |
 | Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice with free requests, and the two-request scenario past its longest trace (44 cycles) |
-| Every release completes within a stated depth | `kd_release_bound` and `kd_journal_bound` | 16 cycles for a release into an idle slice, checked to 26 cycles. Under traffic the slice meets the journal contract to 30 cycles (task `contract`), and the journal serves every open release under it, unbounded (task `serve`). The pass bound that would close the composed bound (at most 2 passes plus 6 cycles, Kaduna-L2 Formal Proofs, section 3.1) is not proved, so no bound under traffic is proved |
+| Every release completes within a stated depth | `kd_release_bound` and `kd_journal_bound` | 16 cycles for a release into an idle slice, checked to 26 cycles. Under traffic the slice meets the journal contract to 30 cycles (task `contract`), and under it the journal serves every open release and ends every pass within 238 cycles of its start, unbounded (tasks `serve` and `induct`). A release that has reached `kd_journal` is therefore answered within 482 cycles while the contract holds (Kaduna-L2 Formal Proofs, section 3.1). The contract is checked on the slice to 30 cycles only, and the wait before `kd_journal` is not proved, so no bound from the slice input under traffic is proved |
 
 The following synthesis results are for the slow corner before placement,
 after pre-placement buffering, against the 1,876 ps clock. They were measured
@@ -572,7 +572,8 @@ minutes of the 120 allowed.
 The tasks `release` of `kd_dirty_once`, `contract` of `kd_release_bound`
 and `serve` of `kd_journal_bound` were added to `make formal` after that
 run. They took 135, 160 and 2 CPU seconds in their own run, and the whole
-CI run has not been repeated with them.
+CI run has not been repeated with them. The task `induct` of
+`kd_journal_bound` (92 CPU seconds) was added later still.
 
 ## Known issues
 
@@ -674,11 +675,16 @@ Proofs short of the case they must cover:
   `MAINT_WAIT` + `URGENT_WAIT` = 11 cycles, fixed scan and completion
   latencies, write-back entries retired within 8 cycles) only to 30 cycles,
   with four requests and prompt memory. `kd_journal_bound` proves, unbounded,
-  that every open release is served and acknowledged under the contract,
-  but abc pdr did not close the parts of the pass bound in about 16 minutes,
-  and the wait of a release before it reaches `kd_journal` is not proved.
-  The release bound of the Kaduna-L2 Specification, section 5.7.1, is
-  therefore not proved.
+  that every open release is served and acknowledged under the contract
+  and that a pass is idle again within 238 cycles of its start (20-induction
+  at the formal size), which answers a release within 482 cycles of its
+  arrival at `kd_journal`. That bound rests on the contract, which is not
+  proved unbounded, and the wait of a release before it reaches
+  `kd_journal` is not proved. The release bound of the Kaduna-L2
+  Specification, section 5.7.1, is therefore not proved. The proved pass
+  bound holds with prompt memory only. A gap of 16 cycles between two ops
+  of a pass is reached, longer than the M + 2 = 13 cycles per op of the
+  specification formula, and the two have not been reconciled.
 - `kd_epoch_fresh` assumes that a re-issued target works on its own way,
   which `InternalOnOwnWay_A` of `kd_l2tag` checks in simulation only.
 - `kd_xbar_order` runs to 10 cycles in CI, and its 2-induction runs by hand.
@@ -761,8 +767,8 @@ Weaknesses found and not yet covered:
 - The release bound of the Kaduna-L2 Specification, section 5.7.1, is built
   from its parts by hand. No test or proof drives a release to it. The
   release proof bounds a release into an idle slice only, and the bound
-  composed from the journal proofs lacks its pass bound (Kaduna-L2 Formal
-  Proofs, section 3.1).
+  composed from the journal proofs (Kaduna-L2 Formal Proofs, section 3.1)
+  starts at `kd_journal` and rests on a contract checked to 30 cycles.
 - `l2slice_release_behind_fills_formal` still passes when a system release
   waits on the set-conflict check of set 0, because it checks only the
   release bound. `l2slice_follow_sweep_formal` still passes without the D0

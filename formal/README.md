@@ -52,6 +52,7 @@ table lists the proofs of `make formal`.
 | `kd_fence_bound`          | `kd_core_group`        | A fence is answered within 3 cycles once ready             | smtbmc yices            | 16 cycles          | 228  | 147 |
 | `kd_journal_bound`, `bmc` | `kd_journal`          | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 3    | 2   |
 | `kd_journal_bound`, `serve` | `kd_journal`        | As above                                                   | abc pdr                 | unbounded          | 3    | 2   |
+| `kd_journal_bound`, `induct` | `kd_journal`       | A pass is idle again within 238 cycles of its start, with its parts (section 3.1) | smtbmc yices, induction | unbounded (k = 20) | 82 | 92 |
 | `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 195  | 59  |
 | `kd_l1d_fill`             | `kd_l1d`, `kd_l1_rspbuf` | No fill older than the core's last acquire               | smtbmc yices, induction | unbounded (k = 2)  | 18   | 15  |
 | `kd_scope_bound`          | `kd_scope`             | A fence completes within 2 cycles once ready               | abc pdr                 | unbounded          | 4    | 3   |
@@ -73,7 +74,11 @@ choice in P2 were in the RTL, and their figures are from that run. The
 tasks `release` of `kd_dirty_once`, `contract` and `serve` were added to
 the list then (297 CPU seconds together). With them the proofs take about
 1,150 CPU seconds together, against the 1,200 seconds aimed at for `make
-formal`. The other proofs were not rerun on that RTL.
+formal`. The other proofs were not rerun on that RTL. The task `induct` of
+`kd_journal_bound` was added later and run with the other two tasks of that
+proof, one at a time, at a load average of about 10. With it the list
+comes to about 1,240 CPU seconds, a little over that aim, and the whole
+list has not been run again.
 
 The tasks `walk` and `release` run bmc3 with the Glucose solver. On the
 design with the slice pipeline that never stalls, at a load average of
@@ -103,7 +108,6 @@ machine, and the CPU figure is the time abc reported.
 | `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 42  | 488  | 158 |
 | `kd_slice_order`, task `pair_reach`   | `sby -f kd_slice_order.sby pair_reach`           | `LoadSeesStore_A` first checked at step 37 | 780 | 358 |
 | `kd_slice_order`, task `pair_miss`    | `sby -f kd_slice_order.sby pair_miss`            | `LoadMissesLater_A` first checked at step 29 | 736 | 128 |
-| `kd_journal_bound`, task `parts`     | `sby -f kd_journal_bound.sby parts`              | abc pdr stopped after about 16 minutes, not proved | 960 | - |
 | `kd_evict_once`                       | `sby -f kd_evict_once.sby`                       | passed, 15 cycles (earlier run)          | 1,228 | -  |
 | `kd_xbar_order`, task `induct`        | `sby -f kd_xbar_order.sby induct`                | passed, unbounded by 2-induction (earlier run) | 228 to 337 | - |
 
@@ -159,10 +163,9 @@ The properties are stated as follows.
    `IdleStarts_A` and `AckEachCycle_A` show that an open release is always
    waiting, in the running pass or being acknowledged, that an idle unit
    starts a pass for a waiting release and that an acknowledgement is offered
-   in every cycle one is owed. The task `parts` states the parts of the pass
-   bound (section 3.1), and the task `pass` states the pass bound itself
-   with a ghost counter from the start of a pass until the unit is idle
-   again (`PassBound_A`, 256 cycles). Neither has been proved.
+   in every cycle one is owed. The task `induct` proves the pass bound
+   (`PassBound_A`) and its parts (`IssueCount_A`, `IssueGap_A`,
+   `TailHeld_A`, `TailBound_A`), which section 3.1 describes.
 8. `kd_scope_bound` and `kd_fence_bound`: a fence is ready once every earlier
    request of the core has its response and, at system scope, every slice has
    acknowledged each message phase. The fence response of `kd_scope` comes no
@@ -195,6 +198,31 @@ step once it holds at the two steps before.
 
 The invariants were found from the induction counterexamples and are proved
 with the property, so none of them is assumed.
+
+### 2.2 Invariants of the Journal Pass Bound
+
+The task `induct` of `kd_journal_bound.sby` sets `CHECK_STATE`, which adds
+the following assertions to `kd_journal_fv.sv`. They hold in every state
+reached from reset and are proved with the pass bound by 20-induction, so
+none of them is assumed. An op is owed by a pass when it has not been taken
+yet but will be: a drain entry not yet read, a set not yet scanned (its scan
+and up to `L2_WAYS` way ops), a scan in flight (its way ops) and each way of
+a reported set not yet offered.
+
+| Assertion               | Invariant                                                                                   |
+|-------------------------|---------------------------------------------------------------------------------------------|
+| `StateLegal_A`          | The pass state is one of its three values and the pass mode is drain, flush or invalidate    |
+| `OpsPtrs_A`, `OfferPtrs_A`, `ResultPtrs_A` | The write pointer of each queue is its read pointer plus its count      |
+| `OfferRoom_A`, `ScanRoom_A` | Entries read and in the offer queue fit its 3 places, and scans in flight and reported sets fit the 4 places of the result queue |
+| `JournalCount_A`, `ScanNext_A` | The journal holds at most 4 entries, and the next set to scan is at most 4        |
+| `Inflight_A`            | The in-flight count equals the ops queued for the pipeline plus the ops taken that have not left D2 |
+| `ScansOut_A`            | The count of scans out equals the scans queued plus the scans taken that have not reported   |
+| `ResultWays_A`          | Every reported set in the result queue has a way left to offer, and no way is marked taken while the queue is empty |
+| `WaitRange_A`           | An op waits at the head for at most 11 cycles, and the wait count is zero with no op at the head |
+| `QuietOutsideOps_A`, `DrainQuiet_A`, `WalkQuiet_A` | Outside the op phase every queue and the pipeline are empty, and a drain has no scans or reported sets while a walk has no journal reads |
+| `DrainOps_A`, `WalkOps_A` | The ops taken, queued and owed by the pass are at most 4 for a drain and 12 for a walk      |
+| `PendingBusy_A`         | The write-back snapshot is empty outside the write phase and holds only busy entries          |
+| `AgeInOps_A`, `AgeInTail_A`, `AgeAtIdle_A` | The age of the pass is at most `GAP_MAX` times the ops taken, plus the open gap, or plus `GAP_MAX` and the tail age once no op is left |
 
 ## 3 Reach of the Bounded Proofs
 
@@ -274,30 +302,52 @@ which the release reaches `kd_journal` at D2.
 
 With P counted from the cycle in which a pass starts to its first idle
 cycle, the release is therefore answered within 2 P + 6 cycles of reaching
-`kd_journal`. The task `serve` proves steps 2 and 3 unbounded (abc pdr),
-and the task `contract` checks the contract on the slice to 30 cycles. The
+`kd_journal`. The task `induct` proves the pass bound P of steps 1 and 3,
+the task `serve` proves steps 2 and 3 unbounded (abc pdr), and the task
+`contract` checks the contract on the slice to 30 cycles. The
 same task with a wait of 8 cycles in place of 11 fails at step 26, where an
 op at the head waits 9 cycles and becomes urgent, so the depth reaches the
 urgent path. An op that reaches the head after step 17 is not checked to
 its full wait.
 
-The pass bound P is not proved. The task `parts` of `kd_journal_bound`
-states it in parts: a pass takes at most 4 ops (drain) or 12 ops (walk)
-(`IssueCount_A`), no more than `GAP_MAX` cycles pass without an op taken
-while ops remain (`IssueGap_A`), no op is taken once none remains
-(`TailHeld_A`), and the pass is idle within `TAIL_MAX` cycles of its last
-op (`TailBound_A`). These would give P at most 13 (`GAP_MAX` + 1) +
-`TAIL_MAX` cycles. abc pdr proved the three properties of the task `serve`
-in the same run within seconds, but did not close any of the four parts in
-about 16 minutes with `GAP_MAX` and `TAIL_MAX` of 30, nor `IssueCount_A`
-and `TailHeld_A` on their own in about 10 minutes. Bounded runs on the
-RTL before the urgent maintenance op found a gap of 15 cycles at step 18
-(the first drain op reaches the head 3 cycles after the start and waits 11)
-and a longer one at step 24 (a way op behind scans that reported no ways),
-so `GAP_MAX` must be above 15.
+The pass bound is proved by the task `induct` of `kd_journal_bound`, a
+20-induction with the invariants of section 2.2 at the formal size (journal
+of 4 entries, 4 sets of 2 ways, 4 write-back entries, 2 cores). It takes
+about 90 CPU seconds in `make formal`. The following table lists the parts
+and the bound. A gap is counted in the cycles of the op phase after the start
+or the last op taken while an op is still owed, and the tail in the cycles
+from the point where no op is owed to the end of the write phase.
 
-The wait of the release at the ingress and P0 before D2 is not part of
-either proof. In the environment of the task `contract` it is bounded only
+| Assertion      | Part                                                         | Bound                 | Longest found |
+|----------------|--------------------------------------------------------------|-----------------------|---------------|
+| `IssueCount_A` | Ops taken in one pass (N)                                    | 4 (drain), 12 (walk)  | -             |
+| `IssueGap_A`   | Cycles without an op taken while ops are owed                 | 16 (`GAP_MAX` - 1)    | 16, at step 25 |
+| `TailHeld_A`   | No op is owed again once none is owed                         | -                     | -             |
+| `TailBound_A`  | Cycles of the tail                                            | 15 (`TAIL_MAX` - 1)   | 14, at step 22 |
+| `PassBound_A`  | Age of the pass in its first idle cycle                       | 237 (`PASS_MAX`)      | over 30, at step 35 |
+
+The bound is composed inside the proof by `AgeInOps_A`, `AgeInTail_A` and
+`AgeAtIdle_A`. Each op taken adds at most `GAP_MAX` = 17 cycles, the gap
+before the tail at most 17 more and the tail at most `TAIL_MAX` = 16, so
+the age is at most 12 x 17 + 17 + 16 = 237 cycles for a walk and 101 for a
+drain. The age counts from the first cycle after the start, so P = 238
+cycles from the cycle in which a pass starts to its first idle cycle, and a
+release is answered within 2 P + 6 = 482 cycles of reaching `kd_journal`.
+
+The longest cases were found by bounded runs of the same wrapper with a
+smaller bound (`GAP_MAX` 16, `TAIL_MAX` 14 and `PASS_MAX` 30), which failed
+at the steps given. The gap of 16 cycles is therefore tight, and the tail
+may be one cycle shorter than proved. The gap found is longer than the
+M + 2 = 13 cycles per op of the Kaduna-L2 Specification, section 5.7.1,
+and its trace has not been examined. The specification formula also
+counts credit waits and slow memory, which the contract excludes, so its
+figure and the proved bound are not comparable. The induction did not close with `TAIL_MAX` of 14 or 15 at depth 20, nor with
+`GAP_MAX` of 14 at depth 24.
+
+The bound holds only under the contract of section 4.3, which the task
+`contract` of `kd_release_bound` checks on the slice to 30 cycles and not
+unbounded. The wait of the release at the ingress and P0 before D2 is not
+part of either proof. In the environment of the task `contract` it is bounded only
 by its depth, and a bound of 16 cycles failed at step 28 there. The
 Kaduna-L2 Specification, section 5.7.1, states that part (4,521 cycles at
 the formal size with 80 cycles of memory latency) and the whole release
@@ -441,8 +491,11 @@ fail. A row may name the task to run. The following table lists the results.
 | 14    | `kd_journal_bound` | `kd_journal` never raises an acknowledgement           | caught by `AckEachCycle_A`           |
 | 15    | `kd_journal_bound` | An idle journal starts no pass for a waiting release   | caught by `IdleStarts_A`             |
 | 16    | `kd_dirty_once`, task `walk` | The walk busy flag drops when the pass starts | caught by `WalkWrites_A`             |
+| 17    | `kd_journal_bound`, task `pass_bmc` | A pass ends only when every write-back entry is free, not only those of its snapshot | caught by `TailBound_A` at step 20 |
 
-Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 6
+Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 17
+is checked by the task `pass_bmc`, the 24-cycle base case of the task
+`induct`, because a failed induction step gives no counterexample. Fault 6
 puts two writes of one line on AXI. `NewestInMemory_A` alone sees it only
 when their B responses also come in reverse order, in a counterexample of 17
 cycles, so `OneWritePerLine_A` states the rule itself and catches the fault
