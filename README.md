@@ -683,8 +683,9 @@ Proofs short of the case they must cover:
   `kd_journal` is not proved. The release bound of the Kaduna-L2
   Specification, section 5.7.1, is therefore not proved. The proved pass
   bound holds with prompt memory only. A gap of 16 cycles between two ops
-  of a pass is reached, longer than the M + 2 = 13 cycles per op of the
-  specification formula, and the two have not been reconciled.
+  of a walk is reached (a way op behind the scan of its set), longer than
+  the M + 2 = 13 cycles per op of the specification formula, which leaves
+  out the 4-cycle scan latency.
 - `kd_epoch_fresh` assumes that a re-issued target works on its own way,
   which `InternalOnOwnWay_A` of `kd_l2tag` checks in simulation only.
 - `kd_xbar_order` runs to 10 cycles in CI, and its 2-induction runs by hand.

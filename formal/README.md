@@ -337,9 +337,13 @@ release is answered within 2 P + 6 = 482 cycles of reaching `kd_journal`.
 The longest cases were found by bounded runs of the same wrapper with a
 smaller bound (`GAP_MAX` 16, `TAIL_MAX` 14 and `PASS_MAX` 30), which failed
 at the steps given. The gap of 16 cycles is therefore tight, and the tail
-may be one cycle shorter than proved. The gap found is longer than the
-M + 2 = 13 cycles per op of the Kaduna-L2 Specification, section 5.7.1,
-and its trace has not been examined. The specification formula also
+may be one cycle shorter than proved. In the trace of the longest gap a
+walk takes its four scans back to back, the first three report no ways and
+the last reports its ways 4 cycles after its take. The way op reaches the
+head of the offer queue 2 cycles later and is taken after its full wait of
+11 cycles, 16 cycles after the scan. This is longer than the M + 2 = 13
+cycles per op of the Kaduna-L2 Specification, section 5.7.1, because the
+formula leaves out the scan latency. The specification formula also
 counts credit waits and slow memory, which the contract excludes, so its
 figure and the proved bound are not comparable. The induction did not close with `TAIL_MAX` of 14 or 15 at depth 20, nor with
 `GAP_MAX` of 14 at depth 24.
