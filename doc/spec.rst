@@ -1254,12 +1254,15 @@ The formulas use ``URGENT_WAIT`` and the maintenance wait M = ``MAINT_WAIT`` +
   whose read may wait for a write-back, whose fill takes one memory latency
   and whose targets are re-issued behind it. The replay loop and the
   response credits add at most 20 cycles.
-- T_pass(N, W, S) = N (M + 2) + ceil((W + 2 N + S (M + 2)) / ``WB_ENTRIES``)
+- T_pass(N, W, S) = N (M + 5) + ceil((W + 2 N + S (M + 5)) / ``WB_ENTRIES``)
   T_wb + 8 + T_wb, for a pass of N maintenance ops, W of them way ops and S of
-  them scans. Each op waits at most M cycles at the head and one cycle to
-  refill it. The credit term covers the way ops and the core requests that
-  may take a credit while no way op is at the head. The last op reaches D2 in
-  8 cycles, and the entries of the snapshot retire within T_wb.
+  them scans. Each op waits at most M cycles at the head, and the next op
+  reaches the head at most 5 cycles after one is taken, because a way op of
+  a walk is formed from the scan result of its set, which passes P4 four
+  cycles after the scan leaves P0. The credit term covers the way ops and
+  the core requests that may take a credit while no way op is at the head.
+  The last op reaches D2 in 8 cycles, and the entries of the snapshot retire
+  within T_wb.
 
 A drain of the full journal has N = W = ``JOURNAL_DEPTH`` and S = 0. A walk has
 S = ``L2_SETS`` and W = ``L2_SETS`` x ``L2_WAYS``, N = S + W. The larger of
@@ -1271,10 +1274,10 @@ Part                                  Rule                                      
 Wait at the ingress and P0            (``INGRESS_DEPTH`` - 1) T_head +                4,521         6,041
                                       (``L2_MSHRS`` + ``INGRESS_DEPTH`` - 1)
                                       (``L2_TARGETS`` + 3) + 8
-Pass already running                  Pass bound                                      4,212         405,496
-Journal pass or tag walk              Pass bound                                      4,212         405,496
+Pass already running                  Pass bound                                      4,800         443,128
+Journal pass or tag walk              Pass bound                                      4,800         443,128
 Answer                                ``CORES`` + 2                                   4             10
-Release bound                         Sum                                             12,949        817,043
+Release bound                         Sum                                             14,125        892,307
 ====================================  ==============================================  ============  ==========
 
 The internal ops that rank above the release are bounded by the MSHRs that
@@ -1282,10 +1285,13 @@ may be open while it waits, each with one fill, one far result, one refetch
 and its targets, which gives the second term of the first row. In the formal
 build a walk (12 ops) is the larger pass, and in the full build a walk (8,704
 ops) is too. A drain of the full journal of the full build has a pass bound
-of 40,696 cycles. A release into an idle slice of the formal build is
+of 43,768 cycles. A release into an idle slice of the formal build is
 answered within 16 cycles, which the proof of ``kd_release_bound`` checks
-(Kaduna-L2 Formal Proofs, section 3). The figures are bounds built from
-the parts, and no test drives a release to them.
+(Kaduna-L2 Formal Proofs, section 3). Under the maintenance wait of section
+5.2.4 and with prompt memory, a pass of the formal build is proved to end
+within 238 cycles of its start (Kaduna-L2 Formal Proofs, section 3.1), well
+inside its pass bound. The figures are bounds built from the parts, and no
+test drives a release to them.
 
 5.8 Flush and Invalidate Walks
 ------------------------------
