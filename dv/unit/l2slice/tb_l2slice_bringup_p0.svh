@@ -613,7 +613,7 @@ task automatic test_urgent_walk();
       begin
         int unsigned waited;
         waited = 0;
-        while (!(maint_open && maint_wait >= 3 + round % 4 && maint_set == 3) && waited < 400) begin
+        while (!(maint_open && maint_wait >= round % 8 && maint_set == 3) && waited < 400) begin
           @(posedge clk);
           waited++;
         end

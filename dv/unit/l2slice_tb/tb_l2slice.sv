@@ -18,7 +18,7 @@ module tb_l2slice;
   localparam int unsigned SetStride = (L2_SETS > 8) ? 37 : 1;
   localparam int unsigned QuietCycles = 64;
   localparam int unsigned AtomicBatch = 8;
-  localparam int unsigned AtomicGap = 5;
+  localparam int unsigned AtomicGap = 4;
 
   // --------------------------------------------------------------------------
   // Clock, reset and knobs
