@@ -165,23 +165,22 @@ write and far errors, host writes between kernels, system fences, commands
 and threshold changes. The reference model gives the legal values of every
 load and atomic and of every byte written to memory, and the slice checkers
 of `formal/` run bound into every slice. The following table gives the
-sweeps over generated seeds, measured with `make sweep`. The last release
-ran the first seeds of each build, and the next ranges ran on its binaries
-in this release. This release changed the RTL in two ways since: the slice
-ingress and response queue moved into units of their own, which Yosys
-proved equivalent to the slice before the move (`equiv_simple` on the
-formal build, every one of 34,417 equivalence cells proved), and the
-register block takes an APB read in the cycle before the transfer ends. The
-last rows ran on the tree of this release.
+sweeps over generated seeds, measured with `make sweep`. The rows of the
+last release ran on its RTL. The rows of this release ran on its RTL and
+top-level testbench, with the same-set follow, the bounded maintenance wait,
+the register-file payload stores of the ingress, the crossbar input buffers
+and the MSHR target lists, and the memory judged at the ports. Before the
+stores were merged, the slice P0 rules alone also passed formal sweep1000
+to sweep1099.
 
 | Tree | Build | Seeds | Requests per kernel | Failed | Make target |
 |------|-------|-------|---------------------|--------|-------------|
 | Last release | `top_formal` | sweep0 to sweep999 | 1,500 | 0 | `make sweep SWEEP_COUNT=1000` |
 | Last release | `top_reduced` | sweep0 to sweep199 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=200` |
 | Last release | `top_full` | sweep0 to sweep89 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=90` |
-| This release | `top_formal` | sweep0 to sweep199 | 1,500 | 0 | `make sweep SWEEP_COUNT=200` |
-| This release | `top_reduced` | sweep0 to sweep29 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_COUNT=30` |
-| This release | `top_full` | sweep0 to sweep15 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_COUNT=16` |
+| This release | `top_formal` | sweep2000 to sweep2199 | 1,500 | 0 | `make sweep SWEEP_FIRST=2000 SWEEP_COUNT=200` |
+| This release | `top_reduced` | sweep2000 to sweep2049 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=2000 SWEEP_COUNT=50` |
+| This release | `top_full` | sweep2000 to sweep2023 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_FIRST=2000 SWEEP_COUNT=24` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
 seeds failed. On the last release reduced sweep79 failed, and on the merge
@@ -235,8 +234,10 @@ operation.
 | Last release | `mix` | `top_reduced` | sweep0 to sweep99 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_reduced SWEEP_COUNT=100` |
 | Last release | `mix` | `top_full` | sweep0 to sweep49 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_full SWEEP_COUNT=50` |
 | Last release | `release_bresp_mix` | `top_formal` | sweep0 to sweep399 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=400` |
-| This release | `mix` | `top_formal` | sweep0 to sweep99 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_COUNT=100` |
-| This release | `release_bresp_mix` | `top_formal` | sweep0 to sweep49 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_COUNT=50` |
+| This release | `mix` | `top_formal` | sweep2000 to sweep2199 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_FIRST=2000 SWEEP_COUNT=200` |
+| This release | `mix` | `top_reduced` | sweep2000 to sweep2049 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_reduced SWEEP_FIRST=2000 SWEEP_COUNT=50` |
+| This release | `mix` | `top_full` | sweep2000 to sweep2011 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_full SWEEP_FIRST=2000 SWEEP_COUNT=12` |
+| This release | `release_bresp_mix` | `top_formal` | sweep2000 to sweep2049 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_FIRST=2000 SWEEP_COUNT=50` |
 
 ### Memory judged at the ports
 
@@ -247,7 +248,8 @@ written byte at random, as the Kaduna-L2 Interface Specification, section
 11.1, allows. A fill that kept such a byte would give a load a stale value,
 which the reference model rejects. Each top-level test prints how many reads
 met a write and how many of the bytes at stake were returned new. The
-following table gives the sweeps run with this memory.
+following table gives the sweeps run with this memory on the RTL of the last
+release. The sweeps of this release above use the same memory.
 
 | Test | Build | Seeds | Requests per kernel | Failed | Reads that met a write | Bytes returned new | Make target |
 |------|-------|-------|---------------------|--------|------------------------|--------------------|-------------|
@@ -274,12 +276,12 @@ clean-clone run of `bash .ci/run` given below.
 | Measurement | Target | Result | Make target |
 |-------------|--------|--------|-------------|
 | Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.86 | `make test` (`top_uc1`) |
-| Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 96.7 % on the slowest port (98.4 % before the MSHR choice moved to P2) | `make test` (`top_uc2`) |
-| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 92.9 % on the slowest port (89.7 % before ops of one set could follow from P4) | `make test` (`top_uc2_aligned`) |
-| Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 290 | `make test` (`top_uc3_sparse_release`) |
+| Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 96.4 % on the slowest port (98.4 % before the MSHR choice moved to P2 and fills waited for their target lists) | `make test` (`top_uc2`) |
+| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 92.1 % on the slowest port (89.7 % before ops of one set could follow from P4) | `make test` (`top_uc2_aligned`) |
+| Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 291 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
-| Use case 4: system acquire latency at the core port, mean and longest of 303 | none set | 407 and 1,439 cycles (389 and 1,343 before the slice pipeline that never stalls and the registered AXI outputs, 412 and 1,581 before the registered `kd_l1d` boundary and `kd_epoch` clear, 649 and 1,937 with the design in which an acquire replayed at the ingress head) | `make test` (`top_uc4_host_rewrite`) |
+| Use case 4: system acquire latency at the core port, mean and longest of 303 | none set | 421 and 1,242 cycles (407 and 1,439 on the last release, 389 and 1,343 before the slice pipeline that never stalls and the registered AXI outputs, 412 and 1,581 before the registered `kd_l1d` boundary and `kd_epoch` clear, 649 and 1,937 with the design in which an acquire replayed at the ingress head) | `make test` (`top_uc4_host_rewrite`) |
 | Eight system acquires at one kernel boundary under read traffic | one advance per slice | one advance per slice | `make test` (`top_acq_burst`) |
 | Use case 5: forbidden outcomes of the MP, SB and IRIW litmus tests, 300 iterations each | none | none | `make test` (`top_litmus_*`) |
 | Use case 6: release through the tag walk after the journal overflows, byte-exact | passes | passes at a limit of 16 and of 1,024 | `make test` (`top_uc6_overflow_low`, `top_uc6_overflow_full`) |
@@ -289,8 +291,8 @@ clean-clone run of `bash .ci/run` given below.
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the use case 2 and 3 tests, at most 517 per core and run under the backpressure and errors of `*_allops_*` | `make test` |
 | RTL lines and branches hit, all builds with counters merged | at least 90 % each | 100 % and 100 % after the excluded lines of `dv/coverage_exclusions.txt` (99.8 % and 99.6 % before) | `make coverage` |
-| Cover points of the test plan hit | every one | 130 of 130 | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most 2 waived | 37 killed and 5 proved equivalent of 42 standing rows, none survived or waived | `make mutants` |
+| Cover points of the test plan hit | every one | 137 of 137 | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most 2 waived | 39 killed and 5 proved equivalent of 44 standing rows, none survived or waived | `make mutants` |
 
 The system acquire latency runs from the fence's acceptance to its response,
 so it includes the wait for the core's own earlier loads. One of the acquire
