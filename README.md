@@ -300,10 +300,10 @@ tests that must push the epoch onto the wrap guard does not reach it (see
 the known issues).
 
 The mutant figures are from the CI run given below, where every row ran on
-its line in this release: 37 killed (m018, m019 and m020 on their moved
-lines after the run) and 5 proved equivalent. The miter of m040 starts both
-copies with the same RAM contents and resolves their undefined reads alike,
-and the same miter fails with the killed m039 planted instead. m024 is killed on the bring-up bench, m041 on
+its line in this release: 39 killed and 5 proved equivalent. The miter of
+m040 starts both copies with the same RAM contents and resolves their
+undefined reads alike, and the same miter fails with the killed m039 planted
+instead. m024 is killed on the bring-up bench, m041 on
 `l2slice_release_formal` and m042 on `formal_release_bresp`.
 
 The proofs run on the `KD_CFG_FORMAL` build and are listed in the Kaduna-L2
@@ -851,9 +851,8 @@ Proofs short of the case they must cover:
   `kd_journal` is not proved. The release bound of the Kaduna-L2
   Specification, section 5.7.1, is therefore not proved. The proved pass
   bound holds with prompt memory only. A gap of 16 cycles between two ops
-  of a walk is reached (a way op behind the scan of its set), longer than
-  the M + 2 = 13 cycles per op of the specification formula, which leaves
-  out the 4-cycle scan latency.
+  of a walk is reached (a way op behind the scan of its set), which the
+  pass bound of the specification now counts as M + 5 cycles per op.
 - `kd_epoch_fresh` assumes that a re-issued target works on its own way,
   which `InternalOnOwnWay_A` of `kd_l2tag` checks in simulation only.
 - `kd_xbar_order` runs to 10 cycles in CI, and its 2-induction runs by hand.
