@@ -888,11 +888,20 @@ Weaknesses found and not yet covered:
   measured release, so a test checked against them catches a hang but not a
   slow release. The slice release checker of the bring-up bench stops at
   4,032 cycles, below the stated bound of the formal build.
-- `l2slice_release_behind_fills_formal` passes on the design before the
-  setless release as well (159 cycles at most, against 116 after), and
-  `top_release_under_stream` shows no starved release on either design (210
-  and 193 cycles at most), so only the slice tests of review rows 29 and 30
-  fail without the change.
+- Each rule of the maintenance wait was removed in a copy of the RTL outside
+  the project, and its test failed there: without the credit reservation
+  `l2slice_wb_credit_starve_formal` (release bound), without the urgent
+  rule `l2slice_urgent_walk_formal` (maintenance wait of 35 cycles against
+  11), and without the setless release `l2slice_release_behind_fills_formal`
+  (the release refused at P0 while its set was busy).
+  `l2slice_follow_sweep_formal` still passes without the D0 term of the
+  write-back probe, although its followers now include the line that the
+  older op evicts. A follower that misses then reads its line only after
+  `kd_mshr` has checked `kd_evict`, which holds the write-back by then, so
+  the read waits for it. The D0 term matters to the forward decision only.
+- `kd_l2tag` has about 630 lines of logic, past the 600 at which a unit is
+  split. Its P0 arbitration is the natural part to move into a unit of its
+  own, which has not been done.
 - Scrub ops are offered to P0 with a `set` field that differs from the set
   of their line address (2,760 ops in `l2slice_follow_sweep_formal`), while
   the Kaduna-L2 Specification, section 9.4, says that every offered op
@@ -962,11 +971,6 @@ Weaknesses found and not yet covered:
   release proof bounds a release into an idle slice only, and the bound
   composed from the journal proofs (Kaduna-L2 Formal Proofs, section 3.1)
   starts at `kd_journal` and rests on a contract checked to 30 cycles.
-- `l2slice_release_behind_fills_formal` still passes when a system release
-  waits on the set-conflict check of set 0, because it checks only the
-  release bound. `l2slice_follow_sweep_formal` still passes without the D0
-  term of the write-back probe, which matters only when an older write-back
-  of the same line still sits in `kd_evict`.
 - The Murphi pipeline model still holds P0 while an older op of the set is
   in P1 to P4, and has not been rerun for the same-set follow.
 - The top-level acquire tests judge a parked acquire by its latency, because
