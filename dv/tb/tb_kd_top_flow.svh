@@ -629,107 +629,214 @@ task automatic test_flow_fill_reserve(int unsigned rounds);
 endtask
 
 // --------------------------------------------------------------------------
-// Release under streaming misses and evicting stores
+// Release under evicting stores
 // --------------------------------------------------------------------------
 
 localparam int unsigned ReleaseStreamSet = 9;
-localparam int unsigned EvictStreamSet = 5;
+localparam int unsigned EvictFirstSet = 16;
+localparam longint unsigned EvictFillTag = 64'h6_c000;
 
-// Core 0 stores sparse bytes of lines in one set of every slice and
-// releases, while the first half of the other cores stream aligned load
-// misses and the rest stream full-line stores that evict dirty lines of
-// another set of every slice. Each release must be answered within the
-// bound, with the other cores making progress meanwhile.
+// The watchdog counts from the issue of the release at core 0, which adds the
+// L1 and crossbar passes to the slice's count, so it allows this over the bound.
+localparam int unsigned ReleaseWatchdogMargin = 1000;
+
+// Wait at the ingress and P0, a running drain, the release's own drain and
+// the answer, for the full build. It holds while fewer stores than the journal
+// limit (1,024 at reset) have reached the slice, because no append can then
+// have been dropped and every pass is a drain.
+localparam int unsigned DrainReleaseBound = 6041 + 2 * 43768 + 10;
+
+// Partial stores to new lines of full dirty sets, so that each store
+// evicts a dirty line and takes a write-back credit at P3
+class kd_tb_partial_evictor_stream extends kd_tb_evictor_stream;
+
+  function new(kd_tb_random random, longint unsigned tag, int start, int unsigned gap);
+    super.new(random, tag, start, gap);
+  endfunction
+
+  virtual function bit next(output kd_tb_op_t op);
+    if (!super.next(op)) begin
+      return 1'b0;
+    end
+    op.be = sparse_mask(random);
+    return 1'b1;
+  endfunction
+
+endclass
+
+// Write-backs of the evict sets on AXI, by slice
+int unsigned flow_evict_writes[SLICES];
+
+always @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) begin
+    foreach (flow_evict_writes[slice]) begin
+      flow_evict_writes[slice] = 0;
+    end
+  end else begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (aw_valid[slice] && aw_ready[slice]
+          && set_of_line(line_addr_t'(aw[slice].addr >> OFFSET_W)) != ReleaseStreamSet) begin
+        flow_evict_writes[slice]++;
+      end
+    end
+  end
+end
+
+function automatic int unsigned evict_stores(kd_tb_partial_evictor_stream evictors[CORES]);
+  int unsigned total;
+  total = 0;
+  for (int unsigned core = 1; core < CORES; core++) begin
+    total += evictors[core].count;
+  end
+  return total;
+endfunction
+
+// Core 0 stores sparse bytes of lines in one set of the streamed slice and
+// releases at system scope. Beforehand the other cores fill a group of sets
+// of that slice with dirty lines, and during the release they stream partial
+// stores to new lines of those sets. Every such store evicts a dirty line,
+// so the streams take write-back credits as fast as the write responses
+// return them.
 task automatic test_release_under_stream(int unsigned rounds);
-  kd_tb_random         random;
-  kd_tb_sweep_stream   sweeps   [CORES];
-  kd_tb_evictor_stream evictors [CORES];
-  kd_tb_record_stream  record;
-  kd_tb_op_t           ops      [$];
-  int unsigned         bound;
-  int unsigned         per_slice;
-  int unsigned         middle;
-  int                  cycles;
-  int                  longest;
-  longint              others_at_start;
-  int unsigned         stores_at_start;
-  int unsigned         stores_during;
-  int unsigned         answered;
+  kd_tb_random                 random;
+  kd_tb_partial_evictor_stream evictors [CORES];
+  kd_tb_record_stream          fills    [CORES];
+  kd_tb_record_stream          record;
+  kd_tb_op_t                   ops      [$];
+  kd_tb_op_t                   fill_ops [CORES][$];
+  int unsigned                 bound;
+  int unsigned                 watchdog;
+  int unsigned                 lines;
+  int unsigned                 sets;
+  int unsigned                 least_writes;
+  int unsigned                 position;
+  int                          started;
+  int                          cycles;
+  int                          longest;
+  int unsigned                 answered;
+  int unsigned                 stores_at_start;
+  int unsigned                 stores_during;
+  int unsigned                 writes_at_start;
+  int unsigned                 writes_during;
+  int unsigned                 fewest_writes;
+  int unsigned                 drain_bound;
+  int unsigned                 slice_stores;
+  int unsigned                 drain_rounds;
 
   if (CORES < 3) begin
     env.fail("release_under_stream needs three cores");
   end
-  random    = random_for(6300);
-  bound     = plusarg_or("release_bound", Uc3Target);
-  per_slice = plusarg_or("lines", 4);
-  middle    = 1 + (CORES - 1) / 2;
+  random       = random_for(6300);
+  bound        = plusarg_or("release_bound", Uc3Target);
+  watchdog     = plusarg_or("release_watchdog", bound + ReleaseWatchdogMargin);
+  lines        = plusarg_or("lines", 4);
+  sets         = plusarg_or("evict_sets", 8);
+  least_writes = plusarg_or("least_writes", WB_ENTRIES);
+  drain_bound  = plusarg_or("drain_bound", DrainReleaseBound);
   memory_latency(FlowLatency);
 
-  // Streams
-  for (int unsigned core = 1; core < middle; core++) begin
-    sweeps[core]      = new(SweepBase + line_addr_t'(core) * SweepStride, SCOPE_DEV);
-    env.streams[core] = sweeps[core];
+  // Dirty every way of the evict sets
+  position = 0;
+  for (int unsigned set = EvictFirstSet; set < EvictFirstSet + sets; set++) begin
+    for (int unsigned way = 0; way < L2_WAYS; way++) begin
+      fill_ops[1+position%(CORES-1)].push_back(store_op(
+                                               line_in_set(FlowStreamSlice, set,
+                                                           EvictFillTag + 64'(way)),
+                                               SCOPE_DEV, '1, random.line_data()));
+      position++;
+    end
   end
-  for (int unsigned core = middle; core < CORES; core++) begin
+  for (int unsigned core = 1; core < CORES; core++) begin
+    fills[core]        = new();
+    fills[core].queue  = fill_ops[core];
+    env.streams[core]  = fills[core];
+  end
+  wait_idle("evict sets dirtied");
+
+  // Streams
+  for (int unsigned core = 1; core < CORES; core++) begin
     evictors[core] = new(random_for(6310 + core), 64'h7_0000 + 64'(core) * 64'h1_0000, env.cycle,
                          plusarg_or("evict_gap", 1));
-    for (int unsigned slice = 0; slice < SLICES; slice++) begin
-      evictors[core].add_set(slice, EvictStreamSet);
+    for (int unsigned set = EvictFirstSet; set < EvictFirstSet + sets; set++) begin
+      evictors[core].add_set(FlowStreamSlice, set);
     end
     env.streams[core] = evictors[core];
   end
   repeat (plusarg_or("warm_up", 1000)) @(negedge clk_i);
 
-  longest  = 0;
-  answered = env.releases.size();
+  longest       = 0;
+  fewest_writes = '1;
+  drain_rounds  = 0;
+  answered      = env.releases.size();
   for (int unsigned round = 0; round < rounds; round++) begin
     ops.delete();
-    for (int unsigned slice = 0; slice < SLICES; slice++) begin
-      for (int unsigned line = 0; line < per_slice; line++) begin
-        ops.push_back(store_op(
-                      line_in_set(slice, ReleaseStreamSet, 64'h5_a000 + 64'(round * 16 + line)),
-                      SCOPE_SYS, sparse_mask(random), random.line_data()));
-      end
+    for (int unsigned line = 0; line < lines; line++) begin
+      ops.push_back(store_op(
+                    line_in_set(FlowStreamSlice, ReleaseStreamSet, 64'h5_a000 + 64'(round * 16 + line)),
+                    SCOPE_SYS, sparse_mask(random), random.line_data()));
     end
     run_on(0, ops, record);
 
-    others_at_start = responses_except(0);
-    stores_at_start = 0;
-    for (int unsigned core = middle; core < CORES; core++) begin
-      stores_at_start += evictors[core].count;
-    end
-    run_on(0, '{fence_op(FENCE_REL, SCOPE_SYS)}, record);
+    // Release
+    stores_at_start = evict_stores(evictors);
+    writes_at_start = flow_evict_writes[FlowStreamSlice];
+    started         = env.cycle;
+    record          = new();
+    record.queue    = '{fence_op(FENCE_REL, SCOPE_SYS)};
+    env.streams[0]  = record;
+    do begin
+      @(negedge clk_i);
+      if (env.cycle - started > int'(watchdog)) begin
+        env.fail($sformatf(
+                 "round %0d: release not answered %0d cycles after issue, %0d evicting stores and %0d write-backs meanwhile",
+                 round, watchdog, evict_stores(evictors) - stores_at_start,
+                 flow_evict_writes[FlowStreamSlice] - writes_at_start));
+      end
+    end while (!core_quiet(
+        0
+    ));
     cycles        = last_release_cycles();
-    stores_during = 0;
-    for (int unsigned core = middle; core < CORES; core++) begin
-      stores_during += evictors[core].count;
-    end
-    stores_during -= stores_at_start;
+    stores_during = evict_stores(evictors) - stores_at_start;
+    writes_during = flow_evict_writes[FlowStreamSlice] - writes_at_start;
     $display(
-        "[%0d] round %0d: release of %0d lines answered in %0d cycles, %0d other responses and %0d evicting stores meanwhile",
-        env.cycle, round, SLICES * per_slice, cycles, responses_except(0) - others_at_start,
-        stores_during);
-    longest = (cycles > longest) ? cycles : longest;
+        "[%0d] round %0d: release of %0d lines answered in %0d cycles, %0d evicting stores and %0d write-backs of slice %0d meanwhile",
+        env.cycle, round, lines, cycles, stores_during, writes_during, FlowStreamSlice);
+    longest       = (cycles > longest) ? cycles : longest;
+    fewest_writes = (writes_during < fewest_writes) ? writes_during : fewest_writes;
+
+    // Bound and case reached
     if (cycles > int'(bound)) begin
       env.fail($sformatf("round %0d: release answered after %0d cycles, above %0d", round, cycles,
                          bound));
     end
-    if (responses_except(0) - others_at_start == 0 || stores_during == 0) begin
-      env.fail($sformatf("round %0d: the streams made no progress during the release", round));
+    slice_stores = sets * L2_WAYS + evict_stores(evictors) + (round + 1) * lines;
+    if (slice_stores < JOURNAL_DEPTH) begin
+      drain_rounds++;
+      if (cycles > int'(drain_bound)) begin
+        env.fail($sformatf(
+                 "round %0d: release answered after %0d cycles with only drains possible, above %0d",
+                 round, cycles, drain_bound));
+      end
+    end
+    if (writes_during < least_writes) begin
+      env.fail($sformatf(
+               "round %0d: only %0d write-backs of the evict sets during the release, %0d needed",
+               round, writes_during, least_writes));
+    end
+    if (stores_during == 0) begin
+      env.fail($sformatf("round %0d: no evicting store issued during the release", round));
     end
   end
 
-  for (int unsigned core = 1; core < middle; core++) begin
-    sweeps[core].stop = 1'b1;
-  end
-  for (int unsigned core = middle; core < CORES; core++) begin
+  for (int unsigned core = 1; core < CORES; core++) begin
     evictors[core].stop = 1'b1;
   end
   wait_idle("streams drained");
-  $display("release under stream: %0d rounds, longest %0d cycles (bound %0d)", rounds, longest,
-           bound);
+  $display("release under stream: %0d rounds, longest %0d cycles (bound %0d), fewest %0d write-backs",
+           rounds, longest, bound, fewest_writes);
   require("releases answered under the streams", longint'(env.releases.size() - answered),
           longint'(rounds));
+  require("releases held to the drain bound", longint'(drain_rounds), 1);
 endtask
 
 // --------------------------------------------------------------------------
