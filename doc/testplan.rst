@@ -449,9 +449,11 @@ victim eviction, a fill, a re-issued target, a drain
 or walk op and a scrub op. Behind a dirty victim
 eviction, a load, store or atomic of the victim line
 is sent as well
-A system release of core 0 while three cores stream    ``top_release_under_stream``                The other cores are answered and the
-aligned load misses and four stream full-line stores                                               evicting stores advance during every
-that evict dirty lines of set 5 of every slice                                                     release
+A system release of core 0 after sparse stores to 4    ``top_release_under_stream``                At least ``WB_ENTRIES`` (32) write-backs
+lines of set 9 of slice 0, while the seven other                                                   of the filled sets reach AXI while each
+cores stream partial stores to new lines of sets 16                                                release is open
+to 23 of slice 0, whose ways they first filled with
+dirty lines
 =====================================================  ==========================================  ==========================================
 
 The following table gives the checks of each test and the design fault that
@@ -481,9 +483,13 @@ Test                                       Checks                               
                                            set taken less than 4 cycles apart          misses the write-back forward and reads
                                                                                        stale memory, or P0 lets two ops of one
                                                                                        set closer than the rule allows
-``top_release_under_stream``               Each release within 892,307 cycles, the     The release is starved by the streams
-                                           environment's release and data checks,      at the top level
-                                           and the latency printed
+``top_release_under_stream``               Each release within 892,307 cycles, and     Core stores take every returned credit
+                                           answered within 893,307 cycles of its       and the drain's way op is never offered
+                                           issue at the core, at least 32
+                                           write-backs of the filled sets and one
+                                           new evicting store while it is open, and
+                                           the environment's release and data
+                                           checks
 =========================================  ==========================================  ==========================================
 
 The release is a setless op that uses no bank, so P0 may refuse it only in a
@@ -498,7 +504,20 @@ The bounds are those of the formal and the full build, with write responses
 80 cycles after the last W beat and every ready high. The held reads of the
 urgent walk and the release behind fills are answered at once when they are
 let go. ``top_release_under_stream`` measures from the release at the core
-port, which adds the L1 and the crossbar to the slice's count.
+port, which adds the L1 and the crossbar to the slice's count. While fewer
+stores than the journal limit (1,024 at reset) have reached slice 0, no append
+can have been dropped and every pass is a drain, so those rounds are also held
+to 93,587 cycles (the first row of the release bound with a drain of the full
+journal in place of the walk, twice, and the answer). At least one round must
+qualify.
+
+``top_release_under_stream`` does not reach the credit starvation. The seven
+streams are held at the core ports in most cycles, yet slice 0 writes back
+only about one line every 4 to 5 cycles, below the rate at which 32 credits
+return with 80-cycle responses. On the design before the reservation rule,
+with 1 to 32 filled sets, 1 to 32 release lines and up to 6,000 cycles of
+streaming before the first release, every release was answered in 196 to 355
+cycles. The starvation is shown by ``l2slice_wb_credit_starve_formal`` only.
 
 The following table gives the figures measured on this release.
 
@@ -514,7 +533,9 @@ Test                                       Measured
                                            all 24
 ``l2slice_follow_sweep_formal``            Every bin reached, each victim-line bin 4 times, ops
                                            of one set at least 4 cycles apart
-``top_release_under_stream``               Release in 186 to 193 cycles
+``top_release_under_stream``               Release in 179 to 193 cycles, 54 to 55 write-backs of
+                                           the filled sets during each, 4 of 6 rounds held to
+                                           93,587 cycles
 =========================================  =====================================================
 
 The follow sweep classifies the older op from the events of its P3 and P4
