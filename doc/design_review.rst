@@ -306,7 +306,7 @@ each.
        credits, so core requests and re-issued targets that need one are
        replayed or sent back. Only ops marked at P0 as possible takers count
        ahead of it, and its credit-short cycles count toward ``MAINT_WAIT``.
-     - ``l2slice_wb_credit_starve_formal``, ``top_release_under_stream``
+     - ``l2slice_wb_credit_starve_formal``
    * - 30
      - A drain or walk op ranks below fills and re-issued targets and waits on
        the set-conflict check, so it waits as long as fills and targets of its

@@ -899,6 +899,15 @@ Weaknesses found and not yet covered:
   older op evicts. A follower that misses then reads its line only after
   `kd_mshr` has checked `kd_evict`, which holds the write-back by then, so
   the read waits for it. The D0 term matters to the forward decision only.
+- `top_release_under_stream` does not reach the starved drain. Seven cores
+  fill the ways of eight sets of slice 0 with dirty lines and then stream
+  partial stores that evict them while core 0 releases, and 54 write-backs
+  leave the slice during each release, but the slice writes back only about
+  one line every 4 to 5 cycles, which is below the rate at which its 32
+  write-back credits return at 80 cycles of memory latency. The test
+  therefore also passes on the design before the credit reservation (210
+  cycles at most), and only the slice test of design review row 29 shows
+  the fault. Why the top-level stream is that slow has not been traced.
 - `kd_l2tag` has about 630 lines of logic, past the 600 at which a unit is
   split. Its P0 arbitration is the natural part to move into a unit of its
   own, which has not been done.
