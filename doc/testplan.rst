@@ -161,7 +161,7 @@ read, and a far answer that waits behind a re-issue   ``l2s_formal_atomic_lists`
                                                                                                  ``kd_mshr_list_cover.far_answer_behind_reader``
 A join in the cycle that the list of a fill is read   ``l2s_fill_store_sweep``,                  ``kd_mshr_list_cover.fill_count_join_clash``
                                                       ``l2s_atomic_random``
-A fill held in the count register by a full offer    ``l2s_evictions``,                         ``kd_mshr_list_cover.fill_count_held``
+A fill held in the count register by a full offer     ``l2s_evictions``,                         ``kd_mshr_list_cover.fill_count_held``
 queue or a lost read                                  ``l2s_atomic_random``
 ====================================================  =========================================  ==========================================
 
