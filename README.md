@@ -714,35 +714,29 @@ following table gives these seeds.
 
 The following table gives the steps of one `bash .ci/run` on a clean clone
 of this release with an empty HOME and compiler cache, on the shared
-eight-core machine while four layouts and a seed sweep ran beside it at a
-lower priority, so its wall time is longer than on an idle machine. It
-passed with 487 tests and 4 known failures. It ran on the tree before the
-last commits, which change no file that CI reads but the mutant table, whose
-rows m018, m019 and m020 had lost their lines to the registered APB read. In
-that run they were marked gone. On their new lines they were run again
-alone with `scripts/mutants_run.py` and all three were killed, in 156 CPU
-seconds, which the total below does not include.
+eight-core machine while other builds ran beside it at a lower priority. It
+ran on the tree before the last commits. Its tests passed (495 tests and 1
+known failure), and so did coverage (100 % of lines and branches after the
+exclusions, 137 of 137 cover points), the mutants (39 killed, 5 proved
+equivalent) and the 15 proofs. Its lint step failed on one testbench file
+that Verible would reformat, which the next commit formatted, and `make
+lint` then passed. The commits after it change that file's layout, the
+stimulus of `top_release_under_stream` (run again alone, passed) and
+documents. The five tests of the slice bench that the formatted file
+drives most were run again on it and passed.
 
 | Step | Wall | CPU |
 |------|------|-----|
-| `lint` | 148 s | 54 s |
-| `elab` | 499 s | 331 s |
-| `test` (487 tests and 4 known failures) | 2,542 s | 5,004 s |
-| `coverage` | 3 s | 2 s |
-| `mutants` | 1,392 s | 1,955 s |
-| `formal`, beside the steps above | 545 s | 949 s |
-| Total | 4,584 s | 8,295 s |
+| `lint` | 35 s | 36 s |
+| `elab` | 91 s | 91 s |
+| `test` (495 tests and 1 known failure) | 521 s | 3,153 s |
+| `coverage` | 2 s | 1 s |
+| `mutants` | 772 s | 2,304 s |
+| `formal`, beside the steps above | 281 s | 702 s |
+| Total | 1,421 s | 6,287 s |
 
-In the test step the builds took 3,095 CPU seconds and the tests 1,907. In
-the mutant step the 37 mutant copies took 1,816 CPU seconds and the
-equivalence proofs 136. With the three rows above the run comes to about
-8,450 CPU seconds (141 minutes), which on a two-core machine is about 71
-minutes of the 120 allowed.
-The tasks `release` of `kd_dirty_once`, `contract` of `kd_release_bound`
-and `serve` of `kd_journal_bound` were added to `make formal` after that
-run. They took 135, 160 and 2 CPU seconds in their own run, and the whole
-CI run has not been repeated with them. The task `induct` of
-`kd_journal_bound` (92 CPU seconds) was added later still.
+The run took 6,287 CPU seconds (105 minutes), which on a two-core machine
+is about 53 minutes of the 120 allowed.
 
 ## Known issues
 
@@ -928,10 +922,8 @@ Weaknesses found and not yet covered:
 - The bench sees a maintenance op from its first offer, so the cycles in
   which a way op waits at the head of the journal's queue without a credit,
   which count toward `MAINT_WAIT`, are not measured.
-- CI is close to its CPU aim: about 141 CPU minutes in its last whole run
-  with the three moved mutant rows added (see the CI table), against the
-  150 aimed at. The test step (5,004 s, of which 3,095 s are builds) is the
-  largest. Most tests of `top_full` cannot move to `top_reduced`, because
+- CI took 105 CPU minutes in its last whole run (see the CI table),
+  against the 150 aimed at. The test step (3,153 s) is the largest. Most tests of `top_full` cannot move to `top_reduced`, because
   the reduced build has one core and one slice. Run there, 10 of its tests
   stop at once because they need two, four or eight cores, as do the two
   IRIW tests. The four other litmus tests never finish, because the
