@@ -7,7 +7,7 @@ KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export DESIGN_NAME = kd_l2tag
 
-# 7,533 pins need a perimeter of at least 724 um
-KD_DIE_SIDE = 190.08
+# 8,646 pins need a perimeter of at least 830 um
+KD_DIE_SIDE = 211.68
 
 include $(KD_ROOT)/syn/pnr/common.mk
