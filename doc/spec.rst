@@ -2015,8 +2015,11 @@ their priority order. An op is taken in the cycle its ready is asserted. Every
 offered op (``kd_l2_op_t``) comes from a register of its source and carries the
 fields that P0 decides on, formed before that register: ``set``, the set index
 of its line, ``credits``, the response credits that it takes (section 5.2.1),
-and ``bank_write``, set when it may write its bank in D2 (section 5.2). The
-following table lists the op source ports.
+and ``bank_write``, set when it may write its bank in D2 (section 5.2). Its
+``slice_id_i`` (``slice_id_t``, constant per instance) is passed to
+``kd_l2action``, which rebuilds the line address of a victim or of a
+maintenance way from it, the set and the stored tag. The following table lists
+the op source ports.
 
 ===================  ===  ================  ==============================================
 Port                 Dir  Type              Description
