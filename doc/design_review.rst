@@ -400,7 +400,12 @@ The following table gives the effect on each row.
      - None. The L1 scope rules, the journal append and the far-atomic wait
        read no current bit, and a store reads the epoch register, whose
        timing is unchanged.
-     - The tests of each row, unchanged
+     - ``top_stale_copy``, ``formal_stale_copy``, ``formal_stale_copy_bp``,
+       ``l1d_directed``, ``top_sys_load_journal_release``,
+       ``formal_sys_load_journal``, ``top_far_atomic_after_writeback``,
+       ``formal_far_atomic_after_writeback``, ``top_sys_store_epoch_wrap``,
+       ``formal_sys_store_epoch_wrap``, ``reduced_sys_store_epoch_wrap``,
+       ``make model``
    * - 16
      - A target that joins at P4 in the acquire's P3 cycle is the op ahead of
        the acquire and may join plainly, as before. One that joins in the
