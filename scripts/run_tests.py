@@ -105,11 +105,14 @@ def merge_args(defaults, extra):
 
 # Generated seed N of a seeds line and of scripts/sweep.py. Even seeds take
 # the lighter backpressure and odd ones the heavier, and each seed has its
-# own random initial state.
+# own random initial state. Verilator takes a seed from 1 to 2**31 - 1, so
+# the seed 7919 N + 13 wraps into that range from N = 271182 up and is
+# unchanged below.
 def seed_args(number, extra=()):
     ready, far_ready = (70, 60) if number % 2 == 0 else (50, 40)
+    verilator_seed = (7919 * number + 12) % (2**31 - 1) + 1
     return merge_args([f"+seed=sweep{number}", f"+ready={ready}", f"+far_ready={far_ready}",
-                       f"+verilator+seed+{7919 * number + 13}", "+verilator+rand+reset+2"], extra)
+                       f"+verilator+seed+{verilator_seed}", "+verilator+rand+reset+2"], extra)
 
 
 def read_known(path):

@@ -139,7 +139,9 @@ and `release_bresp_mix` are swept as well) and `SWEEP_ARGS` gives plusargs
 that replace or add to those of each seed. Seed N runs with `+seed=sweepN`,
 the backpressure `+ready=70 +far_ready=60` when N is even and `+ready=50
 +far_ready=40` when it is odd, `+verilator+seed+` 7919 N + 13 and
-`+verilator+rand+reset+2`. Seeds of the mix test with N mod 4 equal to 2
+`+verilator+rand+reset+2`. Verilator takes a seed below 2^31, so from
+N = 271182 up the Verilator seed is (7919 N + 12) mod (2^31 - 1) + 1, which
+gives the same value as 7919 N + 13 for every lower N. Seeds of the mix test with N mod 4 equal to 2
 or 3 also take `+atomics=15`, and those equal to 3 take `+far_latency=300`.
 The following table gives the requests per kernel of each test and build.
 
