@@ -103,7 +103,7 @@ Verible. The full build is the default, and `KD_CFG_FORMAL` or
 | `make pnr`    | Layout of the reduced build unit by unit, and its report (outside CI) |
 | `make pnr-clock` | Clock tree of one block (`PNR_BLOCK`), its insertion delay and spread per sink kind (outside CI) |
 | `make gates`  | Icarus reset check of each laid-out block from unknown state (outside CI) |
-| `make gates-synth` | The same reset check on the synthesized netlists of every unit (outside CI) |
+| `make gates-synth` | The same reset check on the synthesized netlists of the units in `GATES_TOP_UNITS` (outside CI) |
 | `make gates-top` | A top-level test of the reduced build with the unit netlists in place of their RTL (outside CI) |
 
 Builds compile their C++ at `-O1` unless their line in a test list gives
@@ -595,7 +595,8 @@ The die of `kd_l2tag` is set by its 7,533 pins and stays at 190 um, though
 its cells after synthesis take 6,106 um2 (17 % of it). There the changes move
 the whole tree about 90 ps earlier at WC, and its spread is now mostly in the
 flops (95 ps). The tree of `kd_mshr` moves about 60 ps earlier and spreads
-over 94 ps at WC.
+over 94 ps at WC. `kd_l2tag` now has 8,646 pins and a die of 211.68 um, on
+which its tree has not been measured.
 
 Timed against the new SDCs before the timing repair of clock-tree synthesis,
 the `kd_l2data` tree of the third row has -447.2 ps of WC setup on `rsp_o`
@@ -798,6 +799,15 @@ Layout and synthesis targets not met, and blocks not laid out:
   three has been laid out with them. The target lists have since left the
   entry view of `kd_mshr` (Kaduna-L2 Specification, section 5.4.1), and no
   layout of `kd_mshr` has been run on that design.
+- The first layout of `kd_l2tag` on the current design (`make pnr
+  PNR_BLOCKS=kd_l2tag`, 27,357 cells after synthesis, 10 macros) stopped at
+  the pin placer on the 190 um die, because its 8,646 pins need a perimeter
+  of 830 um, and the die side is now 211.68 um. On that die it had -138.2 ps
+  of WC setup after clock-tree synthesis (-6,715 ps in all), worst from
+  `rst_ni` into the P2 op register and from the P3 op register into the P4
+  row register. Global routing then stopped with 2,403 overflowing edges,
+  1,281 of them on M6, at a mean usage of 28 %. The congested regions have
+  not been examined, and no second layout has been run.
 - The macro clock pins of `kd_l2data` still spread over 227 ps at WC, against
   70 ps for its flops, which its flop-to-macro and macro-to-flop paths must
   absorb.
@@ -809,8 +819,10 @@ Layout and synthesis targets not met, and blocks not laid out:
   fails on the blocks not run. The paths from an input to an output that remain in each
   block, with their budgets, are listed in the Kaduna-L2 Specification,
   section 9.11, and every one has time.
-- `kd_mshr` alone misses the generic port budgets of the unit synthesis by
-  36.5 ps, which the linked full-size top, at +287.1 ps, does not show.
+- `kd_mshr` alone misses the generic port budgets of the unit synthesis,
+  by 111.0 ps with `kd_mshr_list` and by 36.5 ps before it. The linked
+  full-size top, at +287.1 ps, was linked before `kd_mshr_list` and has not
+  been linked again.
 - `make gates-top` has not run `kd_mshr` as a netlist. The AXI memory of
   the testbench no longer reads signals inside `kd_mshr` or `kd_evict`, and
   the build with every other unit as a netlist passes. `kd_mshr` with the 48 entries of the reduced build
@@ -938,10 +950,12 @@ Weaknesses found and not yet covered:
   mutant row of its own. Removed from a copy of the RTL outside the project,
   16 of the 35 `l2slice_full` tests fail on `NoBankMeeting_A`, and 13 with
   that assertion and `NoReadUnderWrite_A` removed as well.
-- Mutants m014, m016 and m017 of `kd_evict` lost their lines when its
-  allocation pipeline gained a stage, and m032 of `kd_axi` when the W beat
-  moved onto a register. They are marked gone, and only m032 has a
-  replacement (m049).
+- Seven mutant rows are marked gone, because the text they change left its
+  line. m014, m016 and m017 of `kd_evict` lost their lines when its
+  allocation pipeline gained a stage, m025 of `kd_l2tag` when the PLRU bits
+  moved into the tag RAM, m032 of `kd_axi` when the W beat moved onto a
+  register, and m033 and m035 of `kd_epoch` when acquires came to park in
+  the slice. Only m032 has a replacement (m049).
 - The random test of every operation now fails the first read, write and far
   atomic of each kernel, so its named seeds no longer replay the scenarios
   in which they first failed. `formal_allops_sweep1_flush` no longer reaches
