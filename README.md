@@ -183,6 +183,8 @@ to sweep1099.
 | This release | `top_formal` | sweep2000 to sweep2199 | 1,500 | 0 | `make sweep SWEEP_FIRST=2000 SWEEP_COUNT=200` |
 | This release | `top_reduced` | sweep2000 to sweep2049 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=2000 SWEEP_COUNT=50` |
 | This release | `top_full` | sweep2000 to sweep2023 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_FIRST=2000 SWEEP_COUNT=24` |
+| This release | `top_formal` | sweep700000 to sweep700149 | 1,500 | 0 | `make sweep SWEEP_FIRST=700000 SWEEP_COUNT=150` |
+| This release | `top_reduced` | sweep720000 to sweep720039 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=720000 SWEEP_COUNT=40` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
 seeds failed. On the last release reduced sweep79 failed, and on the merge
@@ -240,6 +242,8 @@ operation.
 | This release | `mix` | `top_reduced` | sweep2000 to sweep2049 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_reduced SWEEP_FIRST=2000 SWEEP_COUNT=50` |
 | This release | `mix` | `top_full` | sweep2000 to sweep2011 | 2,000 | 0 | `make sweep SWEEP_TEST=mix SWEEP_BUILD=top_full SWEEP_FIRST=2000 SWEEP_COUNT=12` |
 | This release | `release_bresp_mix` | `top_formal` | sweep2000 to sweep2049 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_FIRST=2000 SWEEP_COUNT=50` |
+| This release | `mix` | `top_formal` | sweep710000 to sweep710099 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_FIRST=710000 SWEEP_COUNT=100` |
+| This release | `release_bresp_mix` | `top_formal` | sweep730000 to sweep730059 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_FIRST=730000 SWEEP_COUNT=60` |
 
 ### Memory judged at the ports
 
