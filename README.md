@@ -814,7 +814,15 @@ Layout and synthesis targets not met, and blocks not laid out:
   carry insertion delays of trees built before the clock pin and macro
   cluster settings of `syn/pnr/common.mk`. They must be measured again with
   `make pnr-clock` before the next layout of those blocks.
-- `kd_l2ingress` and `kd_l2rspq` have not been laid out, so `make pnr`
+- The first layout of `kd_l2rspq` (`make pnr PNR_BLOCKS=kd_l2rspq`, 8,070
+  cells, 12 macros, 2,121.5 um2 on a die of 4,957.0 um2, 22 minutes, 3.95 GB)
+  routed with 0 DRC and held at both corners (+33.9 ps WC, +20.7 ps BC), but
+  missed setup by 133.3 ps at WC and 15.1 ps at BC on the paths from
+  `data_rsp_valid_i` through three logic cells to `acq_ack_ready_o`,
+  `ack_ready_o` and `rsp_credit_o`. Its clock insertion delay was 88.4 to
+  176.2 ps (87.8) at WC and 58.7 to 109.1 ps (50.4) at BC, against the 140
+  and 75 ps of its SDC. No second layout has been run.
+- `kd_l2ingress` has not been laid out, so `make pnr`
   fails on the blocks not run. The paths from an input to an output that remain in each
   block, with their budgets, are listed in the Kaduna-L2 Specification,
   section 9.11, and every one has time.
