@@ -117,10 +117,8 @@ of the neighbouring units. The clock tree of ``kd_top`` must balance the
 clock pins of every unit, so a neighbour's flops are clocked together with the
 block's own. The source latency of the virtual clock is therefore the block's
 own clock insertion delay at the slow corner, measured on its clock tree
-midway between the earliest and the latest sink, and the same figure is the ideal latency of the block's clock until its
-tree is built. The minimum output delay is the difference between the
-slow-corner and fast-corner insertion delays, so an output is checked for
-hold against a receiver clocked at the fast corner's latency. A block that has
+midway between the earliest and the latest sink, and the same figure is the
+ideal latency of the block's clock until its tree is built. A block that has
 not been routed uses an insertion delay of 140 ps at the slow corner and 75 ps
 at the fast corner.
 
@@ -151,8 +149,15 @@ ext         30 %      A port of ``kd_top``; the logic outside keeps 30 % of the 
 ==========  ========  ====================================================================
 
 The fastest sender is a flop with no logic after it, about 19 ps (1 % of the
-cycle) after its clock at the fast corner, which is the minimum input delay of
-every port.
+cycle) after its clock at the fast corner. Hold is checked against that
+figure on both sides of a boundary. An input may change 19 ps after the
+fast-corner latency, and an output must not change before then. One SDC
+serves both corners, so both minimum delays are lowered by the difference
+between the slow-corner and fast-corner insertion delays: the minimum input
+delay is 19 ps less that difference, and the minimum output delay is that
+difference less 19 ps. At the fast corner every port is then checked against
+a neighbour clocked at the fast corner's latency. At the slow corner the
+inputs are held about that difference longer than they need to be.
 
 2 Address Map
 =============

@@ -85,24 +85,23 @@ array set kd_split_fraction {
 set kd_wire_fraction     0.05
 set kd_external_fraction 0.30
 
-# The shortest sender is a flop with no logic, about 19 ps clock-to-output at
-# the fast corner (1 % of the cycle) after its clock latency. The receiver's
-# flop hold time is taken up by the zero minimum external delay at outputs,
-# so a block never relies on wire delay outside itself for hold.
+# The shortest sender is a flop with no logic after it, about 19 ps
+# clock-to-output at the fast corner (1 % of the cycle) after its clock, so a
+# port changes no earlier than that after the fast corner's latency. Both
+# sides of a boundary are held to it: an input is checked arriving then, and
+# an output must not change before then.
 #
-# One SDC serves both corners, and the fast corner's tree is shorter by the
-# spread between the two insertion delays. The minimum output delay is set
-# to that spread, which lowers the hold requirement of an output by as much,
-# so an output at the fast corner is checked against a receiver clocked at
-# the fast corner's latency. At the
-# slow corner the block's own flops launch a full spread later, so this
-# costs nothing there. The minimum input arrival is left at the slow corner's
-# latency, because lowering it would add hold buffers of the whole spread to
-# every input at the slow corner. An input at the fast corner is then checked
-# against a sender clocked the spread late, so its hold rests on the sender's
-# clock-to-output exceeding the hold time of the receiving flop.
-set kd_min_arrival  [expr {$clock_period * 0.01}]
-set kd_min_required [expr {$kd_insertion_wc - $kd_insertion_bc}]
+# One SDC serves both corners, but the virtual clock carries the slow
+# corner's insertion delay, and the fast corner's tree is shorter by the
+# difference between the two. Both minimum delays therefore take it off,
+# so that at the fast corner a port is checked against a neighbour clocked at
+# the fast corner's latency, and hold repair buffers each input as far as the
+# receiving flops need. At the slow corner the same minimum delays ask the
+# inputs for about that difference more hold delay than the corner needs,
+# which costs buffers but leaves no path unchecked.
+set kd_corner_gap   [expr {$kd_insertion_wc - $kd_insertion_bc}]
+set kd_min_arrival  [expr {$clock_period * 0.01 - $kd_corner_gap}]
+set kd_min_required [expr {$kd_corner_gap - $clock_period * 0.01}]
 
 # ----------------------------------------------------------------------------
 # Procedures
