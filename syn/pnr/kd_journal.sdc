@@ -3,6 +3,12 @@
 # Port budgets of kd_journal in the reduced slice
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# kd_journal clock tree (make pnr-clock, 105.2 to 213.5 ps WC, 77.0 to
+# 151.8 ps BC)
+set kd_insertion_wc 159
+set kd_insertion_bc 114
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------

@@ -3,6 +3,11 @@
 # Port budgets of kd_scope in the core group
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# kd_scope clock tree (make pnr-clock, 116.1 to 127.4 ps WC, 72.5 to 82.9 ps BC)
+set kd_insertion_wc 122
+set kd_insertion_bc 78
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------
