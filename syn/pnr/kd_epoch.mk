@@ -7,6 +7,7 @@ KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export DESIGN_NAME = kd_epoch
 
-KD_DIE_SIDE = 51.84
+# 2,480 pins need a perimeter of at least 238 um
+KD_DIE_SIDE = 62.10
 
 include $(KD_ROOT)/syn/pnr/common.mk
