@@ -4,9 +4,9 @@
 # ============================================================================
 
 # Clock insertion delay, midway between the earliest and latest sink of the
-# routed kd_epoch (make pnr sign-off, 63.8 to 74.9 ps WC, 35.3 to 43.5 ps BC)
-set kd_insertion_wc 69
-set kd_insertion_bc 39
+# kd_epoch clock tree (make pnr-clock, 99.7 to 107.6 ps WC, 66.2 to 74.6 ps BC)
+set kd_insertion_wc 104
+set kd_insertion_bc 70
 
 source $::env(KD_BUDGET_TCL)
 
