@@ -107,9 +107,10 @@ whole block.
 3.2 Reset Sequence
 ------------------
 
-``rst_ni`` is asserted asynchronously. Its deassertion is synchronized by two
-flip-flops, so the internal reset ends at the second rising edge of ``clk_i``
-after ``rst_ni`` rises. While the internal reset is asserted every valid and
+``rst_ni`` is asserted asynchronously and must be held low across at least one
+rising edge of ``clk_i``. Its deassertion is synchronized by two flip-flops,
+so the internal reset ends at the second rising edge of ``clk_i`` after
+``rst_ni`` rises. While the internal reset is asserted every valid and
 ready output is low, including ``axi_b_ready_o`` and ``far_rsp_ready_o``.
 ``PREADY`` and ``irq_o`` are low as well, so no port offers or accepts a
 transfer.
@@ -121,8 +122,8 @@ the APB slave accepts transfers. An APB access phase that begins earlier is
 held with ``PREADY`` low until that edge. ``core_req_ready_o`` stays low until
 every slice has finished. It rises no later than ``L2_SETS`` + 64 cycles after
 ``rst_ni`` rises, which is 576 cycles in the full build, 68 in
-``KD_CFG_FORMAL`` and 128 in ``KD_CFG_REDUCED``. ``STATUS.INIT_BUSY`` reads as
-1 until then.
+``KD_CFG_FORMAL`` and 128 in ``KD_CFG_REDUCED``. ``STATUS.INIT_BUSY`` is 1
+until the cycle in which ``core_req_ready_o`` rises, and 0 from that cycle on.
 
 The first request accepted after reset sees an empty hierarchy. Every L1 and L2
 line is invalid, so a load returns the contents of memory. Every register takes
@@ -231,12 +232,12 @@ set is not defined.
 A load returns all 64 bytes of its line, and its byte enable is ignored. A
 workgroup-scope load may be served from the core's own L1, and its miss fills
 the L1. A device- or system-scope load is always served by the home slice. It
-removes any L1 copy of its line and its data is not kept in the L1.
+removes its line from its own core's L1, and its data is not kept there.
 
 A store writes the bytes whose ``be`` bit is set. It is written through to the
-home slice at every scope, removes any L1 copy of the line and is acknowledged
-once the home slice has written it. A store with ``be`` zero is acknowledged
-and has no effect.
+home slice at every scope, removes its line from its own core's L1 and is
+acknowledged once the home slice has written it. A store with ``be`` zero is
+acknowledged and has no effect.
 
 5.5 Atomics
 -----------
@@ -267,8 +268,8 @@ Operation       Code  New value of the word
 ``compare[63:0]`` for a 64-bit word. The response returns the old value of the
 word. Codes 10 to 15 are reserved. Workgroup- and device-scope atomics are
 performed in the home slice, and system-scope atomics are performed at memory
-through the far-atomic channel (section 8). Every atomic removes any L1 copy of
-its line.
+through the far-atomic channel (section 8). Every atomic removes its line from
+its own core's L1.
 
 5.6 Fences
 ----------
@@ -290,8 +291,11 @@ Acquire    workgroup         None
 Acquire    device            Every earlier load and atomic of the core has been performed, then
                              the core's L1 is cleared
 Acquire    system            As device, then every slice makes its clean system-shareable lines
-                             stale, by an epoch advance when any line was filled since its last
-                             advance
+                             stale, by an epoch advance when it has filled a system-shareable
+                             line, or a line that a system-scope request waits for, since its
+                             last advance. Such a fill counts even when its read was issued
+                             before that advance. A failed read is no fill, and a fill served
+                             from a pending write-back (section 11) may or may not count
 =========  ================  ===================================================================
 
 ``FENCE_ACQREL`` does the release part and then the acquire part. An error in
@@ -307,9 +311,10 @@ most 1,035 cycles (520 when no other request waits at the slice) after the
 acquire has passed the last stage of its lookup pipeline at which requests are
 replayed, plus one cycle for each fill, re-issued target, far-atomic result and
 maintenance operation taken in that time and each cycle in which a fill keeps
-its data stage (Kaduna-L2 Specification, section 5.9.3). The answer follows
-within 2 x ``CORES`` + 1 cycles unless release acknowledgements go first or
-the slice's response port is held.
+its data stage (Kaduna-L2 Specification, section 5.9.3). The wait before that
+stage (the core's earlier loads and atomics, the crossbar and the ingress) is
+not bounded. The answer follows within 2 x ``CORES`` + 1 cycles unless release
+acknowledgements go first or the slice's response port is held.
 
 6 Memory Model
 ==============
@@ -531,15 +536,15 @@ A reset drops every far request and response in flight (section 3.3).
 The register block is an APB4 slave with a 12-bit address and 32-bit data. It
 has no wait states, so ``PREADY`` is high in every access phase from the third
 rising edge of ``clk_i`` after ``rst_ni`` rises (section 3.2). A read returns
-the register as it stood in the cycle before the transfer ends, and a write
+the register as it stood in the cycle before the last cycle of its access
+phase, which is its setup phase when the access phase has one cycle. A write
 takes effect at the end of its access phase. ``PRDATA`` leaves a flop, so
 ``PSLVERR`` is the only output that follows ``PSEL`` and ``PENABLE`` in the
-same cycle. ``PSTRB`` and
-``PPROT`` are ignored, so every write writes the whole register. An access to
-an address that holds no register, including any address with ``PADDR[1:0]``
-not zero, ends with ``PSLVERR`` high, reads as zero and has no effect. A write
-to a read-only register or field is ignored without an error, and reserved bits
-read as zero.
+same cycle. ``PSTRB`` and ``PPROT`` are ignored, so every write writes the
+whole register. An access to an address that holds no register, including any
+address with ``PADDR[1:0]`` not zero, ends with ``PSLVERR`` high, reads as zero
+and has no effect. A write to a read-only register or field is ignored without
+an error, and reserved bits read as zero.
 
 The following table defines the access types.
 
@@ -551,8 +556,8 @@ RW      Read and write
 W1C     Writing 1 clears the bit and writing 0 has no effect
 CMD     Writing 1 starts a command, and the bit reads as zero
 CNT     Low word of a counter. A read returns bits 31:0 and copies bits 47:32 into the
-        counter's high word, both in the cycle before the transfer ends, and any write
-        clears the whole counter
+        counter's high word, both in the cycle given above, and any write clears the
+        whole counter
 CNTH    High word of a counter. A read returns in bits 15:0 the copy of bits 47:32
         taken by the last read of the low word
 ======  ==============================================================================
@@ -627,10 +632,11 @@ ERR_ADDR_HI        10:8   KIND          RO      0       ERR_STATUS bit number of
 IRQ_ENABLE         3:0    ENABLE        RW      0       Interrupt enable, one bit per ERR_STATUS bit
 =================  =====  ============  ======  ======  ================================================
 
-A value above 1,024 written to ``LIMIT`` or ``WATERMARK`` is stored as 1,024,
-the journal depth. In the other builds the fields have ``log2(JOURNAL_DEPTH) +
-1`` bits, and the reset value and the bound of ``LIMIT`` are ``JOURNAL_DEPTH``.
-A ``LIMIT`` of 0 makes every system release fall back to the tag walk.
+A write whose 32-bit data exceeds the journal depth (1,024) stores the depth in
+``LIMIT`` or ``WATERMARK``. In the other builds the fields have
+``log2(JOURNAL_DEPTH) + 1`` bits, and the reset value and the bound of
+``LIMIT`` are ``JOURNAL_DEPTH``. A ``LIMIT`` of 0 makes every system release
+fall back to the tag walk.
 
 9.4 Commands
 ------------
@@ -669,11 +675,12 @@ Its later beat is not a new error, even when it also fails or arrives after a
 clear, so it neither sets a bit nor loads ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``.
 An error that arrives while every ``ERR_STATUS`` bit is clear, after
 any clear written in the same cycle, also loads ``ERR_ADDR_LO``, ``ERR_ADDR_HI``
-with the byte address of its line (bits 5:0 zero) and its kind. When several
-slices report an error in the same cycle, the lowest-numbered slice's error is
-the one recorded. A clear written in the same cycle as a new error of the same
-kind leaves the bit set. ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` keep their values
-until the next error is recorded.
+with the byte address of its line (bits 5:0 zero) and its kind. When errors of
+one kind from several slices, and no error of another kind, arrive in the same
+cycle, the lowest-numbered slice's error is recorded. Which error is recorded
+when errors of different kinds arrive together is free. A clear written in the
+same cycle as a new error of the same kind leaves the bit set. ``ERR_ADDR_LO``
+and ``ERR_ADDR_HI`` keep their values until the next error is recorded.
 
 ``irq_o`` is high while any ``ERR_STATUS`` bit is set whose ``IRQ_ENABLE`` bit is
 set. It follows a change of either register one cycle later.
@@ -692,7 +699,8 @@ Counter        Event
 =============  ===================================================================================
 REL_COUNT      A system-scope ``FENCE_REL`` or ``FENCE_ACQREL`` of any core is answered, with or
                without ``err``
-REL_TOTAL      The same, adding the cycles from the fence's acceptance to its response
+REL_TOTAL      The same, adding the number of rising edges after the one that accepts the fence,
+               up to and including the one that ends its response cycle
 REL_MAX        The same, keeping the largest such count
 HITS(s)        A load, store or atomic from a core is performed in slice ``s`` on a line that was
                present with the bytes it needs
@@ -705,16 +713,18 @@ ADVANCES(s)    The epoch of slice ``s`` advances
 A load or atomic needs the line full and fresh (Kaduna-L2 Specification,
 section 5.1), and a store needs only the line to be present. Each core
 request that reaches a slice counts once, as a hit or a miss, however often it
-is retried inside the slice. Requests rejected with ``err`` under section 10
-are not counted. A release latency above 2^32 - 1 cycles counts as 2^32 - 1.
+is retried inside the slice. A store with ``be`` zero counts as any store
+does. Requests answered with ``err`` because their read or their far atomic
+failed are counted, and the other requests that section 10 answers with
+``err`` are not. A release latency above 2^32 - 1 cycles counts as 2^32 - 1.
 
 A counter includes an event no later than 4 cycles after the response that
 ends it, which is the core response for hits, misses and releases and the B
 response for write-backs. An advance is included no later than 4 cycles after
 it is made, which is before the answer of any acquire that it serves reaches
-its core. A system acquire that finds no line of the slice filled since the
-slice's last advance is served without one and is not counted. An event within 4 cycles of a clear may or may not be
-counted.
+its core. A system acquire that finds no such fill since the slice's last
+advance (section 5.6) is served without one and is not counted. An event
+within 4 cycles of a clear may or may not be counted.
 
 10 Errors
 =========
@@ -732,7 +742,9 @@ Atomic with a reserved code, or a    Response with ``err``, no other effect     
 group of the size
 Request that a slice cannot perform  Response with ``err``, no other effect       REQUEST
 Read error (``RRESP`` not ``OKAY``   Every request waiting on the read gets       RRESP
-on either beat)                      ``err`` and has no effect. Nothing from the
+on either beat)                      ``err`` and has no effect, and so may a
+                                     request to the line accepted before the
+                                     last of those responses. Nothing from the
                                      read is kept in the L1 or the L2
 Write error (``BRESP`` not           The write counts as done and its bytes may   BRESP
 ``OKAY``)                            be missing from memory. The next
@@ -754,8 +766,9 @@ the failed write waits for its response and is always told. A write that
 fails after a release of a core was accepted is reported to that release, to
 the next release of the core, or to both, because the slice may have
 acknowledged the first one before the failure. An error response does not
-stop the block. Later requests are served normally, and a later load of a line
-whose read failed reads memory again.
+stop the block. Later requests are served normally, and a load of a line whose
+read failed, accepted after the last response to that read, reads memory
+again.
 
 11 Concurrent Requests
 ======================
