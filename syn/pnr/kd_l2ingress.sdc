@@ -3,6 +3,12 @@
 # Port budgets of kd_l2ingress in the reduced slice
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# kd_l2ingress clock tree (make pnr-clock, 151.5 to 190.9 ps WC, 90.1 to
+# 137.3 ps BC)
+set kd_insertion_wc 171
+set kd_insertion_bc 114
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------
