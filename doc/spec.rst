@@ -146,13 +146,44 @@ late        65 %      Deep logic in the sender, registered after a few gates by 
                       receiver
 answer      65 %      The answer of a lookup, returning to the asking unit
 last        75 %      A late signal passed on through one more gate
-ext         30 %      A port of ``kd_top``; the logic outside keeps 30 % of the cycle on
-                      either side
+ext         70 %      A port of ``kd_top``, where the logic outside keeps 30 % of the cycle
+                      on either side, so an input arrives at 30 % with the wire
 ==========  ========  ====================================================================
 
 The fastest sender is a flop with no logic after it, about 19 ps (1 % of the
 cycle) after its clock at the fast corner, which is the minimum input delay of
 every port.
+
+The sender and the receiver of a signal agree when the receiver's input delay
+is no earlier than the sender's split point plus the wire, so a receiver may
+take a signal later than its sender drives it, never earlier. Where the slice
+top adds a gate between two units, the receiver's input delay must be later
+than that, because the gate has no other time. ``make pnr`` first checks this
+for every input of a unit in ``kd_l2slice`` and ``kd_core_group`` against
+every unit output that drives it. The following table lists the connections
+that the check accepts and what it compares for each. It fails on any other
+form, on a port without a budget and on a signal driven by two units.
+
+======================================  =============================  ==========================================
+Connection                              Example                        Compared with the receiver
+======================================  =============================  ==========================================
+Signal driven by a unit output          ``core_valid``                 The output
+Member or bit select of such a signal   ``rsp.kind``                   The output, with the class of the whole
+Concatenation                           ``{a, b}``                     Each part
+Gate of the top                         ``x && running_q``             Each operand, and the receiver must be
+                                                                       later than its sender
+Signal assigned in the top              ``assign x = y && z``          The assigned expression
+Constant                                ``'0``, ``ERR_FAR``            Nothing
+Port of the top                         ``far_rsp_valid_i``            Nothing
+Flop of the top, credit counter         ``running_q``                  Nothing
+======================================  =============================  ==========================================
+
+A port of ``kd_l2slice`` or ``kd_core_group`` is not a signal between two units
+of the same top, and the logic that drives or reads it outside is timed with
+``kd_top``. The flops of the slice top and the count of its credit counter
+start a path of their own, so they are not compared either. A gate is one of
+``!``, ``~``, ``&``, ``|``, ``^``, ``&&`` and ``||``, and any other operator
+fails the check.
 
 2 Address Map
 =============

@@ -4,20 +4,10 @@
 # Agreement of the block SDC split points across unit boundaries
 # ============================================================================
 
+import fnmatch
 import pathlib
 import re
 import sys
-
-SPLIT = {
-    "reg": 0.15,
-    "near": 0.25,
-    "lookup": 0.30,
-    "mid": 0.35,
-    "logic": 0.45,
-    "late": 0.65,
-    "answer": 0.65,
-    "last": 0.75,
-}
 
 # Top-level files and the units that they join
 TOPS = {
@@ -26,9 +16,21 @@ TOPS = {
     "rtl/top/kd_core_group.sv": ("kd_scope", "kd_l1d"),
 }
 
+# Outputs of primitives in a top that depend on their own flops alone
+REGISTERED = {
+    "kd_credit": ("avail_o", "count_o"),
+}
+
 BUDGET = re.compile(r"^kd_(input|output)\s+(\w+)\s+(\{[^}]*\}|\S+)")
-INSTANCE = re.compile(r"^\s*(kd_\w+)\s+(?:#\s*\([^;]*?\)\s*)?(u_\w+)\s*\((.*?)\);", re.S | re.M)
-CONNECTION = re.compile(r"\.(\w+)\s*\(\s*([A-Za-z_]\w*)\s*\)")
+INSTANCE = re.compile(r"^\s*(kd_\w+)\s+(?:#\s*\([^;]*?\)\s*)?(\w+)\s*\((.*?)\);", re.S | re.M)
+CONNECTION = re.compile(r"^\s*\.(\w+)\s*\((.*)\)\s*$", re.S)
+HEADER = re.compile(r"^module\s+(\w+)\b.*?\)\s*;", re.S | re.M)
+PORT = re.compile(r"^\s*(input|output)\s+.*?(\w+)\s*(?:\[[^\]]*\]\s*)*,?\s*$", re.M)
+ASSIGN = re.compile(r"^\s*assign\s+(\w+)\s*=\s*(.*?);", re.S | re.M)
+FLOP = re.compile(r"^\s*(\w+)\s*(?:\[[^\]]*\]\s*)*<=", re.M)
+SIGNAL = re.compile(r"^([A-Za-z_]\w*)(?:\.\w+|\[[^\[\]]*\])*$")
+CONSTANT = re.compile(r"^(?:\d*'[sS]?[bodhBODH][0-9a-fA-F_xzXZ]+|'[01xzXZ]|\d+|[A-Z][A-Z0-9_]*)$")
+GATE = re.compile(r"&&|\|\||[&|^]")
 
 
 def fail(message):
@@ -36,63 +38,183 @@ def fail(message):
     sys.exit(1)
 
 
+def read_budget(path):
+    text = path.read_text()
+    table = re.search(r"^array set kd_split_fraction \{(.*?)\}", text, re.S | re.M)
+    wire = re.search(r"^set kd_wire_fraction\s+([\d.]+)", text, re.M)
+    external = re.search(r"^set kd_external_fraction\s+([\d.]+)", text, re.M)
+    if not (table and wire and external):
+        fail(f"no split fractions in {path.name}")
+    words = table.group(1).split()
+    return dict(zip(words[::2], map(float, words[1::2]))), float(wire.group(1)), float(external.group(1))
+
+
 def read_sdc(path):
-    classes = {}
+    patterns = []
     for line in path.read_text().splitlines():
         match = BUDGET.match(line)
-        if not match:
+        if match:
+            direction, split, names = match.groups()
+            patterns += [(name, direction, split) for name in names.strip("{}").split()]
+    return patterns
+
+
+# The last pattern of the port's direction that matches it wins, as with the
+# delays themselves
+def port_class(patterns, port, direction):
+    found = None
+    for pattern, pattern_direction, split in patterns:
+        if pattern_direction == direction and fnmatch.fnmatchcase(port, pattern):
+            found = split
+    return found
+
+
+def ports(text):
+    header = HEADER.search(text)
+    return {name: direction for direction, name in PORT.findall(header.group(0))} if header else {}
+
+
+# Splits at the separator outside brackets
+def split_outside(text, separator):
+    parts, depth, start, index = [], 0, 0, 0
+    while index < len(text):
+        match = separator.match(text, index) if depth == 0 else None
+        if match and match.end() > index:
+            parts.append(text[start:index])
+            start = index = match.end()
             continue
-        direction, split, patterns = match.groups()
-        for pattern in patterns.strip("{}").split():
-            classes[pattern.rstrip("*")] = (direction, split)
-    return classes
+        depth += (text[index] in "([{") - (text[index] in ")]}")
+        index += 1
+    return parts + [text[start:]]
 
 
-def port_class(classes, port):
-    return classes.get(port)
+def enclosed(text, opening, closing):
+    return (text.startswith(opening) and text.endswith(closing)
+            and len(split_outside(text[1:-1], re.compile(re.escape(closing)))) == 1)
+
+
+# Unit outputs that a connection is driven from, each with whether it passes
+# a gate of the top. A form that is not modelled raises ValueError.
+def sources(text, top, seen=(), gated=False):
+    text = text.strip()
+    if enclosed(text, "(", ")"):
+        return sources(text[1:-1], top, seen, gated)
+    if not text or CONSTANT.match(text):
+        return []
+    if enclosed(text, "{", "}"):
+        return [term for part in split_outside(text[1:-1], re.compile(","))
+                for term in sources(part, top, seen, gated)]
+    parts = split_outside(text, GATE)
+    if len(parts) > 1:
+        return [term for part in parts for term in sources(part, top, seen, True)]
+    if text[0] in "!~":
+        return sources(text[1:], top, seen, True)
+    match = SIGNAL.match(text)
+    if not match:
+        raise ValueError(f"{text} is not a signal, select, constant, concatenation or gate")
+    name = match.group(1)
+    if name in top["drivers"]:
+        return [(top["drivers"][name], gated)]
+    if name in top["assigns"] and name not in seen:
+        return sources(top["assigns"][name], top, seen + (name,), gated)
+    if name in top["inputs"] or name in top["flops"] or name in top["registered"]:
+        return []
+    raise ValueError(f"{name} has no driver that the check models")
 
 
 def main():
     root = pathlib.Path(__file__).resolve().parent.parent
+    fraction, wire, external = read_budget(root / "syn" / "pnr" / "budget.tcl")
+
+    # An ext output may be driven until the outside keeps its 30 %, and an
+    # ext input arrives at 30 % with the wire
+    def drive(split):
+        return 1.0 - external if split == "ext" else fraction[split]
+
+    def arrival(split):
+        return external if split == "ext" else fraction[split] + wire
+
     problems = []
     checked = 0
-    for top, units in TOPS.items():
-        text = (root / top).read_text()
-        drivers = {}
-        readers = {}
-        for unit, instance, body in INSTANCE.findall(text):
-            if unit not in units:
+    for top_file, units in TOPS.items():
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", (root / top_file).read_text(), flags=re.S)
+        top = {
+            "drivers": {},
+            "assigns": dict(ASSIGN.findall(text)),
+            "inputs": {name for name, direction in ports(text).items() if direction == "input"},
+            "flops": set(FLOP.findall(text)),
+            "registered": set(),
+        }
+        readers = []
+        found_units = set()
+        for module, instance, body in INSTANCE.findall(text):
+            connections = []
+            for item in split_outside(body, re.compile(",")):
+                match = CONNECTION.match(item)
+                if not match:
+                    problems.append(f"{instance}: connection '{' '.join(item.split())}' is not named")
+                    continue
+                connections.append((match.group(1), " ".join(match.group(2).split())))
+            if module not in units:
+                top["registered"] |= {signal for port, signal in connections
+                                      if port in REGISTERED.get(module, ())}
                 continue
-            sdc = root / "syn" / "pnr" / f"{unit}.sdc"
+            found_units.add(module)
+            sdc = root / "syn" / "pnr" / f"{module}.sdc"
             if not sdc.is_file():
-                fail(f"no {sdc}")
-            classes = read_sdc(sdc)
-            for port, signal in CONNECTION.findall(body):
-                if port in ("clk_i", "rst_ni"):
+                fail(f"no {sdc.relative_to(root)}")
+            patterns = read_sdc(sdc)
+            directions = {}
+            for source in root.glob(f"rtl/**/{module}.sv"):
+                directions.update(ports(source.read_text()))
+            for port, signal in connections:
+                if port == "clk_i":
                     continue
-                found = port_class(classes, port)
-                if found is None:
-                    problems.append(f"{unit}.{port}: no budget")
+                direction = directions.get(port)
+                split = port_class(patterns, port, direction)
+                if direction is None:
+                    problems.append(f"{instance}.{port}: no such port of {module}")
                     continue
-                direction, split = found
-                if split == "ext":
+                if split is None:
+                    problems.append(f"{instance}.{port}: no {direction} budget in {module}.sdc")
                     continue
-                if split not in SPLIT:
-                    problems.append(f"{unit}.{port}: unknown split {split}")
+                if split != "ext" and split not in fraction:
+                    problems.append(f"{instance}.{port}: unknown split {split}")
                     continue
-                target = drivers if direction == "output" else readers
-                target.setdefault(signal, []).append((unit, port, split))
-        for signal, sources in drivers.items():
-            for unit, port, split in sources:
-                for reader, reader_port, reader_split in readers.get(signal, []):
-                    checked += 1
-                    if "-v" in sys.argv:
-                        print(f"  {signal:<18} {unit}.{port} {split} -> {reader}.{reader_port} {reader_split}")
-                    if SPLIT[split] > SPLIT[reader_split]:
-                        problems.append(f"{signal}: {unit}.{port} is given until {split} "
-                                        f"({SPLIT[split]:.2f}) but {reader}.{reader_port} expects it "
-                                        f"at {reader_split} ({SPLIT[reader_split]:.2f})")
-    print(f"syn_budget_check: {checked} unit-to-unit signals checked")
+                if direction == "input":
+                    readers.append((instance, port, split, signal))
+                elif not signal:
+                    continue
+                elif not re.fullmatch(r"[A-Za-z_]\w*", signal):
+                    problems.append(f"{instance}.{port} drives '{signal}', not a whole signal")
+                elif signal in top["drivers"]:
+                    problems.append(f"{signal} is driven by {top['drivers'][signal][0]}.{top['drivers'][signal][1]} "
+                                    f"and {instance}.{port}")
+                else:
+                    top["drivers"][signal] = (instance, port, split)
+        for module in set(units) - found_units:
+            fail(f"no instance of {module} in {top_file}")
+
+        for instance, port, split, signal in readers:
+            try:
+                terms = sources(signal, top)
+            except ValueError as error:
+                problems.append(f"{instance}.{port} ({signal}): {error}")
+                continue
+            if "-v" in sys.argv and not terms:
+                print(f"  {signal:<32} top -> {instance}.{port} {split}")
+            for (sender, sender_port, sender_split), gated in terms:
+                checked += 1
+                late = drive(sender_split) + wire - arrival(split)
+                if "-v" in sys.argv:
+                    print(f"  {signal:<32} {sender}.{sender_port} {sender_split} -> {instance}.{port} {split}")
+                if late > 1e-9 or (gated and late > -1e-9):
+                    problems.append(f"{signal}: {sender}.{sender_port} ({sender_split}) arrives at "
+                                    f"{drive(sender_split) + wire:.0%} of the cycle"
+                                    f"{' through a gate of the top' if gated else ''}, but {instance}.{port} "
+                                    f"({split}) takes it at {arrival(split):.0%}")
+
+    print(f"syn_budget_check: {checked} unit-to-unit connections checked")
     for problem in problems:
         print(f"  {problem}")
     if problems:

@@ -48,9 +48,11 @@ kd_output answer {lookup_hit_o lookup_o* check_hit_o}
 # It is kept at the late split that kd_mshr expects.
 kd_output late fwd_req_ready_o
 
-# Forwarded line: flags from flops, data from the register-file read
-kd_output reg  {fwd_rsp_valid_o fwd_rsp_ok_o}
-kd_output near fwd_rsp_o*
+# Forwarded line: the valid from a flop, the data from the register-file
+# read, and the ok flag masked by two other flags after its flop. The flag is
+# listed with the data because the pattern fwd_rsp_o* matches it too.
+kd_output reg  fwd_rsp_valid_o
+kd_output near {fwd_rsp_o* fwd_rsp_ok_o}
 
 # Head of the write queue into kd_axi
 kd_output near {wr_req_valid_o wr_req_o*}

@@ -39,9 +39,8 @@ kd_input reg  {xrsp_valid_i xrsp_i*}
 kd_output reg  req_ready_o
 kd_output near {inval_ready_o msg_ready_o fence_rsp_ready_o ack_valid_o ack_err_o}
 
-# Registered core response, to kd_top and kd_scope
-kd_output ext {core_rsp_valid_o core_rsp_o*}
-kd_output reg rsp_slice_o*
+# Core response registers, to kd_top and kd_scope
+kd_output reg {core_rsp_valid_o core_rsp_o* rsp_slice_o*}
 
 # Into the crossbar input buffer and response credit counter, both from
 # flops. The request register is loaded from the L1 queue or from a fence

@@ -42,10 +42,11 @@ kd_input near {rd_req_ready_i mem_fill_valid_i mem_fill_i*}
 kd_input answer check_hit_i
 
 # From kd_evict: the forward ready behind its victim compare, the forwarded
-# line from its flops and register-file read
+# valid from a flop, and the ok flag and line after gates and the
+# register-file read
 kd_input late fwd_req_ready_i
-kd_input reg  {fwd_rsp_valid_i fwd_rsp_ok_i}
-kd_input near fwd_rsp_i*
+kd_input reg  fwd_rsp_valid_i
+kd_input near {fwd_rsp_i* fwd_rsp_ok_i}
 
 # Far-atomic port of kd_top
 kd_input ext {far_req_ready_i far_rsp_valid_i far_rsp_i*}

@@ -501,12 +501,20 @@ port budget in `syn/pnr`. The port delays are given against a virtual clock
 whose latency is the block's own clock insertion delay (Kaduna-L2
 Specification, section 1.3). A block SDC carries the figures of its routed
 clock tree, and a block not yet routed takes 140 ps at WC and 75 ps at BC.
-`make pnr` first checks that the sender and the receiver of every signal
-between two units agree on its split point. The following blocks have been
-laid out. The figures are from the routed design at the WC and BC corners.
-Area is the standard-cell and macro area, run time and peak memory are those
-of the whole flow run, and the clock insertion delay runs from the earliest
-to the latest clock sink, with the spread between them in parentheses.
+`make pnr` first runs `scripts/syn_budget_check.py`, which compares the
+class of every unit input in `kd_l2slice` and `kd_core_group` with the class
+of every unit output that drives it, directly, through a member or bit
+select, a concatenation or a gate of the top, or through a signal assigned
+in the top. It fails where the receiver takes a signal before the sender's
+split point plus the wire, with an ext output counted as driven at 70 % of
+the cycle and an ext input as arriving at 30 %, and on any connection that it
+cannot map to unit outputs. Constants, ports of the two tops, and the flops
+and credit counter of the slice top are not compared (Kaduna-L2
+Specification, section 1.3). The following blocks have been laid out. The
+figures are from the routed design at the WC and BC corners. Area is the
+standard-cell and macro area, run time and peak memory are those of the whole
+flow run, and the clock insertion delay runs from the earliest to the latest
+clock sink, with the spread between them in parentheses.
 `make pnr-report` prints the same figures for every block and fails on a
 block that lacks one of them.
 
