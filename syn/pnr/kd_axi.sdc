@@ -4,9 +4,10 @@
 # ============================================================================
 
 # Clock insertion delay, midway between the earliest and latest sink of the
-# routed kd_axi clock tree (204 to 254 ps WC, 118 to 175 ps BC)
-set kd_insertion_wc 229
-set kd_insertion_bc 146
+# kd_axi clock tree (make pnr-clock, 216.5 to 270.8 ps WC, 145.7 to 185.7 ps
+# BC)
+set kd_insertion_wc 244
+set kd_insertion_bc 166
 
 source $::env(KD_BUDGET_TCL)
 
