@@ -21,6 +21,8 @@ module tb_kd_top
   localparam line_addr_t PoolBase = line_addr_t'(34'h0_0400_0000);
   localparam line_addr_t SweepBase = line_addr_t'(34'h1_0000_0000);
   localparam line_addr_t SweepStride = line_addr_t'(34'h0_1000_0000);
+  localparam line_addr_t AlignedBase = line_addr_t'(34'h0_0010_0000);
+  localparam int unsigned AlignedBit = 20;
   localparam int unsigned PoolLines = (CORES == 8) ? 8192 : L2_SETS * L2_WAYS * SLICES / 2;
   localparam real HitTarget = 3.6;
   localparam real BusyTarget = 0.90;
@@ -649,27 +651,102 @@ module tb_kd_top
     end
   endtask
 
+  // Line address bits a, a + 1, a + SET_BITS and a + SET_BITS + 1. In the
+  // full build both their slice fold and their tag fold are zero, so XORing
+  // them into a line keeps its home slice and L2 set.
+  function automatic line_addr_t fold_free_bits(int unsigned lsb);
+    return (line_addr_t'(3) << lsb) | (line_addr_t'(3) << (lsb + SET_BITS));
+  endfunction
+
+  // Stream bases that meet in one slice and set at every step
+  function automatic line_addr_t aligned_base(int unsigned core);
+    line_addr_t base;
+    base = AlignedBase;
+    for (int unsigned position = 0; position < $clog2(CORES); position++) begin
+      if (((core >> position) & 1) != 0) begin
+        base ^= fold_free_bits(AlignedBit + position);
+      end
+    end
+    return base;
+  endfunction
+
+  // Every step issued by the aligned streams, checked against the address map
+  function automatic void check_aligned(line_addr_t bases[CORES],
+                                        kd_tb_sweep_stream sweeps[CORES]);
+    longint      issued  [CORES];
+    longint      longest;
+    int          first;
+    int unsigned slice;
+    int unsigned set;
+
+    longest = 0;
+    for (int unsigned core = 0; core < CORES; core++) begin
+      issued[core] = longint'(sweeps[core].addr - bases[core]);
+      longest      = (issued[core] > longest) ? issued[core] : longest;
+      for (int unsigned other = 0; other < core; other++) begin
+        if (bases[other] == bases[core]) begin
+          env.fail($sformatf("aligned streams: cores %0d and %0d share a base", other, core));
+        end
+      end
+    end
+    for (longint step = 0; step < longest; step++) begin
+      first = -1;
+      for (int unsigned core = 0; core < CORES; core++) begin
+        line_addr_t line;
+        if (step >= issued[core]) begin
+          continue;
+        end
+        line = bases[core] + line_addr_t'(step);
+        if (first < 0) begin
+          first = core;
+          slice = slice_of_line(line);
+          set   = set_of_line(line);
+        end else if (slice_of_line(line) != slice || set_of_line(line) != set) begin
+          env.fail($sformatf(
+                   "aligned streams: step %0d, core %0d in slice %0d set %0d, core %0d in %0d set %0d",
+                   step,
+                   core,
+                   slice_of_line(line),
+                   set_of_line(line),
+                   first,
+                   slice,
+                   set
+                   ));
+        end
+      end
+    end
+    $display("aligned streams: %0d steps in one slice and set", longest);
+    require("aligned steps", longest, 1);
+  endfunction
+
   // Use case 2: streaming misses, measured on the R channels
   task automatic test_stream(int unsigned window, bit measure);
     kd_tb_sweep_stream sweeps     [CORES];
+    line_addr_t        bases      [CORES];
     real               busy;
     real               lowest;
     kd_scope_e         scope;
     string             scope_name;
     int unsigned       stagger;
+    bit                aligned;
 
     scope = SCOPE_WG;
     if ($value$plusargs("stream_scope=%s", scope_name) && scope_name == "device") begin
       scope = SCOPE_DEV;
     end
-    // Bases a multiple of the set count apart put every stream in the same
-    // set at once. A stagger offsets them.
+    // The set fold spreads bases a multiple of the set count apart over
+    // slices and sets, so aligned streams take their bases from fold-free bits
     if (!$value$plusargs("stagger=%d", stagger)) begin
       stagger = 0;
     end
+    aligned = $test$plusargs("aligned");
     for (int unsigned core = 0; core < CORES; core++) begin
-      sweeps[core] =
-          new(SweepBase + line_addr_t'(core) * SweepStride + line_addr_t'(core * stagger), scope);
+      if (aligned) begin
+        bases[core] = aligned_base(core);
+      end else begin
+        bases[core] = SweepBase + line_addr_t'(core) * SweepStride + line_addr_t'(core * stagger);
+      end
+      sweeps[core]      = new(bases[core], scope);
       env.streams[core] = sweeps[core];
     end
     repeat (2000) @(negedge clk_i);
@@ -681,8 +758,13 @@ module tb_kd_top
     end
     wait_idle("streaming misses");
 
-    $display("use case 2: %s loads, stagger %0d lines, %0.1f in flight per core", scope.name(),
-             stagger, real'(env.window_loads_open) / real'(env.window_cycles) / real'(CORES));
+    $display("use case 2: %s loads, %s, %0.1f in flight per core", scope.name(),
+             aligned ? "aligned bases" : $sformatf("stagger %0d lines", stagger),
+             real'(env.window_loads_open) / real'(env.window_cycles) / real'(CORES));
+    foreach (bases[core]) begin
+      $display("use case 2: core %0d base 0x%09h, slice %0d set %0d", core, bases[core],
+               slice_of_line(bases[core]), set_of_line(bases[core]));
+    end
     lowest = 1.0;
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       busy = real'(env.window_read_beats[slice]) / real'(env.window_cycles);
@@ -691,6 +773,9 @@ module tb_kd_top
       if (busy < lowest) begin
         lowest = busy;
       end
+    end
+    if (aligned) begin
+      check_aligned(bases, sweeps);
     end
     require("loads checked", env.loads_checked, env.window_cycles / (measure ? 1 : 4));
     if (measure && CORES == 8 && lowest < BusyTarget) begin
