@@ -454,6 +454,9 @@ lines of set 9 of slice 0, while the seven other                                
 cores stream partial stores to new lines of sets 16                                                release is open
 to 23 of slice 0, whose ways they first filled with
 dirty lines
+Eight cores stream device-scope load misses to         ``top_uc2_aligned``                         The eight lines of every step issued have
+consecutive lines from bases that differ only in                                                   one home slice and one L2 set under the
+bits whose slice and tag folds are zero                                                            testbench's address map
 =====================================================  ==========================================  ==========================================
 
 The following table gives the checks of each test and the design fault that
@@ -490,6 +493,10 @@ Test                                       Checks                               
                                            new evicting store while it is open, and
                                            the environment's release and data
                                            checks
+``top_uc2_aligned``                        At least 90 % of cycles with an R beat on   Ops of one set are let into the tag
+                                           every port over 10,000 cycles after 2,000   pipeline too far apart to keep the R
+                                           of warm-up, every step in one slice and     channels busy
+                                           set, and every load checked
 =========================================  ==========================================  ==========================================
 
 The release is a setless op that uses no bank, so P0 may refuse it only in a
@@ -518,6 +525,13 @@ return with 80-cycle responses. On the design before the reservation rule,
 with 1 to 32 filled sets, 1 to 32 release lines and up to 6,000 cycles of
 streaming before the first release, every release was answered in 196 to 355
 cycles. The starvation is shown by ``l2slice_wb_credit_starve_formal`` only.
+
+The bases of ``top_uc2_aligned`` are line 0x0_0010_0000 XORed, for each set
+bit b of the core number, with line-address bits 20 + b, 21 + b, 29 + b and
+30 + b. Each core offers a load in every cycle in which its ready is high,
+memory answers 80 cycles after the AR handshake, and every ready is high.
+``top_uc2`` streams workgroup-scope loads from line 0x1_0000_0000 with bases
+0x1000_0040 lines apart, which the set fold spreads over the slices and sets.
 
 The following table gives the figures measured on this release.
 

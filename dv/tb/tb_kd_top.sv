@@ -671,13 +671,14 @@ module tb_kd_top
   endfunction
 
   // Every step issued by the aligned streams, checked against the address map
-  function automatic void check_aligned(line_addr_t bases[CORES],
-                                        kd_tb_sweep_stream sweeps[CORES]);
-    longint      issued  [CORES];
+  function automatic void check_aligned(line_addr_t bases[CORES], kd_tb_sweep_stream sweeps[CORES]);
+    longint      issued     [CORES];
     longint      longest;
     int          first;
     int unsigned slice;
     int unsigned set;
+    int unsigned line_slice;
+    int unsigned line_set;
 
     longest = 0;
     for (int unsigned core = 0; core < CORES; core++) begin
@@ -692,22 +693,22 @@ module tb_kd_top
     for (longint step = 0; step < longest; step++) begin
       first = -1;
       for (int unsigned core = 0; core < CORES; core++) begin
-        line_addr_t line;
         if (step >= issued[core]) begin
           continue;
         end
-        line = bases[core] + line_addr_t'(step);
+        line_slice = slice_of_line(bases[core] + line_addr_t'(step));
+        line_set   = set_of_line(bases[core] + line_addr_t'(step));
         if (first < 0) begin
           first = core;
-          slice = slice_of_line(line);
-          set   = set_of_line(line);
-        end else if (slice_of_line(line) != slice || set_of_line(line) != set) begin
+          slice = line_slice;
+          set   = line_set;
+        end else if (line_slice != slice || line_set != set) begin
           env.fail($sformatf(
-                   "aligned streams: step %0d, core %0d in slice %0d set %0d, core %0d in %0d set %0d",
+                   "aligned streams: step %0d, core %0d in slice %0d set %0d, core %0d in slice %0d set %0d",
                    step,
                    core,
-                   slice_of_line(line),
-                   set_of_line(line),
+                   line_slice,
+                   line_set,
                    first,
                    slice,
                    set

@@ -283,7 +283,7 @@ clean-clone run of `bash .ci/run` given below.
 |-------------|--------|--------|-------------|
 | Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.86 | `make test` (`top_uc1`) |
 | Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 96.4 % on the slowest port (98.4 % before the MSHR choice moved to P2 and fills waited for their target lists) | `make test` (`top_uc2`) |
-| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 92.1 % on the slowest port (89.7 % before ops of one set could follow from P4) | `make test` (`top_uc2_aligned`) |
+| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 55.2 % on every port (missed, see the known issues) | `make test` (`top_uc2_aligned`) |
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 291 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
@@ -886,6 +886,9 @@ Open points of the target store of `kd_mshr_list`:
 
 Tests that fail or no longer reach their case:
 
+- `top_uc2_aligned` reaches 55.2 % read-data busy on every port against the
+  90 % of use case 2, because the eight lines of each step share one set of
+  one slice and the tag pipeline takes ops of one set only four cycles apart.
 - `top_flow_fill_reserve` (review row 25 at the top level) never offers a
   fill with fewer free response credits than its leading loads: at least 9
   stay free in the full build. Its streams send only slice loads and then
