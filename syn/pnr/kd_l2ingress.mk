@@ -7,4 +7,8 @@ KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export DESIGN_NAME = kd_l2ingress
 
+# The hold repair of the register-file write data adds about 1,400 buffers
+# beside the macros, and at 40 % one of them found no legal site
+export CORE_UTILIZATION = 30
+
 include $(KD_ROOT)/syn/pnr/common.mk
