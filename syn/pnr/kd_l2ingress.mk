@@ -11,4 +11,9 @@ export DESIGN_NAME = kd_l2ingress
 # beside the macros, and at 40 % one of them found no legal site
 export CORE_UTILIZATION = 30
 
+# The request payload goes from the input ports straight into the register
+# file, whose clock pins are the latest sinks, and hold repair to a margin of
+# 20 ps reached the flow's buffer limit on those 686 bits
+export HOLD_SLACK_MARGIN = 5
+
 include $(KD_ROOT)/syn/pnr/common.mk
