@@ -17,10 +17,13 @@ module kd_l2rspq
 
   input  logic     ack_valid_i,
   output logic     ack_ready_o,
-  input  kd_xrsp_t ack_i,
   input  logic     acq_ack_valid_i,
   output logic     acq_ack_ready_o,
+  // Answers are fence responses and carry no data
+  // verilator lint_off UNUSEDSIGNAL
+  input  kd_xrsp_t ack_i,
   input  kd_xrsp_t acq_ack_i,
+  // verilator lint_on UNUSEDSIGNAL
 
   output logic       rsp_credit_o,
   input  rsp_count_t rsp_credits_i,
@@ -34,12 +37,25 @@ module kd_l2rspq
 
   typedef logic [RspPtrW-1:0] rsp_ptr_t;
 
-  // --------------------------------------------------------------------------
-  // Output select
-  // --------------------------------------------------------------------------
+  typedef struct packed {
+    kd_xrsp_kind_e kind;
+    core_id_t      dst;
+    slice_id_t     src;
+    src_tag_t      tag;
+    logic          err;
+  } answer_t;
 
-  // Every data-stage response has a credit from P0, so the queue always has
-  // room. A response passes the queue when the queue is empty.
+  function automatic kd_xrsp_t response_of(answer_t answer);
+    kd_xrsp_t rsp;
+    rsp      = '0;
+    rsp.kind = answer.kind;
+    rsp.dst  = answer.dst;
+    rsp.src  = answer.src;
+    rsp.tag  = answer.tag;
+    rsp.err  = answer.err;
+    return rsp;
+  endfunction
+
   logic       queue_push;
   logic       queue_empty;
   logic       queue_pop;
@@ -54,28 +70,99 @@ module kd_l2rspq
   rsp_count_t rsp_count;
   logic       side_valid;
   kd_xrsp_t   side_rsp;
+  logic       side_take;
+  answer_t    ack_answer;
+  answer_t    acq_answer;
+  logic       journal_valid_q;
+  answer_t    journal_q;
+  logic       epoch_valid_q;
+  answer_t    epoch_q;
+  logic       journal_valid;
+  answer_t    journal_answer;
+  logic       epoch_valid;
+  answer_t    epoch_answer;
   logic       answer_valid;
-  kd_xrsp_t   answer;
+  answer_t    answer;
+  logic       take_answer;
+  logic       take_journal;
+  logic       take_epoch;
+  logic       answer_turn_q;
   logic       out_valid_q;
   kd_xrsp_t   out_q;
   logic       out_load;
-  logic       take_answer;
-  logic       answer_turn_q;
+  logic       rsp_credit_q;
 
-  assign queue_empty     = !queue_head_valid_q && (queue_stored_q == '0);
-  assign side_valid      = queue_head_valid_q || (queue_empty && data_rsp_valid_i);
-  assign side_rsp        = queue_head_valid_q ? queue_head : data_rsp_i;
-  assign answer_valid    = ack_valid_i || acq_ack_valid_i;
-  assign answer          = ack_valid_i ? ack_i : acq_ack_i;
+  // --------------------------------------------------------------------------
+  // Answer registers
+  // --------------------------------------------------------------------------
 
-  // Answers of kd_journal and kd_epoch take turns with the queue side
-  assign out_load        = !out_valid_q || rsp_ready_i;
-  assign take_answer     = answer_valid && (!side_valid || answer_turn_q);
-  assign ack_ready_o     = out_load && take_answer;
-  assign acq_ack_ready_o = out_load && take_answer && !ack_valid_i;
-  assign queue_pop       = out_load && !take_answer && queue_head_valid_q;
-  assign queue_push      = data_rsp_valid_i && !(out_load && !take_answer && queue_empty);
-  assign rsp_credit_o    = out_load && !take_answer && side_valid;
+  // Each register takes an answer whenever it is empty, so the readies come
+  // from flops. An answer taken into an empty register may also go on to the
+  // output register in the same cycle, which keeps the answer latency of a
+  // direct path.
+  assign ack_ready_o     = !journal_valid_q;
+  assign acq_ack_ready_o = !epoch_valid_q;
+
+  always_comb begin
+    ack_answer.kind = ack_i.kind;
+    ack_answer.dst  = ack_i.dst;
+    ack_answer.src  = ack_i.src;
+    ack_answer.tag  = ack_i.tag;
+    ack_answer.err  = ack_i.err;
+    acq_answer.kind = acq_ack_i.kind;
+    acq_answer.dst  = acq_ack_i.dst;
+    acq_answer.src  = acq_ack_i.src;
+    acq_answer.tag  = acq_ack_i.tag;
+    acq_answer.err  = acq_ack_i.err;
+  end
+
+  assign journal_valid  = journal_valid_q || ack_valid_i;
+  assign journal_answer = journal_valid_q ? journal_q : ack_answer;
+  assign epoch_valid    = epoch_valid_q || acq_ack_valid_i;
+  assign epoch_answer   = epoch_valid_q ? epoch_q : acq_answer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      journal_valid_q <= 1'b0;
+      journal_q       <= '0;
+      epoch_valid_q   <= 1'b0;
+      epoch_q         <= '0;
+    end else begin
+      journal_valid_q <= journal_valid && !take_journal;
+      epoch_valid_q   <= epoch_valid && !take_epoch;
+      if (!journal_valid_q) begin
+        journal_q <= ack_answer;
+      end
+      if (!epoch_valid_q) begin
+        epoch_q <= acq_answer;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output select
+  // --------------------------------------------------------------------------
+
+  // Every data-stage response has a credit from P0, so the queue always has
+  // room. A response passes the queue when the queue is empty.
+  assign queue_empty  = !queue_head_valid_q && (queue_stored_q == '0);
+  assign side_valid   = queue_head_valid_q || (queue_empty && data_rsp_valid_i);
+  assign side_rsp     = queue_head_valid_q ? queue_head : data_rsp_i;
+
+  // Answers take turns with the queue side, the journal's first
+  assign answer_valid = journal_valid || epoch_valid;
+  assign answer       = journal_valid ? journal_answer : epoch_answer;
+  assign out_load     = !out_valid_q || rsp_ready_i;
+  assign take_answer  = answer_valid && (!side_valid || answer_turn_q);
+  assign take_journal = out_load && take_answer && journal_valid;
+  assign take_epoch   = out_load && take_answer && !journal_valid;
+  assign side_take    = out_load && !take_answer && side_valid;
+  assign queue_pop    = side_take && queue_head_valid_q;
+  assign queue_push   = data_rsp_valid_i && !(side_take && queue_empty);
+
+  // The credit of a response that leaves the queue side returns one cycle
+  // later from a flop, because kd_l2tag needs it early in its cycle
+  assign rsp_credit_o = rsp_credit_q;
 
   // --------------------------------------------------------------------------
   // Queue
@@ -86,10 +173,10 @@ module kd_l2rspq
   // one cycle only, so the head row is read again in every cycle that the
   // head stays. An entry written in this cycle is not counted yet, so a row
   // is never read and written together.
-  assign queue_read      = (queue_stored_q != '0) && (!queue_head_valid_q || queue_pop);
-  assign queue_reread    = queue_head_valid_q && !queue_pop;
-  assign queue_raddr     = queue_reread ? queue_rptr_q - 1'b1 : queue_rptr_q;
-  assign rsp_count       = queue_stored_q + rsp_count_t'(queue_head_valid_q);
+  assign queue_read   = (queue_stored_q != '0) && (!queue_head_valid_q || queue_pop);
+  assign queue_reread = queue_head_valid_q && !queue_pop;
+  assign queue_raddr  = queue_reread ? queue_rptr_q - 1'b1 : queue_rptr_q;
+  assign rsp_count    = queue_stored_q + rsp_count_t'(queue_head_valid_q);
 
   kd_ram_1r1w #(
     .WIDTH($bits(kd_xrsp_t)),
@@ -132,15 +219,19 @@ module kd_l2rspq
       out_valid_q   <= 1'b0;
       out_q         <= '0;
       answer_turn_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= answer_valid || side_valid;
-      if (take_answer) begin
-        out_q <= answer;
-      end else if (side_valid) begin
-        out_q <= side_rsp;
-      end
-      if (answer_valid || side_valid) begin
-        answer_turn_q <= !take_answer;
+      rsp_credit_q  <= 1'b0;
+    end else begin
+      rsp_credit_q <= side_take;
+      if (out_load) begin
+        out_valid_q <= answer_valid || side_valid;
+        if (take_answer) begin
+          out_q <= response_of(answer);
+        end else if (side_valid) begin
+          out_q <= side_rsp;
+        end
+        if (answer_valid || side_valid) begin
+          answer_turn_q <= !take_answer;
+        end
       end
     end
   end
@@ -156,8 +247,10 @@ module kd_l2rspq
   `KD_ASSERT(ResponseQueueRoom_A, queue_push |-> 32'(rsp_count) < RSP_DEPTH)
   `KD_ASSERT(QueueRowApart_A,
              queue_push && (queue_read || queue_reread) |-> queue_wptr_q != queue_raddr)
-  `KD_ASSERT(ResponseCreditsFree_A, 32'(rsp_credits_i) + 32'(rsp_count) <= RSP_DEPTH)
-  `KD_ASSERT(AnswerTurn_A,
-             answer_valid && !take_answer && out_load |=> take_answer || !answer_valid || !out_load)
+  `KD_ASSERT(ResponseCreditsFree_A,
+             32'(rsp_credits_i) + 32'(rsp_count) + 32'(rsp_credit_q) <= RSP_DEPTH)
+  `KD_ASSERT(AnswerTurn_A, answer_valid && !take_answer && out_load |=> take_answer || !out_load)
+  `KD_ASSERT(JournalTurn_A,
+             journal_valid_q && !take_journal && out_load |=> take_journal || !out_load)
 
 endmodule

@@ -17,7 +17,7 @@ kd_input reg rst_ni
 kd_input near {data_rsp_valid_i data_rsp_i*}
 
 # Answers of kd_journal and kd_epoch: the valids decoded from flops, the
-# payloads only registered here
+# payloads only registered here, in the answer or the output register
 kd_input near {ack_valid_i acq_ack_valid_i}
 kd_input late {ack_i* acq_ack_i*}
 
@@ -31,9 +31,9 @@ kd_input near rsp_ready_i
 # Outputs
 # ----------------------------------------------------------------------------
 
-# Output register select: the response credit to kd_l2tag and the answer
-# readies, a few gates behind the valids and the crossbar ready
-kd_output mid {rsp_credit_o ack_ready_o acq_ack_ready_o}
+# Response credit to kd_l2tag and the answer readies, each a flop with at
+# most an inverter after it
+kd_output reg {rsp_credit_o ack_ready_o acq_ack_ready_o}
 
 # Output register to the crossbar
 kd_output reg {rsp_valid_o rsp_o*}
