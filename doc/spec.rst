@@ -714,9 +714,9 @@ action is known. That is all of them for an op replayed at P3 or left without
 a data op (a miss, a parked acquire), and its credits less its responses
 otherwise (a system release, a victim read, a refetch). A core op in P1 or P2
 that a replay cancels returns its credit in the cycle of the replay. A credit
-also returns when a response leaves the queue side for the slice output
-register. The counter is never negative and never exceeds the free places of
-the queue.
+also returns in the cycle after a response leaves the queue side for the slice
+output register. The counter is never negative and never exceeds the free
+places of the queue.
 
 An op that needs more credits than are left reserves them. While it waits, P0
 issues no op of a lower source that takes a credit, so a fill with a long
@@ -878,21 +878,34 @@ queue empty is offered two cycles after it is written. A stream of requests
 is offered one per cycle.
 
 Responses leave through the response queue and the slice output register,
-which drives ``rsp_valid_o`` and ``rsp_o``. The queue holds 16 responses. The
-credit loop (P0 to D2, then the credit return) is 8 cycles, so 8 credits keep
-one response per cycle, and 16 also cover a fill with the largest target list
-(``L2_TARGETS``) beside a stream of hits. A response from D2 goes straight to
-the output register when the queue is empty and the register is free or being
-emptied, and otherwise waits in the queue. The queue is a ``kd_ram_1r1w``
-whose read register holds the queue head, and the next entry is read in the
-cycle the head leaves. A response written in a cycle is read at the earliest
-in the next one.
+which drives ``rsp_valid_o`` and ``rsp_o``. The queue holds 16 responses. A
+response from D2 goes straight to the output register when the queue is empty
+and the register is free or being emptied, and otherwise waits in the queue.
+The queue is a ``kd_ram_1r1w`` whose read register holds the queue head, and
+the next entry is read in the cycle the head leaves. A response written in a
+cycle is read at the earliest in the next one.
+
+The credit of a response that leaves the queue side is returned to
+``kd_l2tag`` from a flop in the next cycle (``rsp_credit_o``). The output
+select depends on the D2 response and the crossbar ready, which arrive too
+late in the cycle to reach the counter of ``kd_l2tag`` through it. The credit
+loop (P0 to D2, the registered return, then the counter) is therefore 9
+cycles, so 9 credits keep one response per cycle. When a fill issues, the
+credits still held are those of the responses that leave D2 from the cycle
+before its issue up to its own first response, at most 8 because D2 passes
+one response per cycle. The 16 places therefore also cover a fill with the
+largest target list (``L2_TARGETS``, 8) beside a stream of hits.
 
 The answers of ``kd_journal`` (release acknowledgements) and ``kd_epoch``
-(answers to parked acquires) take no credit. They merge at the output
-register, taking turns with the queue side, so an answer waits behind at most
-one response however long a stream of hits is. The journal's answer goes
-before the epoch's.
+(answers to parked acquires) take no credit. Each unit's answer is taken into
+a one-entry answer register of its own whenever that register is empty, so
+``ack_ready_o`` and ``acq_ack_ready_o`` come from flops. The answers merge at
+the output register, taking turns with the queue side, and the journal's
+answer goes before the epoch's. An answer that has the turn in the cycle it is
+taken goes on to the output register in that cycle. Otherwise it waits in its
+register, which takes no further answer until it has left. An answer therefore
+reaches the output register in the first cycle in which it has the turn, and
+it waits behind at most one response however long a stream of hits is.
 
 A hit can be answered before an older miss, and a system
 atomic, which is performed when the far end accepts it, is answered only after
@@ -1987,10 +2000,11 @@ Port                   Dir  Type             Description
                                              ``ERR_REQUEST`` when it passes
 =====================  ===  ===============  ====================================================
 
-The response queue and the slice output register form ``kd_l2rspq``. The
-answers of ``kd_journal`` and ``kd_epoch`` take turns with the queue side at
-the output register, and a ``kd_journal`` answer goes ahead of a ``kd_epoch``
-answer. The following table lists its ports.
+The response queue, the two answer registers and the slice output register
+form ``kd_l2rspq``. The answers of ``kd_journal`` and ``kd_epoch`` take turns
+with the queue side at the output register, and a ``kd_journal`` answer goes
+ahead of a ``kd_epoch`` answer (section 5.3). The following table lists its
+ports.
 
 =====================  ===  ===============  ====================================================
 Port                   Dir  Type             Description
@@ -1998,13 +2012,16 @@ Port                   Dir  Type             Description
 ``data_rsp_valid_i``   in   logic            Response of ``kd_l2data``, never refused
 ``data_rsp_i``         in   ``kd_xrsp_t``    Response
 ``ack_valid_i``        in   logic            An answer of ``kd_journal`` is offered
-``ack_ready_o``        out  logic            That answer is taken into the output register
-``ack_i``              in   ``kd_xrsp_t``    Answer of ``kd_journal``
+``ack_ready_o``        out  logic            The answer register of ``kd_journal`` is empty,
+                                             registered
+``ack_i``              in   ``kd_xrsp_t``    Answer of ``kd_journal``, without data
 ``acq_ack_valid_i``    in   logic            An answer of ``kd_epoch`` is offered
-``acq_ack_ready_o``    out  logic            That answer is taken into the output register
-``acq_ack_i``          in   ``kd_xrsp_t``    Answer of ``kd_epoch``
+``acq_ack_ready_o``    out  logic            The answer register of ``kd_epoch`` is empty,
+                                             registered
+``acq_ack_i``          in   ``kd_xrsp_t``    Answer of ``kd_epoch``, without data
 ``rsp_credit_o``       out  logic            A response left the queue side for the output
-                                             register, to ``kd_l2tag``
+                                             register in the last cycle, to ``kd_l2tag``,
+                                             registered
 ``rsp_credits_i``      in   ``rsp_count_t``  Response credits held by ``kd_l2tag``, for the
                                              room check of the queue
 ``rsp_valid_o``        out  logic            Output register valid, the slice's ``rsp_valid_o``
@@ -2114,7 +2131,8 @@ is not counted
 Port                    Dir  Type               Description
 ======================  ===  =================  ==============================================
 ``rsp_credit_i``        in   logic              A response left the queue side for the
-                                                output register, one credit returns
+                                                output register in the last cycle, one
+                                                credit returns
 ``rsp_credits_o``       out  ``rsp_count_t``    Response credits held, registered
 ``dop_valid_o``         out  logic              P4 holds a data op
 ``dop_o``               out  ``kd_l2_dop_t``    Data op

@@ -630,12 +630,15 @@ module kd_l2slice_fv
   wait_t                     wait_q;
   logic     [   DoneLat-1:0] done_line_q;
   logic     [   ScanLat-1:0] scan_line_q;
-  l2_set_t                   scan_sets_q  [   ScanLat];
+  l2_set_t                   scan_sets_q    [   ScanLat];
   logic     [WB_ENTRIES-1:0] wb_busy;
-  age_t                      wb_age_q     [WB_ENTRIES];
+  age_t                      wb_age_q       [WB_ENTRIES];
   logic                      ack_taken_q;
   logic                      ack_waited_q;
   core_id_t                  ack_dst_q;
+  logic                      ack_shown;
+  logic                      ack_late_q;
+  core_id_t                  ack_late_dst_q;
 
   assign maint_taken = u_slice.maint_valid && u_slice.maint_ready;
   assign scan_taken  = maint_taken && (u_slice.maint_op.maint inside {MAINT_SCAN_SYS,
@@ -644,12 +647,14 @@ module kd_l2slice_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q       <= '0;
-      done_line_q  <= '0;
-      scan_line_q  <= '0;
-      ack_taken_q  <= 1'b0;
-      ack_waited_q <= 1'b0;
-      ack_dst_q    <= '0;
+      wait_q         <= '0;
+      done_line_q    <= '0;
+      scan_line_q    <= '0;
+      ack_taken_q    <= 1'b0;
+      ack_waited_q   <= 1'b0;
+      ack_dst_q      <= '0;
+      ack_late_q     <= 1'b0;
+      ack_late_dst_q <= '0;
       for (int unsigned stage = 0; stage < ScanLat; stage++) begin
         scan_sets_q[stage] <= '0;
       end
@@ -664,9 +669,11 @@ module kd_l2slice_fv
       for (int unsigned stage = 1; stage < ScanLat; stage++) begin
         scan_sets_q[stage] <= scan_sets_q[stage-1];
       end
-      ack_taken_q  <= u_slice.ack_valid && u_slice.ack_ready;
-      ack_waited_q <= u_slice.ack_valid && !u_slice.ack_ready;
-      ack_dst_q    <= u_slice.ack.dst;
+      ack_taken_q    <= u_slice.ack_valid && u_slice.ack_ready;
+      ack_waited_q   <= u_slice.ack_valid && !u_slice.ack_ready;
+      ack_dst_q      <= u_slice.ack.dst;
+      ack_late_q     <= ack_taken_q && !ack_shown;
+      ack_late_dst_q <= ack_dst_q;
       for (int unsigned entry = 0; entry < WB_ENTRIES; entry++) begin
         wb_age_q[entry] <= (wb_busy[entry] && wb_age_q[entry] != '1) ? wb_age_q[entry] + 1'b1 : '0;
       end
@@ -683,8 +690,13 @@ module kd_l2slice_fv
   `KD_PROVE(ContractScan_A, u_slice.scan_valid == scan_line_q[ScanLat-1])
   `KD_PROVE(ContractScanSet_A, !u_slice.scan_valid || u_slice.scan_set == scan_sets_q[ScanLat-1])
   `KD_PROVE(ContractAck_A, !(u_slice.ack_valid && ack_waited_q) || u_slice.ack_ready)
+
+  // An acknowledgement taken while the queue side has the output register
+  // waits one cycle in the answer register of kd_l2rspq
+  assign ack_shown = rsp_valid && rsp.kind == XRSP_FENCE && rsp.dst == ack_dst_q;
+
   `KD_PROVE(ContractAnswer_A,
-            !ack_taken_q || (rsp_valid && rsp.kind == XRSP_FENCE && rsp.dst == ack_dst_q))
+            !ack_late_q || (rsp_valid && rsp.kind == XRSP_FENCE && rsp.dst == ack_late_dst_q))
 
 `endif
 

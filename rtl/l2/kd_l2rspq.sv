@@ -97,9 +97,8 @@ module kd_l2rspq
   // --------------------------------------------------------------------------
 
   // Each register takes an answer whenever it is empty, so the readies come
-  // from flops. An answer taken into an empty register may also go on to the
-  // output register in the same cycle, which keeps the answer latency of a
-  // direct path.
+  // from flops. An answer that has the turn goes on to the output register
+  // in the cycle it is taken and leaves its register empty.
   assign ack_ready_o     = !journal_valid_q;
   assign acq_ack_ready_o = !epoch_valid_q;
 
@@ -130,10 +129,10 @@ module kd_l2rspq
     end else begin
       journal_valid_q <= journal_valid && !take_journal;
       epoch_valid_q   <= epoch_valid && !take_epoch;
-      if (!journal_valid_q) begin
+      if (ack_valid_i && ack_ready_o) begin
         journal_q <= ack_answer;
       end
-      if (!epoch_valid_q) begin
+      if (acq_ack_valid_i && acq_ack_ready_o) begin
         epoch_q <= acq_answer;
       end
     end

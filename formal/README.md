@@ -304,10 +304,11 @@ which the release reaches `kd_journal` at D2.
    so with the Ack item of the contract each of the two cores is answered
    within 2 cycles, 4 cycles for both.
 4. `ContractAnswer_A` puts the acknowledgement on `rsp_valid_o` in the
-   next cycle.
+   next cycle, or in the cycle after when the queue side of `kd_l2rspq` had
+   the output register in the cycle the acknowledgement was taken.
 
 With P counted from the cycle in which a pass starts to its first idle
-cycle, the release is therefore answered within 2 P + 6 cycles of reaching
+cycle, the release is therefore answered within 2 P + 7 cycles of reaching
 `kd_journal`. The task `induct` proves the pass bound P of steps 1 and 3,
 the task `serve` proves steps 2 and 3 unbounded (abc pdr), and the task
 `contract` checks the contract on the slice to 30 cycles. The
@@ -338,7 +339,7 @@ before the tail at most 17 more and the tail at most `TAIL_MAX` = 16, so
 the age is at most 12 x 17 + 17 + 16 = 237 cycles for a walk and 101 for a
 drain. The age counts from the first cycle after the start, so P = 238
 cycles from the cycle in which a pass starts to its first idle cycle, and a
-release is answered within 2 P + 6 = 482 cycles of reaching `kd_journal`.
+release is answered within 2 P + 7 = 483 cycles of reaching `kd_journal`.
 
 The longest cases were found by bounded runs of the same wrapper with a
 smaller bound (`GAP_MAX` 16, `TAIL_MAX` 14 and `PASS_MAX` 30), which failed
@@ -425,7 +426,7 @@ of `kd_journal`, and its wait ends when P0 takes it.
 | Done   | An op leaves D2 exactly this many cycles after P0 takes it                     | 7     | `ContractDone_A`      |
 | Retire | A write-back entry retires within this many cycles of its allocation           | 8     | `ContractRetire_A`    |
 | Ack    | An acknowledgement offered is taken in that cycle or the next                  | 1     | `ContractAck_A`       |
-| Answer | An acknowledgement taken is on `rsp_valid_o` in the next cycle                 | 1     | `ContractAnswer_A`    |
+| Answer | An acknowledgement taken is on `rsp_valid_o` within this many cycles           | 2     | `ContractAnswer_A`    |
 | Arrive | A release reaches `kd_journal` within this many cycles of the ingress          | 16    | `ContractArrive_A`    |
 
 The wait of 11 cycles is `MAINT_WAIT` plus `URGENT_WAIT` of the Kaduna-L2
