@@ -396,9 +396,11 @@ port with the slice responses instead, which delays the response credits that
 the L1s return. Before each list the streaming cores send only slice loads for
 100 cycles and then only L1 hits for 150 cycles (``+feed``, ``+hold``), and
 their loads also go to 512 resident lines of each other slice (``+spread``), so
-that the other slices compete for each core's crossbar output. At least 9
-credits stay free in every variant tried, so ``top_flow_fill_reserve`` fails on
-its reach count and is listed as a known failure.
+that the other slices compete for each core's crossbar output. At least 8
+credits stay free in the listed test, and at least 9 stayed free in every
+variant tried with a credit loop one cycle shorter, so
+``top_flow_fill_reserve`` fails on its reach count and is listed as a known
+failure.
 
 ``l2slice_fill_reserve`` reaches the case in the slice bring-up bench instead.
 The response port is held while hits bring the free credits below

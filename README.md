@@ -887,7 +887,7 @@ Open points of the target store of `kd_mshr_list`:
 Tests that fail or no longer reach their case:
 
 - `top_flow_fill_reserve` (review row 25 at the top level) never offers a
-  fill with fewer free response credits than its leading loads: at least 9
+  fill with fewer free response credits than its leading loads: at least 8
   stay free in the full build. Its streams send only slice loads and then
   only L1 hits before each list, and also load lines of the other
   three slices, but the L1 drains its response buffer whatever its core

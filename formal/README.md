@@ -82,7 +82,11 @@ RTL. The task `induct` of `kd_journal_bound` was added later and run with
 the other two tasks of that proof, one at a time, at a load average of about
 10. With it the list comes to about 1,190 CPU seconds, against the 1,200
 seconds aimed at for `make formal`, and the whole list has not been run
-again outside CI.
+again outside CI. On the current RTL of `kd_l2rspq`, the five tasks of
+`kd_release_bound` and `kd_journal_bound` were run again, two at a time on
+the shared machine, and passed in 223 CPU seconds together (35, 94, 2, 2
+and 90 in the order of the table). The figures in the table are from the
+earlier run.
 
 The tasks `walk` and `release` run bmc3 with the Glucose solver. On the
 design with the slice pipeline that never stalls, at a load average of
@@ -315,7 +319,10 @@ the task `serve` proves steps 2 and 3 unbounded (abc pdr), and the task
 same task with a wait of 8 cycles in place of 11 fails at step 26, where an
 op at the head waits 9 cycles and becomes urgent, so the depth reaches the
 urgent path. An op that reaches the head after step 17 is not checked to
-its full wait.
+its full wait. With `ContractAnswer_A` held to the next cycle, the task fails
+at step 22, where an acknowledgement waits in the answer register of
+`kd_l2rspq` for the turn of the queue side, so the depth reaches that case
+too.
 
 The pass bound is proved by the task `induct` of `kd_journal_bound`, a
 20-induction with the invariants of section 2.2 at the formal size (journal
