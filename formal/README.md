@@ -82,11 +82,12 @@ RTL. The task `induct` of `kd_journal_bound` was added later and run with
 the other two tasks of that proof, one at a time, at a load average of about
 10. With it the list comes to about 1,190 CPU seconds, against the 1,200
 seconds aimed at for `make formal`, and the whole list has not been run
-again outside CI. On the current RTL of `kd_l2rspq`, the five tasks of
-`kd_release_bound` and `kd_journal_bound` were run again, two at a time on
-the shared machine, and passed in 223 CPU seconds together (35, 94, 2, 2
-and 90 in the order of the table). The figures in the table are from the
-earlier run.
+again outside CI. On the current RTL of `kd_l2rspq`, the ten tasks of
+`kd_dirty_once`, `kd_release_bound`, `kd_slice_order` and
+`kd_journal_bound` were run again, two at a time on the shared machine, and
+passed in 534 CPU seconds together (56, 64, 91, 35, 94, 43, 57, 2, 2 and 90
+in the order of the table). The figures in the table are from the earlier
+runs.
 
 The tasks `walk` and `release` run bmc3 with the Glucose solver. On the
 design with the slice pipeline that never stalls, at a load average of
