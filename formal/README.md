@@ -82,7 +82,12 @@ RTL. The task `induct` of `kd_journal_bound` was added later and run with
 the other two tasks of that proof, one at a time, at a load average of about
 10. With it the list comes to about 1,190 CPU seconds, against the 1,200
 seconds aimed at for `make formal`, and the whole list has not been run
-again outside CI.
+again outside CI. On the current RTL of `kd_l2rspq`, the ten tasks of
+`kd_dirty_once`, `kd_release_bound`, `kd_slice_order` and
+`kd_journal_bound` were run again, two at a time on the shared machine, and
+passed in 534 CPU seconds together (56, 64, 91, 35, 94, 43, 57, 2, 2 and 90
+in the order of the table). The figures in the table are from the earlier
+runs.
 
 The tasks `walk` and `release` run bmc3 with the Glucose solver. On the
 design with the slice pipeline that never stalls, at a load average of
@@ -304,17 +309,21 @@ which the release reaches `kd_journal` at D2.
    so with the Ack item of the contract each of the two cores is answered
    within 2 cycles, 4 cycles for both.
 4. `ContractAnswer_A` puts the acknowledgement on `rsp_valid_o` in the
-   next cycle.
+   next cycle, or in the cycle after when the queue side of `kd_l2rspq` had
+   the output register in the cycle the acknowledgement was taken.
 
 With P counted from the cycle in which a pass starts to its first idle
-cycle, the release is therefore answered within 2 P + 6 cycles of reaching
+cycle, the release is therefore answered within 2 P + 7 cycles of reaching
 `kd_journal`. The task `induct` proves the pass bound P of steps 1 and 3,
 the task `serve` proves steps 2 and 3 unbounded (abc pdr), and the task
 `contract` checks the contract on the slice to 30 cycles. The
 same task with a wait of 8 cycles in place of 11 fails at step 26, where an
 op at the head waits 9 cycles and becomes urgent, so the depth reaches the
 urgent path. An op that reaches the head after step 17 is not checked to
-its full wait.
+its full wait. With `ContractAnswer_A` held to the next cycle, the task fails
+at step 22, where an acknowledgement waits in the answer register of
+`kd_l2rspq` for the turn of the queue side, so the depth reaches that case
+too.
 
 The pass bound is proved by the task `induct` of `kd_journal_bound`, a
 20-induction with the invariants of section 2.2 at the formal size (journal
@@ -338,7 +347,7 @@ before the tail at most 17 more and the tail at most `TAIL_MAX` = 16, so
 the age is at most 12 x 17 + 17 + 16 = 237 cycles for a walk and 101 for a
 drain. The age counts from the first cycle after the start, so P = 238
 cycles from the cycle in which a pass starts to its first idle cycle, and a
-release is answered within 2 P + 6 = 482 cycles of reaching `kd_journal`.
+release is answered within 2 P + 7 = 483 cycles of reaching `kd_journal`.
 
 The longest cases were found by bounded runs of the same wrapper with a
 smaller bound (`GAP_MAX` 16, `TAIL_MAX` 14 and `PASS_MAX` 30), which failed
@@ -425,7 +434,7 @@ of `kd_journal`, and its wait ends when P0 takes it.
 | Done   | An op leaves D2 exactly this many cycles after P0 takes it                     | 7     | `ContractDone_A`      |
 | Retire | A write-back entry retires within this many cycles of its allocation           | 8     | `ContractRetire_A`    |
 | Ack    | An acknowledgement offered is taken in that cycle or the next                  | 1     | `ContractAck_A`       |
-| Answer | An acknowledgement taken is on `rsp_valid_o` in the next cycle                 | 1     | `ContractAnswer_A`    |
+| Answer | An acknowledgement taken is on `rsp_valid_o` within this many cycles           | 2     | `ContractAnswer_A`    |
 | Arrive | A release reaches `kd_journal` within this many cycles of the ingress          | 16    | `ContractArrive_A`    |
 
 The wait of 11 cycles is `MAINT_WAIT` plus `URGENT_WAIT` of the Kaduna-L2
