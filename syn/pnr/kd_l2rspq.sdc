@@ -3,6 +3,12 @@
 # Port budgets of kd_l2rspq in the reduced slice
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# routed kd_l2rspq clock tree (make pnr sign-off, 88.4 to 176.2 ps WC, 58.7 to
+# 109.1 ps BC)
+set kd_insertion_wc 132
+set kd_insertion_bc 84
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------
