@@ -4,10 +4,10 @@
 # ============================================================================
 
 # Clock insertion delay, midway between the earliest and latest sink of the
-# kd_axi clock tree (make pnr-clock, 216.5 to 270.8 ps WC, 145.7 to 185.7 ps
-# BC)
-set kd_insertion_wc 244
-set kd_insertion_bc 166
+# routed kd_axi clock tree (make pnr sign-off, 177.1 to 237.9 ps WC, 105.2 to
+# 171.9 ps BC)
+set kd_insertion_wc 207
+set kd_insertion_bc 138
 
 source $::env(KD_BUDGET_TCL)
 
