@@ -6,8 +6,9 @@
 `include "kd_assert.svh"
 
 module kd_ram_1r1w #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64
+  parameter int unsigned WIDTH         = 32,
+  parameter int unsigned DEPTH         = 64,
+  parameter bit          WRITE_ON_FALL = 1'b0
 ) (
   input  logic                                         clk_i,
   input  logic                                         rst_ni,
@@ -132,7 +133,23 @@ module kd_ram_1r1w #(
     end
 
     assign padded_wdata = PaddedWidth'(wdata_i);
-    assign write_mask   = '1;
+
+    // Write clock
+    //
+    // The register files hold their write enable, address and data 50 ps
+    // past the clock edge at both corners, so a write driven from ports or
+    // flops of the same edge needs that much hold delay on every bit. An
+    // instance whose write inputs settle within half a cycle takes the write
+    // on the falling edge instead, which leaves them half a cycle of setup
+    // and of hold.
+    logic write_clock;
+
+    if (WRITE_ON_FALL) begin : g_write_fall
+      assign write_clock = ~clk_i;
+    end else begin : g_write_rise
+      assign write_clock = clk_i;
+    end
+    assign write_mask = '1;
 
     // --------------------------------------------------------------------------
     // Macro array
@@ -147,7 +164,7 @@ module kd_ram_1r1w #(
               .ren_in   (read_enable[row]),
               .raddr_in (tile_raddr),
               .rdata_out(row_rdata[row][col*TileWidth+:TileWidth]),
-              .wclk     (clk_i),
+              .wclk     (write_clock),
               .wen_in   (write_enable[row]),
               .waddr_in (tile_waddr),
               .wdata_in (padded_wdata[col*TileWidth+:TileWidth]),
@@ -160,7 +177,7 @@ module kd_ram_1r1w #(
               .ren_in   (read_enable[row]),
               .raddr_in (tile_raddr),
               .rdata_out(row_rdata[row][col*TileWidth+:TileWidth]),
-              .wclk     (clk_i),
+              .wclk     (write_clock),
               .wen_in   (write_enable[row]),
               .waddr_in (tile_waddr),
               .wdata_in (padded_wdata[col*TileWidth+:TileWidth]),
@@ -174,7 +191,7 @@ module kd_ram_1r1w #(
               .ren_in   (read_enable[row]),
               .raddr_in (tile_raddr),
               .rdata_out(row_rdata[row][col*TileWidth+:TileWidth]),
-              .wclk     (clk_i),
+              .wclk     (write_clock),
               .wen_in   (write_enable[row]),
               .waddr_in (tile_waddr),
               .wdata_in (padded_wdata[col*TileWidth+:TileWidth]),

@@ -137,9 +137,11 @@ module kd_l2ingress
     write_payload.compare = req_i.compare;
   end
 
+  // The request is written from the input ports, early in the cycle
   kd_ram_1r1w #(
-    .WIDTH($bits(payload_t)),
-    .DEPTH(INGRESS_DEPTH)
+    .WIDTH        ($bits(payload_t)),
+    .DEPTH        (INGRESS_DEPTH),
+    .WRITE_ON_FALL(1'b1)
   ) u_payload (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -177,9 +177,11 @@ module kd_l2rspq
   assign queue_raddr  = queue_reread ? queue_rptr_q - 1'b1 : queue_rptr_q;
   assign rsp_count    = queue_stored_q + rsp_count_t'(queue_head_valid_q);
 
+  // The response is written from the input ports, early in the cycle
   kd_ram_1r1w #(
-    .WIDTH($bits(kd_xrsp_t)),
-    .DEPTH(RSP_DEPTH)
+    .WIDTH        ($bits(kd_xrsp_t)),
+    .DEPTH        (RSP_DEPTH),
+    .WRITE_ON_FALL(1'b1)
   ) u_rsp_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -6,8 +6,13 @@
 `include "kd_assert.svh"
 
 module kd_ram_1r1w #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64
+  parameter int unsigned WIDTH         = 32,
+  parameter int unsigned DEPTH         = 64,
+  // The macro write edge. A falling-edge write only differs in a read of
+  // the row being written, which returns unknown data here either way.
+  // verilator lint_off UNUSEDPARAM
+  parameter bit          WRITE_ON_FALL = 1'b0
+  // verilator lint_on UNUSEDPARAM
 ) (
   input  logic                                         clk_i,
   input  logic                                         rst_ni,
