@@ -821,6 +821,17 @@ for a core request or re-issued target when no way op is reserved (see
 below). ``ops_ahead_o`` counts the marked ops in P1 to P3. An unmarked op
 finds no credit at P3.
 
+The credits held less the marked ops in P1 to P3 fall by at most one per
+cycle, because P0 marks at most one op per cycle and a marked op that takes
+a credit at P3 leaves P3 in the same cycle. Returned credits and cancelled
+ops only raise the difference. ``kd_journal`` therefore registers the
+compare with a margin of one credit. A way op is offered in a cycle only if,
+in the cycle before, the credits exceeded the marked ops by at least two.
+The credits then still exceed the marked ops when the op is offered, and
+neither count has a path to ``maint_valid_o``. The margin costs one credit
+that a way op cannot use while it waits, and one cycle after the credit
+returns.
+
 A way op reserves the write-back credits from the cycle in which it reaches
 the head of the offer queue of ``kd_journal`` until P0 takes it
 (``wb_reserve_o``). While it is reserved, a core request or re-issued target
@@ -850,8 +861,8 @@ A maintenance op is not taken while the write-back hold of a parked acquire
 is on (section 5.9.3). Those cycles do not count, and an urgent op held that
 way holds nothing, because the scrubber must still pass every set to end the
 hold. The following table gives the resulting longest waits, counted from the
-cycle in which the op reaches the head of the offer queue, with a write-back
-credit free and no hold.
+cycle in which the op reaches the head of the offer queue, with the credit
+condition of a way op met and no hold.
 
 ===============================================  ==========================  ============  ==========
 Wait                                             Rule                        Formal build  Full build
@@ -861,8 +872,10 @@ Maintenance op at the head to P0                 ``MAINT_WAIT`` +            11 
                                                  ``URGENT_WAIT``
 ===============================================  ==========================  ============  ==========
 
-A way op that lacks a credit becomes urgent in the same way. It is taken at
-most ``URGENT_WAIT`` cycles after a credit returns, or ``MAINT_WAIT`` plus
+A way op that lacks a credit becomes urgent in the same way. While it is
+reserved, no op ahead of it is marked, so the difference of credits and
+marked ops does not fall. It is taken at most ``URGENT_WAIT`` + 1 cycles after
+the credits first exceed the marked ops by two, or ``MAINT_WAIT`` plus
 ``URGENT_WAIT`` cycles after it reached the head, whichever is later.
 
 5.3 Ingress and Replay
@@ -1251,10 +1264,12 @@ check like any op. It is not taken while the write-back hold of a parked
 acquire is on (section 5.9.3), which delays a pass by at most the 11 cycles
 of that hold for each delayed advance. ``kd_journal`` forms each op into a
 two-entry offer queue and counts it as in flight from the cycle it enters.
-A way op at the head of that queue reserves the write-back credits and is
-offered only when the credits held exceed the marked ops in P1 to P3
-(``ops_ahead_o``). Scan ops need no credit. An op that waits at the head
-becomes urgent after ``MAINT_WAIT`` cycles (section 5.2.4). In the cycle after
+The head of the queue is a register, so the op reaches P0 from flops. A way
+op at the head reserves the write-back credits and is offered only when, in
+the cycle before, the credits held exceeded the marked ops in P1 to P3
+(``ops_ahead_o``) by at least two (section 5.2.4). Scan ops need no credit.
+An op that waits at the head becomes urgent after ``MAINT_WAIT`` cycles
+(section 5.2.4). In the cycle after
 ``kd_l2tag`` takes a maintenance op, ``kd_journal`` offers nothing if a core
 request waits at the ingress, so core requests keep at least every other
 pipeline slot during a pass that is not urgent.
@@ -1290,15 +1305,17 @@ The formulas use ``URGENT_WAIT`` and the maintenance wait M = ``MAINT_WAIT`` +
   whose read may wait for a write-back, whose fill takes one memory latency
   and whose targets are re-issued behind it. The replay loop and the
   response credits add at most 20 cycles.
-- T_pass(N, W, S) = N (M + 5) + ceil((W + 2 N + S (M + 5)) / ``WB_ENTRIES``)
-  T_wb + 8 + T_wb, for a pass of N maintenance ops, W of them way ops and S of
-  them scans. Each op waits at most M cycles at the head, and the next op
-  reaches the head at most 5 cycles after one is taken, because a way op of
-  a walk is formed from the scan result of its set, which passes P4 four
-  cycles after the scan leaves P0. The credit term covers the way ops and
-  the core requests that may take a credit while no way op is at the head.
-  The last op reaches D2 in 8 cycles, and the entries of the snapshot retire
-  within T_wb.
+- T_pass(N, W, S) = N (M + 5) + ceil((W + 2 N + S (M + 5)) /
+  (``WB_ENTRIES`` - 1)) (T_wb + 1) + 8 + T_wb, for a pass of N maintenance
+  ops, W of them way ops and S of them scans. Each op waits at most M cycles at the head,
+  and the next op reaches the head at most 5 cycles after one is taken,
+  because a way op of a walk is formed from the scan result of its set,
+  which passes P4 four cycles after the scan leaves P0. The credit term
+  covers the way ops and the core requests that may take a credit while no
+  way op is at the head. A way op waits for one credit beyond the marked ops
+  ahead and sees it one cycle late (section 5.2.4), so each T_wb serves
+  ``WB_ENTRIES`` - 1 takers and takes one cycle more. The last op reaches D2
+  in 8 cycles, and the entries of the snapshot retire within T_wb.
 
 A drain of the full journal has N = W = ``JOURNAL_DEPTH`` and S = 0. A walk has
 S = ``L2_SETS`` and W = ``L2_SETS`` x ``L2_WAYS``, N = S + W. The larger of
@@ -1310,10 +1327,10 @@ Part                                  Rule                                      
 Wait at the ingress and P0            (``INGRESS_DEPTH`` - 1) T_head +                4,521         6,041
                                       (``L2_MSHRS`` + ``INGRESS_DEPTH`` - 1)
                                       (``L2_TARGETS`` + 3) + 8
-Pass already running                  Pass bound                                      4,800         443,128
-Journal pass or tag walk              Pass bound                                      4,800         443,128
+Pass already running                  Pass bound                                      6,304         453,165
+Journal pass or tag walk              Pass bound                                      6,304         453,165
 Answer                                ``CORES`` + 2                                   4             10
-Release bound                         Sum                                             14,125        892,307
+Release bound                         Sum                                             17,133        912,381
 ====================================  ==============================================  ============  ==========
 
 The internal ops that rank above the release are bounded by the MSHRs that
@@ -1321,7 +1338,7 @@ may be open while it waits, each with one fill, one far result, one refetch
 and its targets, which gives the second term of the first row. In the formal
 build a walk (12 ops) is the larger pass, and in the full build a walk (8,704
 ops) is too. A drain of the full journal of the full build has a pass bound
-of 43,768 cycles. A release into an idle slice of the formal build is
+of 44,828 cycles. A release into an idle slice of the formal build is
 answered within 16 cycles, which the proof of ``kd_release_bound`` checks
 (Kaduna-L2 Formal Proofs, section 3). Under the maintenance wait of section
 5.2.4 and with prompt memory, a pass of the formal build is proved to end
@@ -1332,20 +1349,22 @@ test drives a release to them.
 5.8 Flush and Invalidate Walks
 ------------------------------
 
-A ``flush_req_i`` or ``inval_req_i`` pulse is held pending in ``kd_journal``
-until the running pass has finished. A flush walk writes back every dirty
-way, whether S or not. An invalidate walk writes back every dirty way and
-invalidates every way that no MSHR holds. A pending invalidate takes
+``kd_journal`` registers each ``flush_req_i`` or ``inval_req_i`` pulse and
+holds it pending until the running pass has finished. A walk therefore
+starts as if the command had come one cycle later. A flush walk writes back
+every dirty way, whether S or not. An invalidate walk writes back every
+dirty way and invalidates every way that no MSHR holds. A pending invalidate takes
 precedence over a pending flush and serves it too. Both walks clear the
 journal as a release walk does, and they also serve the releases waiting when
 they start.
 
-In the cycle of the ``inval_req_i`` pulse the slice clears the current bit of
-every MSHR and write-back entry, as an epoch advance does, without changing
-the epoch (section 5.9.6). The current bits that P4 reads are forced to zero
-in the same cycle, so a fill installed then is not full either. A way held by
-an MSHR is left to its entry, which installs its fill not full. Its dirty
-bytes are still written back.
+The ``inval_req_i`` pulse also clears the current bit of every MSHR and
+write-back entry, as an epoch advance does, without changing the epoch
+(section 5.9.6). The clear pulse comes two cycles after the command, and the
+current bits that P4 reads are forced to zero in the cycle of that pulse, so
+a fill installed then is not full either. A way held by an MSHR is left to
+its entry, which installs its fill not full. Its dirty bytes are still
+written back.
 
 ``walk_busy_o`` is high from the cycle after the pulse until the walk has
 finished and every ``kd_evict`` entry occupied at its end has retired.
@@ -1627,12 +1646,13 @@ source comes between its ops and no fill holds P0.
 ``clear_current_o`` drives the ``epoch_adv_i`` inputs of ``kd_mshr`` and
 ``kd_evict`` and masks the current bits that ``kd_l2tag`` reads at P4. It is
 registered and pulses in the cycle after every advance, every no-advance
-acquire and every ``clear_current_i`` pulse, which ``mshr_clear_o`` of
-``kd_journal`` gives for the invalidate walk of section 5.8 in the cycle of
-``inval_req_i``. The walk's clear therefore comes one cycle after the
-command, as if the command had come one cycle later, because no walk op can
-reach P4 before the pulse. Only an advance changes the epoch or the stamp
-flag, and none of them changes the floor. ``advance_o`` is registered as well
+acquire and every ``clear_current_i`` pulse. ``mshr_clear_o`` of
+``kd_journal`` gives that pulse for the invalidate walk of section 5.8 from a
+register, in the cycle after ``inval_req_i``, so the walk's clear comes two
+cycles after the command. The walk and its clear then run as if the command
+had come one cycle later, and no walk op can reach P4 before the pulse.
+Only an advance changes the epoch or the stamp flag, and none of them
+changes the floor. ``advance_o`` is registered as well
 and pulses once, in the cycle after every advance. It drives the
 ``ADVANCES`` counter of the slice (Kaduna-L2 Interface Specification, section
 9.6).
@@ -2254,13 +2274,13 @@ Port                                                     Dir   Description
 ``flush_req_i``, ``inval_req_i``                         in    Pulse, start a flush or invalidate walk
 ``walk_busy_o``                                          out   A command is pending or its walk is running
 ``mshr_clear_o``                                         out   Clear every MSHR and write-back current bit
-                                                               through ``kd_epoch``, in the cycle of
-                                                               ``inval_req_i``
+                                                               through ``kd_epoch``, registered, in the
+                                                               cycle after ``inval_req_i``
 ``append_valid_i``, ``append_set_i``, ``append_way_i``   in    Journal append from P4 (``journal_valid_o``)
 ``release_valid_i``, ``release_src_i``,                  in    System release from D2 (``rel_valid_o``)
 ``release_tag_i``
 ``maint_valid_o``, ``maint_ready_i``, ``maint_op_o``     out   Maintenance op to ``kd_l2tag``, from the
-                                                               offer queue
+                                                               head register of the offer queue
 ``core_waiting_i``                                       in    The ingress holds an unissued request
 ``ops_ahead_i``                                          in    Marked ops in P1 to P3 (section 5.2.4)
 ``wb_hold_i``                                            in    Write-back hold of a parked acquire

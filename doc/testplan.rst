@@ -465,7 +465,7 @@ each is meant to catch.
 =========================================  ==========================================  ==========================================
 Test                                       Checks                                      Fails when
 =========================================  ==========================================  ==========================================
-``l2slice_wb_credit_starve_formal``        Release within 14,125 cycles, the bench's   Core stores take every returned credit
+``l2slice_wb_credit_starve_formal``        Release within 17,133 cycles, the bench's   Core stores take every returned credit
                                            data and write checks, the slice release    and the way op is never offered
                                            checker (4,032 cycles), and no refusal of
                                            the release at P0 without a reason listed
@@ -474,10 +474,10 @@ Test                                       Checks                               
                                            cycles of its first offer, no op of its     fill or a writer of its bank, or the
                                            set, writer of its bank or fill of more     release waits on the walk
                                            than one load taken while it is urgent,
-                                           release within 14,125 cycles, and no
+                                           release within 17,133 cycles, and no
                                            refusal of the release at P0 without a
                                            reason listed below
-``l2slice_release_behind_fills_formal``    Release within 14,125 cycles, the bench's   The release waits on set 0 behind the
+``l2slice_release_behind_fills_formal``    Release within 17,133 cycles, the bench's   The release waits on set 0 behind the
                                            data checks, and the release taken at P0    internal ops, or the set-conflict check
                                            in every cycle in which it is offered and   holds it at all
                                            none of the reasons listed below applies
@@ -486,8 +486,8 @@ Test                                       Checks                               
                                            set taken less than 4 cycles apart          misses the write-back forward and reads
                                                                                        stale memory, or P0 lets two ops of one
                                                                                        set closer than the rule allows
-``top_release_under_stream``               Each release within 892,307 cycles, and     Core stores take every returned credit
-                                           answered within 893,307 cycles of its       and the drain's way op is never offered
+``top_release_under_stream``               Each release within 912,381 cycles, and     Core stores take every returned credit
+                                           answered within 913,381 cycles of its       and the drain's way op is never offered
                                            issue at the core, at least 32
                                            write-backs of the filled sets and one
                                            new evicting store while it is open, and

@@ -375,10 +375,9 @@ module kd_journal_fv
 
   always_comb begin
     way_vec_t    slot_ways;
-    kd_l2_op_t   slot_op;
     int unsigned slot_index;
 
-    ops_count     = 32'(u_journal.u_ops.count_q);
+    ops_count     = 32'(u_journal.op_head_valid_q) + 32'(u_journal.op_spare_valid_q);
     offer_count   = 32'(u_journal.u_offers.count_q);
     result_count  = 32'(u_journal.u_results.count_q);
     done_in_line  = ones(32'(done_line_q));
@@ -387,12 +386,11 @@ module kd_journal_fv
     sets_left     = L2_SETS - 32'(u_journal.scan_next_q);
 
     ops_scans     = 0;
-    for (int unsigned slot = 0; slot < 2; slot++) begin
-      slot_index = (32'(u_journal.u_ops.read_ptr_q) + slot) % 2;
-      slot_op    = u_journal.u_ops.storage_q[slot_index];
-      if (slot < ops_count && is_scan(slot_op.maint)) begin
-        ops_scans++;
-      end
+    if (u_journal.op_head_valid_q && is_scan(u_journal.op_head_q.kind)) begin
+      ops_scans++;
+    end
+    if (u_journal.op_spare_valid_q && is_scan(u_journal.op_spare_q.kind)) begin
+      ops_scans++;
     end
 
     ways_left       = 0;
@@ -417,10 +415,7 @@ module kd_journal_fv
     `KD_PROVE(StateLegal_A,
               u_journal.state_q != 2'd3
               && u_journal.mode_q inside {MAINT_DRAIN, MAINT_FLUSH, MAINT_INVAL})
-    `KD_PROVE(OpsPtrs_A,
-              ops_count <= 2
-              && 32'(u_journal.u_ops.write_ptr_q)
-                 == (32'(u_journal.u_ops.read_ptr_q) + ops_count) % 2)
+    `KD_PROVE(OpsOrder_A, !u_journal.op_spare_valid_q || u_journal.op_head_valid_q)
     `KD_PROVE(OfferPtrs_A,
               offer_count <= 3 && 32'(u_journal.u_offers.read_ptr_q) < 3
               && 32'(u_journal.u_offers.write_ptr_q)

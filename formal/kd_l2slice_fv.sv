@@ -686,6 +686,25 @@ module kd_l2slice_fv
   `KD_PROVE(ContractAnswer_A,
             !ack_taken_q || (rsp_valid && rsp.kind == XRSP_FENCE && rsp.dst == ack_dst_q))
 
+  // The write-back credits less the marked ops ahead fall by at most one per
+  // cycle, which the registered credit compare of kd_journal relies on
+  typedef logic signed [7:0] gap_t;
+
+  gap_t credit_gap;
+  gap_t credit_gap_q;
+
+  assign credit_gap = gap_t'(u_slice.wb_credit_count) - gap_t'(u_slice.ops_ahead);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_gap_q <= '0;
+    end else begin
+      credit_gap_q <= credit_gap;
+    end
+  end
+
+  `KD_PROVE(ContractCredits_A, credit_gap >= credit_gap_q - gap_t'(1))
+
 `endif
 
 `else

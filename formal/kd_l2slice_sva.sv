@@ -258,7 +258,7 @@ bind kd_l2slice kd_maint_wait_sva u_maint_wait_sva (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
   .head_valid_i(u_journal.head_valid),
-  .head_ready_i(u_journal.credit_ok || !u_journal.head_writes),
+  .head_ready_i(u_journal.credit_ok_q || !u_journal.head_writes),
   .hold_i      (wb_hold),
   .taken_i     (maint_valid && maint_ready),
   .op_i        (maint_op),

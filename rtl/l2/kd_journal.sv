@@ -83,17 +83,6 @@ module kd_journal
   localparam journal_count_t Depth = journal_count_t'(JOURNAL_DEPTH);
   localparam walk_set_t WalkEnd = walk_set_t'(L2_SETS);
 
-  function automatic kd_l2_op_t make_op(l2_set_t set, l2_way_t way, kd_l2_maint_e kind);
-    kd_l2_op_t op;
-    op        = '0;
-    op.source = SOURCE_MAINT;
-    op.maint  = kind;
-    op.set    = set;
-    op.way    = way;
-    op.addr   = line_of(slice_id_i, set, '0);
-    return op;
-  endfunction
-
   function automatic kd_l2_maint_e scan_kind(kd_l2_maint_e mode);
     unique case (mode)
       MAINT_FLUSH: return MAINT_SCAN_FLUSH;
@@ -133,6 +122,9 @@ module kd_journal
   core_vec_t      err_owed_q;
   src_tag_t       tag_q         [CORES];
   core_vec_t      arrive_vec;
+  logic           flush_req_q;
+  logic           inval_req_q;
+  logic           walk_pending;
 
   assign count = tail_q - head_q;
   assign limit = (journal_limit_i > Depth) ? Depth : journal_limit_i;
@@ -157,22 +149,31 @@ module kd_journal
     assign busy_vec[entry] = wb_busy_i[entry];
   end
 
-  assign done_vec = wb_done_valid_i ? (wb_vec_t'(1) << wb_done_i.id) : '0;
-  assign finish = (state_q == PASS_WRITES) && ((pending_q & ~done_vec) == '0);
+  assign done_vec     = wb_done_valid_i ? (wb_vec_t'(1) << wb_done_i.id) : '0;
+  assign finish       = (state_q == PASS_WRITES) && ((pending_q & ~done_vec) == '0);
 
-  assign walk_busy_o  = flush_wait_q || inval_wait_q || (state_q != PASS_IDLE && mode_q != MAINT_DRAIN);
-  assign mshr_clear_o = inval_req_i;
+  // Command pulses are registered, so the current-bit clear reaches kd_epoch
+  // from a flop. A walk and its clear then run as if kd_csr had sent the
+  // command a cycle later.
+  assign walk_pending = flush_req_q || inval_req_q || flush_wait_q || inval_wait_q;
+  assign walk_busy_o  = walk_pending || (state_q != PASS_IDLE && mode_q != MAINT_DRAIN);
+  assign mshr_clear_o = inval_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= PASS_IDLE;
       walk_q       <= 1'b0;
       mode_q       <= MAINT_DRAIN;
+      flush_req_q  <= 1'b0;
+      inval_req_q  <= 1'b0;
       flush_wait_q <= 1'b0;
       inval_wait_q <= 1'b0;
       drain_end_q  <= '0;
       pending_q    <= '0;
     end else begin
+      flush_req_q <= flush_req_i;
+      inval_req_q <= inval_req_i;
+
       if (start) begin
         state_q     <= PASS_OPS;
         walk_q      <= start_walk;
@@ -189,8 +190,8 @@ module kd_journal
       end
 
       // An invalidate walk also does the work of a flush
-      flush_wait_q <= (flush_wait_q && !(start && start_mode != MAINT_DRAIN)) || flush_req_i;
-      inval_wait_q <= (inval_wait_q && !(start && start_mode == MAINT_INVAL)) || inval_req_i;
+      flush_wait_q <= (flush_wait_q && !(start && start_mode != MAINT_DRAIN)) || flush_req_q;
+      inval_wait_q <= (inval_wait_q && !(start && start_mode == MAINT_INVAL)) || inval_req_q;
     end
   end
 
@@ -349,19 +350,25 @@ module kd_journal
   // is never replayed, so at the head it reserves the write-back credits and
   // is offered only when one is left beyond every marked op ahead of it.
   // After each maintenance op a waiting core request gets a turn.
-  logic      way_offer;
-  logic      use_way;
-  logic      push;
-  logic      push_ready;
-  kd_l2_op_t push_op;
-  logic      head_valid;
-  kd_l2_op_t head_op;
-  logic      head_writes;
-  logic      credit_ok;
-  logic      yield;
-  logic      accept;
-  logic      maint_last_q;
-  inflight_t inflight_q;
+  typedef struct packed {
+    kd_l2_maint_e kind;
+    l2_set_t      set;
+    l2_way_t      way;
+    line_addr_t   addr;
+  } maint_entry_t;
+
+  logic         way_offer;
+  logic         use_way;
+  logic         push;
+  logic         push_ready;
+  maint_entry_t push_entry;
+  logic         head_valid;
+  logic         head_writes;
+  logic         yield;
+  logic         accept;
+  logic         head_load;
+  logic         maint_last_q;
+  inflight_t    inflight_q;
 
   assign way_offer = walk_q ? result_valid : offer_valid;
   assign use_way   = way_offer;
@@ -369,39 +376,80 @@ module kd_journal
 
   always_comb begin
     if (use_way && walk_q) begin
-      push_op = make_op(result_head.set, head_way, mode_q);
+      push_entry.kind = mode_q;
+      push_entry.set  = result_head.set;
+      push_entry.way  = head_way;
     end else if (use_way) begin
-      push_op = make_op(offer_entry.set, offer_entry.way, MAINT_DRAIN);
+      push_entry.kind = MAINT_DRAIN;
+      push_entry.set  = offer_entry.set;
+      push_entry.way  = offer_entry.way;
     end else begin
-      push_op = make_op(l2_set_t'(scan_next_q), '0, scan_kind(mode_q));
+      push_entry.kind = scan_kind(mode_q);
+      push_entry.set  = l2_set_t'(scan_next_q);
+      push_entry.way  = '0;
+    end
+    push_entry.addr = line_of(slice_id_i, push_entry.set, '0);
+  end
+
+  // The head entry has a register of its own and the entry behind it moves
+  // up on a pop, so maint_op_o leaves flops
+  maint_entry_t op_head_q;
+  maint_entry_t op_spare_q;
+  logic         op_head_valid_q;
+  logic         op_spare_valid_q;
+
+  assign push_ready = !op_spare_valid_q;
+  assign head_valid = op_head_valid_q;
+  assign head_load  = accept || !op_head_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_head_valid_q  <= 1'b0;
+      op_spare_valid_q <= 1'b0;
+    end else begin
+      op_head_valid_q  <= op_spare_valid_q || push || (op_head_valid_q && !accept);
+      op_spare_valid_q <= op_spare_valid_q ? !accept : (push && !head_load);
     end
   end
 
-  kd_fifo #(
-    .T    (kd_l2_op_t),
-    .DEPTH(2)
-  ) u_ops (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (push),
-    .in_ready_o (push_ready),
-    .in_data_i  (push_op),
-    .out_valid_o(head_valid),
-    .out_ready_i(accept),
-    .out_data_o (head_op),
-    // verilator lint_off PINCONNECTEMPTY
-    .count_o    ()
-    // verilator lint_on PINCONNECTEMPTY
-  );
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      op_head_q <= op_spare_valid_q ? op_spare_q : push_entry;
+    end
+    if (push && !head_load) begin
+      op_spare_q <= push_entry;
+    end
+  end
 
-  assign head_writes   = (head_op.maint inside {MAINT_DRAIN, MAINT_FLUSH, MAINT_INVAL});
-  assign credit_ok     = (32'(wb_credits_i) > 32'(ops_ahead_i));
+  always_comb begin
+    maint_op_o        = '0;
+    maint_op_o.source = SOURCE_MAINT;
+    maint_op_o.maint  = op_head_q.kind;
+    maint_op_o.set    = op_head_q.set;
+    maint_op_o.way    = op_head_q.way;
+    maint_op_o.addr   = op_head_q.addr;
+  end
+
+  // Credits less the marked ops ahead fall by at most one per cycle, because
+  // P0 marks at most one op and a marked op that takes a credit leaves P3 in
+  // that cycle. The compare is registered with a margin of one credit to keep
+  // both counts off the path to maint_valid_o.
+  logic credit_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_ok_q <= 1'b0;
+    end else begin
+      credit_ok_q <= (32'(wb_credits_i) > 32'(ops_ahead_i) + 1);
+    end
+  end
+
+  assign head_writes   = (op_head_q.kind inside {MAINT_DRAIN, MAINT_FLUSH, MAINT_INVAL});
   assign yield         = maint_last_q && core_waiting_i;
 
-  assign maint_valid_o = head_valid && !yield && (credit_ok || !head_writes);
-  assign maint_op_o    = head_op;
+  assign maint_valid_o = op_head_valid_q && !yield && (credit_ok_q || !head_writes);
   assign accept        = maint_valid_o && maint_ready_i;
-  assign wb_reserve_o  = head_valid && head_writes;
+  assign wb_reserve_o  = op_head_valid_q && head_writes;
 
   assign offer_pop     = push && use_way && !walk_q;
   assign result_pop    = push && use_way && walk_q && head_last;
@@ -549,5 +597,9 @@ module kd_journal
   `KD_ASSERT(UrgentAtHead_A, maint_urgent_o |-> head_valid)
   `KD_ASSERT(UrgentAfterWait_A, maint_urgent_o |-> head_wait_q == wait_count_t'(MAINT_WAIT))
   `KD_ASSERT(ReserveOnWayOp_A, wb_reserve_o |-> head_valid && head_writes)
+  `KD_ASSERT(SpareBehindHead_A, op_spare_valid_q |-> op_head_valid_q)
+  `KD_ASSERT(OpHeld_A, maint_valid_o && !maint_ready_i |=> op_head_valid_q && $stable(op_head_q))
+  `KD_ASSERT(CreditStillFree_A,
+             maint_valid_o && head_writes |-> 32'(wb_credits_i) > 32'(ops_ahead_i))
 
 endmodule

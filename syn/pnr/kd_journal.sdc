@@ -54,12 +54,13 @@ kd_input mid {wb_done_valid_i wb_done_i*}
 # ----------------------------------------------------------------------------
 
 # Walk status to kd_csr through the slice port, and the invalidate pulse
-# passed on to kd_epoch
-kd_output near {walk_busy_o mshr_clear_o}
+# registered on its way to kd_epoch
+kd_output near walk_busy_o
+kd_output reg  mshr_clear_o
 
-# Into the P0 arbitration of kd_l2tag: the op from the offer queue, and its
-# valid after the credit compare and the turn taken with the ingress valid of
-# kd_l2ingress, which has crossed one boundary already
+# Into the P0 arbitration of kd_l2tag: the op from the head register of the
+# offer queue, and its valid from flops but for the turn taken with the
+# ingress valid of kd_l2ingress, which has crossed one boundary already
 kd_output reg  maint_op_o*
 kd_output mid  maint_valid_o
 

@@ -909,8 +909,8 @@ Tests that fail or no longer reach their case:
 
 Weaknesses found and not yet covered:
 
-- The release bounds of the Kaduna-L2 Specification, section 5.7.1 (14,125
-  cycles in the formal build, 892,307 in the full build) lie far above every
+- The release bounds of the Kaduna-L2 Specification, section 5.7.1 (17,133
+  cycles in the formal build, 912,381 in the full build) lie far above every
   measured release, so a test checked against them catches a hang but not a
   slow release. The slice release checker of the bring-up bench stops at
   4,032 cycles, below the stated bound of the formal build.

@@ -218,7 +218,8 @@ a reported set not yet offered.
 | Assertion               | Invariant                                                                                   |
 |-------------------------|---------------------------------------------------------------------------------------------|
 | `StateLegal_A`          | The pass state is one of its three values and the pass mode is drain, flush or invalidate    |
-| `OpsPtrs_A`, `OfferPtrs_A`, `ResultPtrs_A` | The write pointer of each queue is its read pointer plus its count      |
+| `OpsOrder_A`            | The second entry of the op queue is full only behind a full head register                   |
+| `OfferPtrs_A`, `ResultPtrs_A` | The write pointer of the offer and result queues is the read pointer plus the count   |
 | `OfferRoom_A`, `ScanRoom_A` | Entries read and in the offer queue fit its 3 places, and scans in flight and reported sets fit the 4 places of the result queue |
 | `JournalCount_A`, `ScanNext_A` | The journal holds at most 4 entries, and the next set to scan is at most 4        |
 | `Inflight_A`            | The in-flight count equals the ops queued for the pipeline plus the ops taken that have not left D2 |
@@ -361,7 +362,7 @@ part of either proof. In the environment of the task `contract` it is bounded on
 by its depth, and a bound of 16 cycles failed at step 28 there. The
 Kaduna-L2 Specification, section 5.7.1, states that part (4,521 cycles at
 the formal size with 80 cycles of memory latency) and the whole release
-bound (14,125 cycles), and neither figure is proved.
+bound (17,133 cycles), and neither figure is proved.
 
 ## 4 Environment
 
@@ -427,6 +428,7 @@ of `kd_journal`, and its wait ends when P0 takes it.
 | Ack    | An acknowledgement offered is taken in that cycle or the next                  | 1     | `ContractAck_A`       |
 | Answer | An acknowledgement taken is on `rsp_valid_o` in the next cycle                 | 1     | `ContractAnswer_A`    |
 | Arrive | A release reaches `kd_journal` within this many cycles of the ingress          | 16    | `ContractArrive_A`    |
+| Credit | The write-back credits less the marked ops in P1 to P3 fall by at most this many per cycle | 1 | `ContractCredits_A` |
 
 The wait of 11 cycles is `MAINT_WAIT` plus `URGENT_WAIT` of the Kaduna-L2
 Specification, section 5.2.4, for an op that has its write-back credit.
@@ -434,7 +436,12 @@ With prompt memory a credit comes back within that time, so the proof
 states the wait without a credit condition. With slow memory a way op may
 wait longer for its credit, and the simulation checker of section 7 counts
 only the cycles in which the op has one. Scans and completions have a fixed
-latency because the pipeline never stalls. The contract holds only with no
+latency because the pipeline never stalls. The credit item is not used by
+`kd_journal_bound`, whose environment gives credits freely, but the
+registered credit compare of `kd_journal` relies on it to keep a way op from
+reaching P3 without a credit. In simulation the assertion
+`CreditStillFree_A` of `kd_journal` checks that outcome directly. The
+contract holds only with no
 system acquire parked, because the write-back hold of a parked acquire stops
 maintenance ops for as long as the scrubber needs.
 
