@@ -320,7 +320,7 @@ exceeds the longest trace the scenario allows.
 
 | Property | Proof | Reach |
 |----------|-------|-------|
-| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, where a release or walk after the tracked store is not reached (first reached at steps 47 and 42 in the narrow scenarios). The store-then-walk scenario is covered past its longest trace (52 cycles, every trace done by step 48), and so is the store-then-release scenario (61 cycles, every trace done by step 58) |
+| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, where a release or walk after the tracked store is not reached (first reached at steps 47 and 48 in the narrow scenarios). The store-then-walk scenario is covered past its longest trace (53 cycles, every trace done by step 49), and so is the store-then-release scenario (61 cycles, every trace done by step 58) |
 | No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at both, by 2-induction |
 | Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice with free requests, and the two-request scenario past its longest trace (44 cycles) |
 | Every release completes within a stated depth | `kd_release_bound` and `kd_journal_bound` | 16 cycles for a release into an idle slice, checked to 26 cycles. Under traffic the slice meets the journal contract to 30 cycles (task `contract`), and under it the journal serves every open release and ends every pass within 238 cycles of its start, unbounded (tasks `serve` and `induct`). A release that has reached `kd_journal` is therefore answered within 482 cycles while the contract holds (Kaduna-L2 Formal Proofs, section 3.1). The contract is checked on the slice to 30 cycles only, and the wait before `kd_journal` is not proved, so no bound from the slice input under traffic is proved |

@@ -42,18 +42,18 @@ table lists the proofs of `make formal`.
 
 | Proof                     | Design                 | Property                                                  | Engine                  | Reach              | Wall | CPU |
 |---------------------------|------------------------|-----------------------------------------------------------|-------------------------|--------------------|------|-----|
-| `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 175  | 90  |
-| `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3, Glucose | 52 cycles        | 188  | 95  |
-| `kd_dirty_once`, `release` | `kd_l2slice`          | As above, for the store-then-release scenario, past its longest trace | abc bmc3, Glucose | 61 cycles     | 247  | 135 |
-| `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 109  | 52  |
-| `kd_release_bound`, `contract` | `kd_l2slice`      | The slice meets the journal contract of section 4.3        | abc bmc3                | 30 cycles          | 213  | 160 |
-| `kd_slice_order`, `bmc`   | `kd_l2slice`           | Same-address order of one source                           | abc bmc3                | 26 cycles          | 310  | 162 |
-| `kd_slice_order`, `pair`  | `kd_l2slice`           | As above, for the pair scenario, past its longest trace    | abc bmc3                | 44 cycles          | 232  | 102 |
+| `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 55   | 59  |
+| `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3, Glucose | 53 cycles        | 69   | 74  |
+| `kd_dirty_once`, `release` | `kd_l2slice`          | As above, for the store-then-release scenario, past its longest trace | abc bmc3, Glucose | 61 cycles     | 114  | 117 |
+| `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 33   | 36  |
+| `kd_release_bound`, `contract` | `kd_l2slice`      | The slice meets the journal contract of section 4.3        | abc bmc3                | 30 cycles          | 108  | 113 |
+| `kd_slice_order`, `bmc`   | `kd_l2slice`           | Same-address order of one source                           | abc bmc3                | 26 cycles          | 51   | 56  |
+| `kd_slice_order`, `pair`  | `kd_l2slice`           | As above, for the pair scenario, past its longest trace    | abc bmc3                | 44 cycles          | 45   | 51  |
 | `kd_epoch_fresh`, `induct` | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices, induction | unbounded (k = 2) | 136 | 26 |
 | `kd_fence_bound`          | `kd_core_group`        | A fence is answered within 3 cycles once ready             | smtbmc yices            | 16 cycles          | 228  | 147 |
-| `kd_journal_bound`, `bmc` | `kd_journal`          | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 3    | 2   |
-| `kd_journal_bound`, `serve` | `kd_journal`        | As above                                                   | abc pdr                 | unbounded          | 3    | 2   |
-| `kd_journal_bound`, `induct` | `kd_journal`       | A pass is idle again within 238 cycles of its start, with its parts (section 3.1) | smtbmc yices, induction | unbounded (k = 20) | 82 | 92 |
+| `kd_journal_bound`, `bmc` | `kd_journal`          | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 1    | 1   |
+| `kd_journal_bound`, `serve` | `kd_journal`        | As above                                                   | abc pdr                 | unbounded          | 1    | 1   |
+| `kd_journal_bound`, `induct` | `kd_journal`       | A pass is idle again within 238 cycles of its start, with its parts (section 3.1) | smtbmc yices, induction | unbounded (k = 20) | 11 | 14 |
 | `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 20   | 10  |
 | `kd_l1d_fill`             | `kd_l1d`, `kd_l1_rspbuf` | No fill older than the core's last acquire               | smtbmc yices, induction | unbounded (k = 2)  | 18   | 15  |
 | `kd_scope_bound`          | `kd_scope`             | A fence completes within 2 cycles once ready               | abc pdr                 | unbounded          | 4    | 3   |
@@ -82,7 +82,12 @@ RTL. The task `induct` of `kd_journal_bound` was added later and run with
 the other two tasks of that proof, one at a time, at a load average of about
 10. With it the list comes to about 1,190 CPU seconds, against the 1,200
 seconds aimed at for `make formal`, and the whole list has not been run
-again outside CI.
+again outside CI. The tasks of `kd_dirty_once`, `kd_slice_order`,
+`kd_release_bound` and `kd_journal_bound` were run again, one at a time, at
+a load average of about 8 once `kd_journal` registered its command pulses,
+the head of its offer queue and its credit compare, and their figures are
+from that run. The task `walk_reach` was run beside them, and its
+figures are the clock and process times that sby reported.
 
 The tasks `walk` and `release` run bmc3 with the Glucose solver. On the
 design with the slice pipeline that never stalls, at a load average of
@@ -109,7 +114,7 @@ machine, and the CPU figure is the time abc reported.
 | Run                                   | Command                                          | Result                                   | Wall | CPU |
 |---------------------------------------|--------------------------------------------------|------------------------------------------|------|-----|
 | `kd_dirty_once`, task `release_reach` | `sby -f kd_dirty_once.sby release_reach`         | `ReleaseWrites_A` first checked at step 47 | 1,355 | 885 |
-| `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 42  | 488  | 158 |
+| `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 48  | 128  | 134 |
 | `kd_slice_order`, task `pair_reach`   | `sby -f kd_slice_order.sby pair_reach`           | `LoadSeesStore_A` first checked at step 37 | 780 | 358 |
 | `kd_slice_order`, task `pair_miss`    | `sby -f kd_slice_order.sby pair_miss`            | `LoadMissesLater_A` first checked at step 29 | 736 | 128 |
 | `kd_evict_once`                       | `sby -f kd_evict_once.sby`                       | passed, 15 cycles (earlier run)          | 1,228 | -  |
@@ -244,7 +249,7 @@ proof depth therefore covers.
 | `kd_dirty_once`    | free, two requests   | Marker written to memory                           | 30         | two to three requests, prompt memory |
 | `kd_dirty_once`    | free, two requests   | Release or walk ends after the marked store's acknowledgement | not reached by step 31 | three requests, prompt memory |
 | `kd_dirty_once`    | store, then release  | Release answered after the marked store's acknowledgement (`ReleaseWrites_A` checked) | 47 | task `release_reach` |
-| `kd_dirty_once`    | store, then walk     | Walk ends after the marked store's acknowledgement (`WalkWrites_A` checked) | 42 | task `walk_reach` |
+| `kd_dirty_once`    | store, then walk     | Walk ends after the marked store's acknowledgement (`WalkWrites_A` checked) | 48 | task `walk_reach` |
 | `kd_slice_order`   | free, two requests   | Second of the pair answered                        | 22         | task `reach`                     |
 | `kd_slice_order`   | free, two requests   | Load answered after a store of the pair            | not reached by step 27 | two requests, prompt memory |
 | `kd_slice_order`   | pair, gap 4          | Second of the pair answered                        | 22         | a run made before the memory, watermark and response assumptions of the scenario were added |
@@ -260,7 +265,7 @@ written to memory only by an eviction, a walk or a release pass. The checks
 that need a release or a walk to complete after the tracked store was
 acknowledged are not reached within the 32 cycles of the free environment.
 The narrow scenarios of section 4.2, which send each request in the first
-cycle it may be sent, reach them at step 47 (release) and step 42 (walk). A
+cycle it may be sent, reach them at step 47 (release) and step 48 (walk). A
 scenario task asserts `ScenarioDone_A`, which states that every trace of the
 scenario has answered its last request (or ended its walk) by step
 `DONE_BY`, and runs to a depth past `DONE_BY`. A passing task therefore
@@ -272,7 +277,7 @@ tasks and their figures.
 |------------------------------|-------------------------------------------|--------------------------|-----------|-------|------------------|
 | `kd_slice_order`, `pair`    | 3, `PAIR_GAP` 4                           | 22, 29 and 37            | 40        | 44    | yes              |
 | `kd_dirty_once`, `release`   | 1                                         | 47                       | 58        | 61    | yes              |
-| `kd_dirty_once`, `walk`      | 2                                         | 42                       | 48        | 52    | yes              |
+| `kd_dirty_once`, `walk`      | 2                                         | 48                       | 49        | 53    | yes              |
 
 With the free request stream a release pass at the formal size (four
 journal entries or a walk of four sets, each way op with its write and
