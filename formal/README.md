@@ -42,18 +42,18 @@ table lists the proofs of `make formal`.
 
 | Proof                     | Design                 | Property                                                  | Engine                  | Reach              | Wall | CPU |
 |---------------------------|------------------------|-----------------------------------------------------------|-------------------------|--------------------|------|-----|
-| `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 175  | 90  |
-| `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3, Glucose | 52 cycles        | 188  | 95  |
-| `kd_dirty_once`, `release` | `kd_l2slice`          | As above, for the store-then-release scenario, past its longest trace | abc bmc3, Glucose | 61 cycles     | 247  | 135 |
-| `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 109  | 52  |
-| `kd_release_bound`, `contract` | `kd_l2slice`      | The slice meets the journal contract of section 4.3        | abc bmc3                | 30 cycles          | 213  | 160 |
-| `kd_slice_order`, `bmc`   | `kd_l2slice`           | Same-address order of one source                           | abc bmc3                | 26 cycles          | 310  | 162 |
-| `kd_slice_order`, `pair`  | `kd_l2slice`           | As above, for the pair scenario, past its longest trace    | abc bmc3                | 44 cycles          | 232  | 102 |
+| `kd_dirty_once`, `bmc`    | `kd_l2slice`           | No dirty byte lost or written twice                        | abc bmc3                | 32 cycles          | 55   | 59  |
+| `kd_dirty_once`, `walk`   | `kd_l2slice`           | As above, for the store-then-walk scenario, past its longest trace | abc bmc3, Glucose | 53 cycles        | 69   | 74  |
+| `kd_dirty_once`, `release` | `kd_l2slice`          | As above, for the store-then-release scenario, past its longest trace | abc bmc3, Glucose | 61 cycles     | 114  | 117 |
+| `kd_release_bound`, `bmc` | `kd_l2slice`           | A release into an idle slice is answered within 16 cycles  | abc bmc3                | 26 cycles          | 33   | 36  |
+| `kd_release_bound`, `contract` | `kd_l2slice`      | The slice meets the journal contract of section 4.3        | abc bmc3                | 30 cycles          | 108  | 113 |
+| `kd_slice_order`, `bmc`   | `kd_l2slice`           | Same-address order of one source                           | abc bmc3                | 26 cycles          | 51   | 56  |
+| `kd_slice_order`, `pair`  | `kd_l2slice`           | As above, for the pair scenario, past its longest trace    | abc bmc3                | 44 cycles          | 45   | 51  |
 | `kd_epoch_fresh`, `induct` | `kd_l2tag`, `kd_epoch` | No full S line with E equal to the epoch holds data read before the last acquire | smtbmc yices, induction | unbounded (k = 2) | 136 | 26 |
 | `kd_fence_bound`          | `kd_core_group`        | A fence is answered within 3 cycles once ready             | smtbmc yices            | 16 cycles          | 228  | 147 |
-| `kd_journal_bound`, `bmc` | `kd_journal`          | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 3    | 2   |
-| `kd_journal_bound`, `serve` | `kd_journal`        | As above                                                   | abc pdr                 | unbounded          | 3    | 2   |
-| `kd_journal_bound`, `induct` | `kd_journal`       | A pass is idle again within 238 cycles of its start, with its parts (section 3.1) | smtbmc yices, induction | unbounded (k = 20) | 82 | 92 |
+| `kd_journal_bound`, `bmc` | `kd_journal`          | Open releases are held, started and acknowledged under the contract | abc bmc3       | 70 cycles          | 1    | 1   |
+| `kd_journal_bound`, `serve` | `kd_journal`        | As above                                                   | abc pdr                 | unbounded          | 1    | 1   |
+| `kd_journal_bound`, `induct` | `kd_journal`       | A pass is idle again within 238 cycles of its start, with its parts (section 3.1) | smtbmc yices, induction | unbounded (k = 20) | 11 | 14 |
 | `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 20   | 10  |
 | `kd_l1d_fill`             | `kd_l1d`, `kd_l1_rspbuf` | No fill older than the core's last acquire               | smtbmc yices, induction | unbounded (k = 2)  | 18   | 15  |
 | `kd_scope_bound`          | `kd_scope`             | A fence completes within 2 cycles once ready               | abc pdr                 | unbounded          | 4    | 3   |
@@ -82,12 +82,14 @@ RTL. The task `induct` of `kd_journal_bound` was added later and run with
 the other two tasks of that proof, one at a time, at a load average of about
 10. With it the list comes to about 1,190 CPU seconds, against the 1,200
 seconds aimed at for `make formal`, and the whole list has not been run
-again outside CI. On the current RTL of `kd_l2rspq`, the ten tasks of
-`kd_dirty_once`, `kd_release_bound`, `kd_slice_order` and
-`kd_journal_bound` were run again, two at a time on the shared machine, and
-passed in 534 CPU seconds together (56, 64, 91, 35, 94, 43, 57, 2, 2 and 90
-in the order of the table). The figures in the table are from the earlier
-runs.
+again outside CI. The tasks of `kd_dirty_once`, `kd_slice_order`,
+`kd_release_bound` and `kd_journal_bound` were run again, one at a time, at
+a load average of about 8 once `kd_journal` registered its command pulses,
+the head of its offer queue and its credit compare, and their figures are
+from that run. The task `walk_reach` was run beside them, and its
+figures are the clock and process times that sby reported. The ten tasks
+also passed, in 534 CPU seconds together, on the registered answer readies
+and response credit of `kd_l2rspq` without the journal change.
 
 The tasks `walk` and `release` run bmc3 with the Glucose solver. On the
 design with the slice pipeline that never stalls, at a load average of
@@ -114,7 +116,7 @@ machine, and the CPU figure is the time abc reported.
 | Run                                   | Command                                          | Result                                   | Wall | CPU |
 |---------------------------------------|--------------------------------------------------|------------------------------------------|------|-----|
 | `kd_dirty_once`, task `release_reach` | `sby -f kd_dirty_once.sby release_reach`         | `ReleaseWrites_A` first checked at step 47 | 1,355 | 885 |
-| `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 42  | 488  | 158 |
+| `kd_dirty_once`, task `walk_reach`    | `sby -f kd_dirty_once.sby walk_reach`            | `WalkWrites_A` first checked at step 48  | 128  | 134 |
 | `kd_slice_order`, task `pair_reach`   | `sby -f kd_slice_order.sby pair_reach`           | `LoadSeesStore_A` first checked at step 37 | 780 | 358 |
 | `kd_slice_order`, task `pair_miss`    | `sby -f kd_slice_order.sby pair_miss`            | `LoadMissesLater_A` first checked at step 29 | 736 | 128 |
 | `kd_evict_once`                       | `sby -f kd_evict_once.sby`                       | passed, 15 cycles (earlier run)          | 1,228 | -  |
@@ -223,7 +225,8 @@ a reported set not yet offered.
 | Assertion               | Invariant                                                                                   |
 |-------------------------|---------------------------------------------------------------------------------------------|
 | `StateLegal_A`          | The pass state is one of its three values and the pass mode is drain, flush or invalidate    |
-| `OpsPtrs_A`, `OfferPtrs_A`, `ResultPtrs_A` | The write pointer of each queue is its read pointer plus its count      |
+| `OpsOrder_A`            | The second entry of the op queue is full only behind a full head register                   |
+| `OfferPtrs_A`, `ResultPtrs_A` | The write pointer of the offer and result queues is the read pointer plus the count   |
 | `OfferRoom_A`, `ScanRoom_A` | Entries read and in the offer queue fit its 3 places, and scans in flight and reported sets fit the 4 places of the result queue |
 | `JournalCount_A`, `ScanNext_A` | The journal holds at most 4 entries, and the next set to scan is at most 4        |
 | `Inflight_A`            | The in-flight count equals the ops queued for the pipeline plus the ops taken that have not left D2 |
@@ -248,7 +251,7 @@ proof depth therefore covers.
 | `kd_dirty_once`    | free, two requests   | Marker written to memory                           | 30         | two to three requests, prompt memory |
 | `kd_dirty_once`    | free, two requests   | Release or walk ends after the marked store's acknowledgement | not reached by step 31 | three requests, prompt memory |
 | `kd_dirty_once`    | store, then release  | Release answered after the marked store's acknowledgement (`ReleaseWrites_A` checked) | 47 | task `release_reach` |
-| `kd_dirty_once`    | store, then walk     | Walk ends after the marked store's acknowledgement (`WalkWrites_A` checked) | 42 | task `walk_reach` |
+| `kd_dirty_once`    | store, then walk     | Walk ends after the marked store's acknowledgement (`WalkWrites_A` checked) | 48 | task `walk_reach` |
 | `kd_slice_order`   | free, two requests   | Second of the pair answered                        | 22         | task `reach`                     |
 | `kd_slice_order`   | free, two requests   | Load answered after a store of the pair            | not reached by step 27 | two requests, prompt memory |
 | `kd_slice_order`   | pair, gap 4          | Second of the pair answered                        | 22         | a run made before the memory, watermark and response assumptions of the scenario were added |
@@ -264,7 +267,7 @@ written to memory only by an eviction, a walk or a release pass. The checks
 that need a release or a walk to complete after the tracked store was
 acknowledged are not reached within the 32 cycles of the free environment.
 The narrow scenarios of section 4.2, which send each request in the first
-cycle it may be sent, reach them at step 47 (release) and step 42 (walk). A
+cycle it may be sent, reach them at step 47 (release) and step 48 (walk). A
 scenario task asserts `ScenarioDone_A`, which states that every trace of the
 scenario has answered its last request (or ended its walk) by step
 `DONE_BY`, and runs to a depth past `DONE_BY`. A passing task therefore
@@ -276,7 +279,7 @@ tasks and their figures.
 |------------------------------|-------------------------------------------|--------------------------|-----------|-------|------------------|
 | `kd_slice_order`, `pair`    | 3, `PAIR_GAP` 4                           | 22, 29 and 37            | 40        | 44    | yes              |
 | `kd_dirty_once`, `release`   | 1                                         | 47                       | 58        | 61    | yes              |
-| `kd_dirty_once`, `walk`      | 2                                         | 42                       | 48        | 52    | yes              |
+| `kd_dirty_once`, `walk`      | 2                                         | 48                       | 49        | 53    | yes              |
 
 With the free request stream a release pass at the formal size (four
 journal entries or a walk of four sets, each way op with its write and
@@ -370,7 +373,7 @@ part of either proof. In the environment of the task `contract` it is bounded on
 by its depth, and a bound of 16 cycles failed at step 28 there. The
 Kaduna-L2 Specification, section 5.7.1, states that part (4,521 cycles at
 the formal size with 80 cycles of memory latency) and the whole release
-bound (14,125 cycles), and neither figure is proved.
+bound (17,133 cycles), and neither figure is proved.
 
 ## 4 Environment
 
@@ -436,6 +439,7 @@ of `kd_journal`, and its wait ends when P0 takes it.
 | Ack    | An acknowledgement offered is taken in that cycle or the next                  | 1     | `ContractAck_A`       |
 | Answer | An acknowledgement taken is on `rsp_valid_o` within this many cycles           | 2     | `ContractAnswer_A`    |
 | Arrive | A release reaches `kd_journal` within this many cycles of the ingress          | 16    | `ContractArrive_A`    |
+| Credit | The write-back credits less the marked ops in P1 to P3 fall by at most this many per cycle | 1 | `ContractCredits_A` |
 
 The wait of 11 cycles is `MAINT_WAIT` plus `URGENT_WAIT` of the Kaduna-L2
 Specification, section 5.2.4, for an op that has its write-back credit.
@@ -443,7 +447,12 @@ With prompt memory a credit comes back within that time, so the proof
 states the wait without a credit condition. With slow memory a way op may
 wait longer for its credit, and the simulation checker of section 7 counts
 only the cycles in which the op has one. Scans and completions have a fixed
-latency because the pipeline never stalls. The contract holds only with no
+latency because the pipeline never stalls. The credit item is not used by
+`kd_journal_bound`, whose environment gives credits freely, but the
+registered credit compare of `kd_journal` relies on it to keep a way op from
+reaching P3 without a credit. In simulation the assertion
+`CreditStillFree_A` of `kd_journal` checks that outcome directly. The
+contract holds only with no
 system acquire parked, because the write-back hold of a parked acquire stops
 maintenance ops for as long as the scrubber needs.
 
