@@ -33,8 +33,8 @@ kd_input logic writeback_alloc_i
 # From kd_journal, the invalidate pulse of kd_csr passed through
 kd_input near clear_current_i
 
-# Output register select of kd_l2rspq behind a journal acknowledgement
-kd_input mid ack_ready_i
+# Answer register of kd_l2rspq
+kd_input reg ack_ready_i
 
 # ----------------------------------------------------------------------------
 # Outputs

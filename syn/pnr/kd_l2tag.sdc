@@ -58,8 +58,8 @@ kd_input near  mshr_free_i*
 # Write-back credit counter of the slice
 kd_input near wb_credit_avail_i
 
-# Response credit returned by the output register select of kd_l2rspq
-kd_input mid rsp_credit_i
+# Response credit returned from a flop of kd_l2rspq
+kd_input reg rsp_credit_i
 
 # ----------------------------------------------------------------------------
 # Outputs
