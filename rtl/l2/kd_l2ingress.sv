@@ -86,12 +86,17 @@ module kd_l2ingress
     end
   end
 
+  // Next issue pointer and its read. The tail compare of each candidate is
+  // formed from flops, so the late grant and replay only select.
   always_comb begin
-    issue_d = issue_q;
+    issue_d    = issue_q;
+    issue_read = (issue_q != tail_q);
     if (replay_i) begin
-      issue_d = head_q;
+      issue_d    = head_q;
+      issue_read = (head_q != tail_q);
     end else if (core_valid_o && core_ready_i) begin
-      issue_d = issue_q + 1'b1;
+      issue_d    = issue_q + 1'b1;
+      issue_read = (issue_q + 1'b1 != tail_q);
     end
   end
 
@@ -122,7 +127,6 @@ module kd_l2ingress
   // entries written before this cycle are read, which keeps the read off the
   // row being written and adds one cycle to a request that finds the queue
   // empty.
-  assign issue_read = (issue_d != tail_q);
 
   always_comb begin
     write_payload         = '0;

@@ -34,9 +34,8 @@ kd_input near {scan_set_i* scan_ways_i*}
 kd_input logic {release_valid_i maint_done_i}
 kd_input reg   {release_src_i* release_tag_i*}
 
-# Ingress pointer compare of kd_l2ingress, and the answer register of
-# kd_l2rspq
-kd_input near core_waiting_i
+# Issue valid flop of kd_l2ingress, and the answer register of kd_l2rspq
+kd_input reg  core_waiting_i
 kd_input reg  ack_ready_i
 
 # Write-back credit counter of the slice and kd_evict entry flags

@@ -32,10 +32,10 @@ kd_input reg  {init_done_i core_pass_slot_i*}
 # ----------------------------------------------------------------------------
 
 # Into the P0 arbitration of kd_l2tag and the drain turn of kd_journal: the
-# issue valid, and the entry at the issue pointer from its flops and the read
-# register of the payload register file. Both keep the budgets of the flop
-# store, which leave them time to spare.
-kd_output near   core_valid_o
+# issue valid from its flop, and the entry at the issue pointer from its flops
+# and the read register of the payload register file. The entry keeps the
+# budget of the flop store, which leaves it time to spare.
+kd_output reg    core_valid_o
 kd_output lookup core_op_o*
 
 # Credit pulse to the crossbar, a compare of the owed count
