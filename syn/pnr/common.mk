@@ -21,6 +21,11 @@ KD_CORE_SIDE  := $(shell awk 'BEGIN { print $(KD_DIE_SIDE) - $(KD_CORE_INSET) }'
 export CORE_UTILIZATION =
 export DIE_AREA         = 0 0 $(KD_DIE_SIDE) $(KD_DIE_SIDE)
 export CORE_AREA        = $(KD_CORE_INSET) $(KD_CORE_INSET) $(KD_CORE_SIDE) $(KD_CORE_SIDE)
+
+# The pin placer does not see the clock pin placed below, and put two pins of
+# kd_l2rspq on its track, so 3 um on either side of it are kept free
+KD_CLOCK_GAP := $(shell awk 'BEGIN { printf "%.2f-%.2f", $(KD_DIE_SIDE) / 2 - 3, $(KD_DIE_SIDE) / 2 + 3 }')
+export PLACE_PINS_ARGS = -exclude bottom:$(KD_CLOCK_GAP)
 endif
 
 include $(KD_ROOT)/syn/config.mk
