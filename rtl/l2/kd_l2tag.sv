@@ -128,6 +128,7 @@ module kd_l2tag
   logic          p2_wb_hit_q;
   logic          p2_wb_pending_q;
   kd_wb_match_t  p2_wb_q;
+  logic          p2_follow_q;
 
   logic          p3_valid_q;
   kd_l2_op_t     p3_op_q;
@@ -194,10 +195,28 @@ module kd_l2tag
   assign p3_busy = p3_valid_q && !setless(p3_op_q.source, p3_op_q.op);
   assign p4_busy = p4_valid_q && !p4_setless_q;
 
-  // An older op in P1 to P3 may still write the set. The P4 update of an
-  // older op is seen by the P1 read of the next cycle, so P4 holds nothing.
-  function automatic logic set_busy(l2_set_t set);
-    return (p1_busy && p1_set == set) || (p2_busy && p2_set == set) || (p3_busy && p3_set == set);
+  // Plain core loads and stores and fills may follow an older such op of
+  // their set two cycles behind when their lines differ. The follower reads
+  // the tag row in P1 while the older op is in P3 and takes its P4 update in
+  // P2 (section 5.2.3). Same-set ops are never three cycles apart, because
+  // the follower's P1 read would meet the P4 write of its row.
+  function automatic logic follows(kd_l2_source_e source, kd_xop_e op);
+    return (source == SOURCE_FILL) || (source == SOURCE_CORE && op inside {XOP_READ, XOP_WRITE});
+  endfunction
+
+  // The P2 op may lead a follower, decoded in P1
+  logic    p2_lead_q;
+  l2_tag_t p2_tag;
+
+  assign p2_tag = tag_of(p2_op_q.addr);
+
+  // An older op in P1 or P3 may still write the set, and so may an older op
+  // in P2 unless the offered op may follow it. The P4 update of an older op
+  // is seen by the P1 read of the next cycle, or forwarded to a follower in
+  // P2, so P4 holds nothing. Lines of one set differ exactly in their tags.
+  function automatic logic set_busy(l2_set_t set, l2_tag_t tag, logic follow);
+    return (p1_busy && p1_set == set) || (p3_busy && p3_set == set)
+        || (p2_busy && p2_set == set && !(follow && p2_lead_q && p2_tag != tag));
   endfunction
 
   // The op issued two cycles ago writes its bank in D2 in the cycle that an
@@ -211,8 +230,10 @@ module kd_l2tag
         || (source == SOURCE_CORE && !(op inside {XOP_SYS_ACQ, XOP_SYS_REL}));
   endfunction
 
-  function automatic logic op_clear(kd_l2_source_e source, kd_xop_e op, l2_set_t set);
-    return !set_busy(set) && !(uses_bank(source, op) && bank_busy(bank_t'(set)));
+  function automatic logic op_clear(kd_l2_source_e source, kd_xop_e op, l2_set_t set,
+                                    line_addr_t addr);
+    return !set_busy(set, tag_of(addr), follows(source, op)) &&
+        !(uses_bank(source, op) && bank_busy(bank_t'(set)));
   endfunction
 
   // An urgent maintenance op keeps new ops of its set, writers of its bank
@@ -232,17 +253,17 @@ module kd_l2tag
   endfunction
 
   always_comb begin
-    fill_clear = op_clear(fill_op_i.source, fill_op_i.op, fill_op_i.set) &&
+    fill_clear = op_clear(fill_op_i.source, fill_op_i.op, fill_op_i.set, fill_op_i.addr) &&
         !urgent_block(fill_op_i.set, 1'b1, fill_op_i.bank_write, !fill_single);
-    target_clear = op_clear(target_op_i.source, target_op_i.op, target_op_i.set) &&
-        !urgent_block(target_op_i.set, 1'b1, target_op_i.bank_write, 1'b0);
-    far_clear = op_clear(far_op_i.source, far_op_i.op, far_op_i.set) &&
+    target_clear = op_clear(target_op_i.source, target_op_i.op, target_op_i.set, target_op_i.addr)
+        && !urgent_block(target_op_i.set, 1'b1, target_op_i.bank_write, 1'b0);
+    far_clear = op_clear(far_op_i.source, far_op_i.op, far_op_i.set, far_op_i.addr) &&
         !urgent_block(far_op_i.set, 1'b1, far_op_i.bank_write, 1'b0);
-    maint_clear = op_clear(maint_op_i.source, maint_op_i.op, maint_op_i.set);
-    core_clear = (op_clear(core_op_i.source, core_op_i.op, core_op_i.set) ||
+    maint_clear = op_clear(maint_op_i.source, maint_op_i.op, maint_op_i.set, maint_op_i.addr);
+    core_clear = (op_clear(core_op_i.source, core_op_i.op, core_op_i.set, core_op_i.addr) ||
                   setless(core_op_i.source, core_op_i.op)) && !urgent_block(
         core_op_i.set, !setless(core_op_i.source, core_op_i.op), core_op_i.bank_write, 1'b0);
-    scrub_clear = !set_busy(scrub_set) && !(urgent && scrub_set == urgent_set);
+    scrub_clear = !set_busy(scrub_set, '0, 1'b0) && !(urgent && scrub_set == urgent_set);
   end
 
   // --------------------------------------------------------------------------
@@ -280,11 +301,33 @@ module kd_l2tag
 
   assign core_offer = core_valid_i && core_clear && !replay;
 
+  // A core op that may issue now only as a follower two cycles behind an
+  // older op of its set (section 5.2.3) is held in the next two cycles. A
+  // fill that may issue in the next cycle as well yields this cycle to it,
+  // never twice in a row, so that the set's chain keeps its slot. The fill
+  // is then clear of set, bank and credits in the next cycle.
+  logic core_follow_slot;
+  logic fill_next_clear;
+  logic fill_yield;
+  logic fill_yield_q;
+
+  assign core_follow_slot = core_offer && one_fits && !data_hold && !setless(
+      core_op_i.source, core_op_i.op
+  ) && p2_busy && (p2_set == core_op_i.set);
+  assign fill_next_clear = !(p2_busy && p2_set == fill_op_i.set) && (fill_op_i.set != core_op_i.set)
+      && !(p1_valid_q && p1_op_q.bank_write && bank_t'(p1_set) == bank_t'(fill_op_i.set))
+      && (rsp_count_t'(fill_op_i.credits) < credits_q);
+  assign fill_yield = fill_valid_i && fill_clear && fill_fits && core_follow_slot && fill_next_clear
+      && !fill_yield_q && !delayed_valid_i && !urgent && !target_valid_i && !far_valid_i
+      && !maint_valid_i && !scrub_valid_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_last_q <= 1'b0;
+      fill_yield_q <= 1'b0;
     end else begin
       scrub_last_q <= scrub_go;
+      fill_yield_q <= fill_yield;
     end
   end
 
@@ -301,6 +344,8 @@ module kd_l2tag
         delayed_go = 1'b1;
       end else if (urgent && maint_clear && !data_hold) begin
         maint_go = 1'b1;
+      end else if (fill_yield) begin
+        core_go = 1'b1;
       end else if (fill_valid_i && fill_clear && fill_fits && !data_hold) begin
         fill_go = 1'b1;
       end else if (target_valid_i && target_clear && one_fits && !reserve && !data_hold) begin
@@ -440,6 +485,8 @@ module kd_l2tag
       p2_wb_pending_q <= 1'b0;
       p2_wb_q         <= '0;
       p2_take_q       <= 1'b0;
+      p2_lead_q       <= 1'b0;
+      p2_follow_q     <= 1'b0;
     end else begin
       p2_valid_q      <= p1_valid_q && !p1_cancel;
       p2_take_q       <= p1_take_q && !p1_cancel;
@@ -450,6 +497,9 @@ module kd_l2tag
       p2_wb_hit_q     <= wb_lookup_hit_i;
       p2_wb_pending_q <= wb_pending_i;
       p2_wb_q         <= wb_lookup_i;
+      p2_lead_q       <= follows(p1_op_q.source, p1_op_q.op);
+      // A follower in P1 meets its older op in P3, and in P2 the same op in P4
+      p2_follow_q     <= p1_busy && p3_busy && (p1_set == p3_set);
     end
   end
 
@@ -470,17 +520,47 @@ module kd_l2tag
   kd_l2_tag_entry_t p2_hit_entry;
   logic             p2_fresh;
 
-  assign p2_row  = tag_row_t'(set_rdata[TAG_ROW_W-1:0]);
-  assign p2_plru = set_rdata[SET_ROW_W-1:TAG_ROW_W];
+  // Same-set follow
+  //
+  // A follower read the tag row in P1 before its older op, now in P4,
+  // writes it, and sampled the MSHR locks and the data-stage write-backs
+  // before that op allocates or reaches D0. It takes the row and the PLRU
+  // as P4 writes them, the way that P4 allocates an MSHR on, and the line
+  // that P4 evicts. Its own line differs, so its MSHR hit and entry view
+  // are unchanged. An op replayed at P3 never reaches P4.
+  logic             p2_follow;
+  logic             p2_follow_row;
+  logic             p2_follow_evict;
+  way_vec_t         p2_locked;
+  logic             p2_wb_pending;
+
+  assign p2_follow = p2_follow_q && p4_valid_q;
+  assign p2_follow_row = p2_follow && tag_we;
+  assign p2_follow_evict = p2_follow && p4_action_q.dop_valid && p4_action_q.dop.evict
+      && (p4_action_q.dop.evict_addr == p2_op_q.addr);
+
+  assign p2_row = p2_follow_row ? tag_wdata : tag_row_t'(set_rdata[TAG_ROW_W-1:0]);
+  assign p2_plru = p2_follow_row ? plru_wdata : set_rdata[SET_ROW_W-1:TAG_ROW_W];
+
+  always_comb begin
+    p2_locked = p2_locked_q;
+    if (p2_follow && p4_action_q.cmd_valid && p4_action_q.cmd.cmd == MSHR_ALLOC) begin
+      p2_locked[p4_action_q.cmd.way] = 1'b1;
+    end
+  end
+
+  // A victim of the older op counts as a write-back that cannot forward
+  // (section 5.5, rule 4), as one in D0 to D2 does
+  assign p2_wb_pending = p2_wb_pending_q || p2_follow_evict;
 
   always_comb begin
     for (int unsigned way = 0; way < L2_WAYS; way++) begin
       p2_match[way]     = p2_row[way].valid && (p2_row[way].tag == tag_of(p2_op_q.addr));
-      p2_free_ways[way] = !p2_row[way].valid && !p2_locked_q[way];
+      p2_free_ways[way] = !p2_row[way].valid && !p2_locked[way];
     end
   end
 
-  assign p2_open_ways = ~p2_locked_q;
+  assign p2_open_ways = ~p2_locked;
 
   kd_prio_enc #(
     .N(L2_WAYS)
@@ -571,11 +651,11 @@ module kd_l2tag
       p3_lookup_q.victim_found <= (p2_open_ways != '0);
       p3_lookup_q.victim_way   <= p2_victim_way;
       p3_lookup_q.victim_entry <= p2_row[p2_victim_way];
-      p3_lookup_q.locked       <= p2_locked_q;
+      p3_lookup_q.locked       <= p2_locked;
       p3_lookup_q.mshr_hit     <= p2_mshr_hit_q;
       p3_lookup_q.mshr_id      <= p2_mshr_id_q;
       p3_lookup_q.wb_hit       <= p2_wb_hit_q;
-      p3_lookup_q.wb_pending   <= p2_wb_pending_q;
+      p3_lookup_q.wb_pending   <= p2_wb_pending;
       p3_lookup_q.wb           <= p2_wb_q;
       p3_info_q                <= mshr_info_i;
       p3_row_q                 <= p2_row;
@@ -767,11 +847,27 @@ module kd_l2tag
   assign p3_maint = p3_valid_q && p3_op_q.source == SOURCE_MAINT;
   assign own_way = (p3_lookup_q.hit_way == p3_info_q.way);
 
+  // Ops of one set are four or more cycles apart, or two apart as a follow
+  // pair: both plain core loads or stores or fills, their lines different
+  // and the older op no writer of the bank. A pair in P2 and P4 is tracked
+  // as a follow.
+  logic follow_pair;
+
+  logic p1_follows;
+  logic p3_follows;
+  logic p1_p3_lines_differ;
+
+  assign p1_follows = follows(p1_op_q.source, p1_op_q.op);
+  assign p3_follows = follows(p3_op_q.source, p3_op_q.op);
+  assign p1_p3_lines_differ = (tag_of(p1_op_q.addr) != tag_of(p3_op_q.addr));
+  assign follow_pair = p1_follows && p3_follows && p1_p3_lines_differ && !p3_op_q.bank_write;
+
   assign sets_apart = !(p1_busy && p2_busy && p1_set == p2_set)
-      && !(p1_busy && p3_busy && p1_set == p3_set)
+      && !(p1_busy && p3_busy && p1_set == p3_set && !follow_pair)
       && !(p1_busy && p4_busy && p1_set == p4_set_q)
       && !(p2_busy && p3_busy && p2_set == p3_set)
-      && !(p2_busy && p4_busy && p2_set == p4_set_q)
+      && !(p2_busy && p4_busy && p2_set == p4_set_q && !p2_follow_q)
+      && !(p2_busy && p2_follow_q && p4_valid_q && !(p4_busy && p2_set == p4_set_q))
       && !(p3_busy && p4_busy && p3_set == p4_set_q);
 
   logic credits_expected;
@@ -833,6 +929,17 @@ module kd_l2tag
       DelayedAlone_A,
       p3_valid_q && p3_op_q.source == SOURCE_EPOCH |-> !action.tag_write && !action.cmd_valid && !action.dop_valid && !action.take_wb)
   `KD_ASSERT(TagRowApart_A, p1_busy && tag_we |-> tag_waddr != p1_set)
+  // A fill that yielded to a follower is taken in the next cycle
+  `KD_ASSERT(FillYieldOnce_A, fill_yield_q |-> fill_valid_i && !fill_yield)
+  `KD_ASSERT(FillYieldTaken_A, fill_yield_q && !delayed_valid_i && !urgent |-> fill_go)
+  // A follower's MSHR entry is never the one that its older op changes in P4
+  `KD_ASSERT(
+      FollowOtherEntry_A,
+      p2_busy && p2_follow && mshr_cmd_valid_o |-> !(p2_mshr_hit_q && p2_mshr_id_q == mshr_cmd_o.id) && !(p2_op_q.source == SOURCE_FILL && p2_op_q.mshr == mshr_cmd_o.id))
+  // A follower never hits the way that its older op allocates or fills
+  `KD_ASSERT(
+      FollowOtherWay_A,
+      p3_busy && p3_lookup_q.hit && p3_op_q.source == SOURCE_CORE && p3_lookup_q.locked[p3_lookup_q.hit_way] |-> p3_lookup_q.mshr_hit)
 
   // Urgent maintenance wait
   localparam int unsigned UrgentCountW = $clog2(URGENT_WAIT + 2);
