@@ -339,11 +339,17 @@ each.
        line takes two P0 slots of that set (request and fill). The
        set-conflict check held the ingress head in 8.4 % of cycles on the
        slowest slice, and use case 2 with aligned streams reached 89.7 %
-       read-data busy against 90 %.
+       read-data busy against 90 %. With bases built through the address map,
+       so that the eight lines of every step meet in one set of one slice, a
+       set took one op every four cycles and use case 2 reached 55.2 %.
      - Missed target
-     - An op waits at P0 only while an older op of its set is in P1 to P3.
-       Every P4 update is seen by the next P1 lookup, and write-backs still
-       in the data stage are matched there.
+     - An op waits at P0 while an older op of its set is in P1 or P3, or in
+       P2 unless both are core loads or stores or fills of different lines
+       and the older op writes no bank. Such a follower takes the P4 update
+       of the older op in P2, and a fill yields one cycle to a core
+       follower. An op four or more cycles behind sees every P4 update in
+       its P1 lookup, and write-backs still in the data stage are matched
+       there.
      - ``top_uc2_aligned``, ``l2slice_follow_sweep_formal``
 
 2 Budgets Checked

@@ -597,7 +597,8 @@ order.
 Priority  Source                                        Note
 ========  ============================================  ====================================
 1         Delayed epoch advance (section 5.9.3)
-2         Fills (from ``kd_axi`` or forwarded)
+2         Fills (from ``kd_axi`` or forwarded)          Yield one cycle to a core follower
+                                                        (section 5.2.3)
 3         Re-issued MSHR targets, far-atomic results
 4         Release drain and walk operations             Held under the write-back hold.
                                                         Second while urgent (section 5.2.4)
@@ -634,9 +635,11 @@ source uses its ready only to move its own state, and never passes it on to a
 third unit in the same cycle.
 
 The set-conflict check holds an op in P0 while an older op that may write the
-same set is in P1 to P3. An op in P4 does not hold it, because every update
-that P4 makes is seen by the P1 lookup of the next cycle (section 5.2.3). A
-load counts as a writer until P4 has decided that it hit, because a load that
+same set is in P1 or P3, or in P2 unless the two ops form a follow pair
+(section 5.2.3). An op in P4 does not hold it, because every update that P4
+makes is seen by the P1 lookup of the next cycle or forwarded to a follower in
+P2. Two ops of one set therefore issue two cycles apart as a follow pair, or
+four or more cycles apart, never one or three. A load counts as a writer until P4 has decided that it hit, because a load that
 misses allocates its MSHR only in P4. A store to the line that followed it
 closely would otherwise find no MSHR, be applied before the fill and be
 answered before the load (Kaduna-L2 Protocol Models, section 7.7).
@@ -671,10 +674,13 @@ write the same bank in D2. The following ops count as such writers at P0:
 - a fill with a nonzero merge mask.
 
 A load is never a writer, so the all-load stream of use case 1 is never held.
-Ops of the same set are at least four cycles apart (set-conflict check). The
-older op then writes its bank in D2 no later than the cycle before the
-younger op reaches D0, so the early write of a write-only op never passes an
-older access to its row.
+Every op that may follow two cycles behind uses a bank, so a writer holds its
+follower at P0 while in P2 and then in P3, and the pair issues four cycles
+apart. An older op four or more cycles ahead writes its bank in D2 no later
+than the cycle before the younger op reaches D0. The older op of a follow pair
+is no writer and accesses its row only in D0, two cycles before the younger op
+does. The early write of a write-only op therefore never passes an older
+access to its row.
 
 The slice holds a ``kd_credit`` counter for the write-back buffer
 (``WB_ENTRIES`` credits), and an op that allocates a write-back takes one
@@ -738,24 +744,54 @@ cycle.
 5.2.3 Same-Set Follow
 ~~~~~~~~~~~~~~~~~~~~~
 
-An op may enter P0 in the cycle in which the older op of its set is in P4, so
-two ops of one set issue at least four cycles apart. The follower reads the
-tag row in P1 of the next cycle, after P4 has written it. Every unit that the
-lookup reads must therefore show the P4 update of the older op from that
-cycle on. The following table lists each P4 update and where the follower
-sees it.
+Two ops of one set form a follow pair when each is a core load or store
+(``XOP_READ`` or ``XOP_WRITE``) or a fill, their lines differ, and the older
+op is no writer of its bank (section 5.2). The younger op of a pair may enter
+P0 while the older op is in P2, two cycles behind it. Any other op enters P0 at
+the earliest while the older op of its set is in P4, four cycles behind it. No
+op enters while the older op is in P1 or P3: three cycles behind, its P1 read
+of the 1R1W tag register file would meet the P4 write of the same row. A
+follower may itself lead a pair, so a chain takes one op of a set every two
+cycles. A streamed line needs two ops of its set (the miss and the fill), and
+the fills of one set arrive one every two cycles.
+
+A core op that may enter P0 only as a follower is held for the next two
+cycles if it does not enter. A fill offered beside it yields the cycle to it
+when the fill could enter in the next cycle as well: its set differs from the
+core op's, no older op of its set is in P2, the op in P1 writes no bank of its
+set in D2, and more response credits are left than it takes. It never yields
+twice in a row, nor while a delayed advance, an urgent maintenance op, a
+re-issued target, a far result, a maintenance op or a scrub op is offered, so
+it enters in the next cycle. Without the yield, a fill that takes the slot of
+a chain of core ops pushes it two cycles, and with eight streams aligned on
+one set of one slice 9 % of P0 cycles were left empty.
+
+An op four or more cycles behind reads the tag row in P1 after P4 has written
+it, and every unit that the lookup reads shows the P4 update of the older op
+from that cycle on. A follower two cycles behind is in P1 while the older op
+is in P3 and in P2 while it is in P4, and takes the P4 update in P2. The
+following table lists each P4 update and where the follower sees it.
 
 =================================  ====================  ====================================================
 P4 update                          Unit                  Seen by the follower
 =================================  ====================  ====================================================
 Tag row and PLRU                   ``kd_l2tag``          Written at the end of P4, read by the P1 of the next
-                                                         cycle. The register file never sees the read and the
-                                                         write of one row in the same cycle
+                                                         cycle. A follower two cycles behind takes the row
+                                                         and PLRU that P4 writes (``tag_wdata``,
+                                                         ``plru_wdata``, with F and E of a fill) in P2 in
+                                                         place of its read data. The register file never
+                                                         sees the read and the write of one row in the same
+                                                         cycle
 J bit                              ``kd_l2tag``          Part of the tag row
 MSHR allocate, join, fill close    ``kd_mshr``           Entry registers written at the end of P4. The address
 and pop                                                  match and the lock vector of P1 and the entry view of
-                                                         P2 are formed from them
-Way locks                          ``kd_mshr``           Formed from the entry registers, as above
+                                                         P2 are formed from them. The lines of a follow pair
+                                                         differ, so the older op changes neither the hit nor
+                                                         the entry of the follower
+Way locks                          ``kd_mshr``           Formed from the entry registers, as above. A follower
+                                                         two cycles behind adds in P2 the way of an MSHR that
+                                                         P4 allocates, and sees a way freed by a fill in P4
+                                                         as still locked
 Free vector                        ``kd_mshr``           Formed from the entry registers and encoded in P2,
                                                          leaving out the entries that the ops in P3 and P4
                                                          may allocate (section 5.4)
@@ -770,9 +806,14 @@ becomes visible to the lookup four cycles after P4. The data stage forwards
 the write-backs in flight instead. It compares the line of the op in P1 with
 the eviction address of the ops in D0, D1 and D2 (``wb_pending_i``), and a
 hit counts as a write-back entry that cannot forward (section 5.5, rule 4).
-The older op is in D0 when its follower is in P1, and its entry is visible
-from the cycle after D2, so the lookup sees the write-back in every cycle. No
-op has to wait for P4 to empty.
+An older op four or more cycles ahead is in D0 to D2 when its follower is in
+P1, or its entry is visible. The older op of a follow pair is still in P3
+then, so the follower compares its line in P2 with the eviction address of
+the op in P4, and a hit counts the same way. That entry is visible from the
+cycle after the older op's D2, the first cycle in which ``kd_mshr`` can check
+the line of an MSHR that the follower allocates (section 5.4). The lookup
+therefore sees the write-back in every cycle, and no op has to wait for P4 to
+empty.
 
 5.2.4 Write-Back Credits and the Maintenance Wait
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1665,9 +1706,10 @@ dirty with J clear also appends it to the journal (section 5.7).
 An atomic that finds the line absent, partial or stale allocates an MSHR with
 a read, as a load does, and one that finds an MSHR for its line joins the
 list. Its target is re-issued when its turn comes and is performed on the
-entry's line in the same way. An op to a set waits in P0 while an older op of
-the set is in P1 to P3, so atomics to one line from different cores are
-taken, and answered, one every 4 cycles (section 5.11).
+entry's line in the same way. An atomic never follows two cycles behind
+(section 5.2.3) and waits in P0 while an older op of its set is in P1 to P3,
+so atomics to one line from different cores are taken, and answered, one
+every 4 cycles (section 5.11).
 
 5.10.2 System Atomics
 ~~~~~~~~~~~~~~~~~~~~~
