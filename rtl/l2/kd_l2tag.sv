@@ -204,11 +204,12 @@ module kd_l2tag
     return (source == SOURCE_FILL) || (source == SOURCE_CORE && op inside {XOP_READ, XOP_WRITE});
   endfunction
 
-  // The P2 op may lead a follower, decoded in P1
-  logic    p2_lead_q;
+  // The P2 op may lead a follower
+  logic    p2_lead;
   l2_tag_t p2_tag;
 
-  assign p2_tag = tag_of(p2_op_q.addr);
+  assign p2_lead = follows(p2_op_q.source, p2_op_q.op);
+  assign p2_tag  = tag_of(p2_op_q.addr);
 
   // An older op in P1 or P3 may still write the set, and so may an older op
   // in P2 unless the offered op may follow it. The P4 update of an older op
@@ -216,7 +217,7 @@ module kd_l2tag
   // P2, so P4 holds nothing. Lines of one set differ exactly in their tags.
   function automatic logic set_busy(l2_set_t set, l2_tag_t tag, logic follow);
     return (p1_busy && p1_set == set) || (p3_busy && p3_set == set)
-        || (p2_busy && p2_set == set && !(follow && p2_lead_q && p2_tag != tag));
+        || (p2_busy && p2_set == set && !(follow && p2_lead && p2_tag != tag));
   endfunction
 
   // The op issued two cycles ago writes its bank in D2 in the cycle that an
@@ -485,7 +486,6 @@ module kd_l2tag
       p2_wb_pending_q <= 1'b0;
       p2_wb_q         <= '0;
       p2_take_q       <= 1'b0;
-      p2_lead_q       <= 1'b0;
       p2_follow_q     <= 1'b0;
     end else begin
       p2_valid_q      <= p1_valid_q && !p1_cancel;
@@ -497,7 +497,6 @@ module kd_l2tag
       p2_wb_hit_q     <= wb_lookup_hit_i;
       p2_wb_pending_q <= wb_pending_i;
       p2_wb_q         <= wb_lookup_i;
-      p2_lead_q       <= follows(p1_op_q.source, p1_op_q.op);
       // A follower in P1 meets its older op in P3, and in P2 the same op in P4
       p2_follow_q     <= p1_busy && p3_busy && (p1_set == p3_set);
     end
