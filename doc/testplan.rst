@@ -413,10 +413,10 @@ hits take every returned credit and the fill waits for the end of the stream.
 4.7 Same-Set Follow, Maintenance Wait and Release Bound
 -------------------------------------------------------
 
-An op may enter P0 while the older op of its set is in P4, a way op of a
-drain or walk reserves the write-back credits, a maintenance op that has
-waited ``MAINT_WAIT`` cycles becomes urgent, and a system release has no set
-at P0 (Kaduna-L2 Specification, sections 5.2.3, 5.2.4 and 5.7.1). The slice
+An op may enter P0 while the older op of its set is in P4, or in P2 as the
+younger op of a follow pair, a way op of a drain or walk reserves the
+write-back credits, a maintenance op that has waited ``MAINT_WAIT`` cycles
+becomes urgent, and a system release has no set at P0 (Kaduna-L2 Specification, sections 5.2.3, 5.2.4 and 5.7.1). The slice
 cases run in the bring-up bench of the formal build, which watches the op
 source ports of ``kd_l2tag`` (section 9.4) and logs the cycle in which each op
 is first offered and the cycle in which it is taken into P1. The following
@@ -479,10 +479,11 @@ Test                                       Checks                               
                                            in every cycle in which it is offered and   holds it at all
                                            none of the reasons listed below applies
 ``l2slice_follow_sweep_formal``            The reference model, the write log and      A follower misses the P4 update of the
-                                           the slice checkers, and no two ops of one   older op, a follower of the victim line
-                                           set taken less than 4 cycles apart          misses the write-back forward and reads
-                                                                                       stale memory, or P0 lets two ops of one
-                                                                                       set closer than the rule allows
+                                           the slice checkers, no two ops of one set   older op, a follower of the victim line
+                                           taken less than 4 cycles apart unless 2     misses the write-back forward and reads
+                                           apart as a follow pair, and a follower      stale memory, or P0 lets two ops of one
+                                           taken 2 cycles behind the eviction of its   set closer than the rule allows
+                                           line
 ``top_release_under_stream``               Each release within 892,307 cycles, and     Core stores take every returned credit
                                            answered within 893,307 cycles of its       and the drain's way op is never offered
                                            issue at the core, at least 32
@@ -531,8 +532,10 @@ Test                                       Measured
                                            at P0 in 29 cycles, 24 of them with an op of set 0 in
                                            P1 to P3 and no rule to refuse it, and was taken in
                                            all 24
-``l2slice_follow_sweep_formal``            Every bin reached, each victim-line bin 4 times, ops
-                                           of one set at least 4 cycles apart
+``l2slice_follow_sweep_formal``            Every bin reached, each victim-line bin 6 times, ops
+                                           of one set at least 4 cycles apart except 2,506
+                                           follow pairs 2 apart, 24 of them on the older op's
+                                           victim line
 ``top_release_under_stream``               Release in 179 to 193 cycles, 54 to 55 write-backs of
                                            the filled sets during each, 4 of 6 rounds held to
                                            93,587 cycles

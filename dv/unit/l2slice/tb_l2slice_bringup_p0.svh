@@ -56,6 +56,7 @@ typedef struct {
   logic        evicts;
   logic        victim_known;
   line_addr_t  victim;
+  logic        bank_write;
   int          older_kind;
   int          follower_kind;
 } p0_entry_t;
@@ -240,6 +241,7 @@ always @(posedge clk) begin
         entry.line = op_line(source, op[source], known);
         if (!known) entry.line = '1;
         entry.op            = op[source].op;
+        entry.bank_write    = op[source].bank_write;
         entry.offered       = p0_offer_start[source];
         entry.taken         = cycle;
         entry.passed        = (source != int'(kd_l2_pkg::SOURCE_CORE));
@@ -394,10 +396,26 @@ always @(posedge clk) begin
   end
 end
 
+// Plain core loads and stores and fills may issue two cycles behind an older
+// such op of their set, when their lines differ and the older op writes no
+// bank in D2 (section 5.2.3)
+function automatic logic follow_kind(p0_entry_t entry);
+  return entry.source == int'(kd_l2_pkg::SOURCE_FILL)
+      || (entry.source == int'(kd_l2_pkg::SOURCE_CORE) && entry.op inside {XOP_READ, XOP_WRITE});
+endfunction
+
+function automatic logic follow_pair(p0_entry_t older, p0_entry_t follower);
+  return follow_kind(older) && follow_kind(follower) && !older.bank_write &&
+      older.line != follower.line;
+endfunction
+
 // Same-set pairs of the log: the issue gap and the follow coverage
-task automatic score_follow(output int unsigned closest);
+task automatic score_follow(output int unsigned closest, output int unsigned pairs,
+                            output int unsigned victim_pairs);
   int last_of_set[L2_SETS];
-  closest = 1000;
+  closest      = 1000;
+  pairs        = 0;
+  victim_pairs = 0;
   foreach (last_of_set[set]) last_of_set[set] = -1;
   foreach (p0_log[index]) begin
     p0_entry_t follower;
@@ -407,7 +425,10 @@ task automatic score_follow(output int unsigned closest);
     if (!follower.passed) continue;
     if (last_of_set[follower.set] >= 0) begin
       older = p0_log[last_of_set[follower.set]];
-      if (follower.taken - older.taken < 4) begin
+      if (follower.taken - older.taken == 2 && follow_pair(older, follower)) begin
+        pairs++;
+        if (older.victim_known && follower.line == older.victim) victim_pairs++;
+      end else if (follower.taken - older.taken < 4) begin
         fail($sformatf(
              "source %0d op of set %0d issued %0d cycles behind source %0d at cycle %0d",
              follower.source,
@@ -821,8 +842,10 @@ endtask
 
 task automatic test_follow_sweep();
   int unsigned closest;
+  int unsigned pairs;
+  int unsigned victim_pairs;
   int unsigned missing;
-  int          olders  [$];
+  int          olders       [$];
   p0_watch = 1'b1;
   olders = '{
       OlderLoadMiss,
@@ -851,7 +874,7 @@ task automatic test_follow_sweep();
     end
   end
   // Coverage of every kind pair, line and distance that the bench can make
-  score_follow(closest);
+  score_follow(closest, pairs, victim_pairs);
   missing = 0;
   foreach (olders[index]) begin
     for (int follower = 0; follower < FollowerKinds; follower++) begin
@@ -879,8 +902,11 @@ task automatic test_follow_sweep();
   end
   $display("follow: closest same-set issue %0d cycles, %0d port view errors, %0d bins missing",
            closest, p0_step_errors, missing);
+  $display("follow: %0d pairs two cycles apart, %0d of them on the older op's victim line", pairs,
+           victim_pairs);
   $display("follow: %0d scrub and %0d maintenance ops whose set field differs from their address",
            set_field_differs[0], set_field_differs[1]);
   if (p0_step_errors != 0) fail("hit or miss event without a core op four cycles before");
   if (missing != 0) fail($sformatf("%0d follow bins not reached", missing));
+  if (victim_pairs == 0) fail("no follower issued two cycles behind the eviction of its line");
 endtask
