@@ -762,9 +762,11 @@ core op's, no older op of its set is in P2, the op in P1 writes no bank of its
 set in D2, and more response credits are left than it takes. It never yields
 twice in a row, nor while a delayed advance, an urgent maintenance op, a
 re-issued target, a far result, a maintenance op or a scrub op is offered, so
-it enters in the next cycle. Without the yield, a fill that takes the slot of
-a chain of core ops pushes it two cycles, and with eight streams aligned on
-one set of one slice 9 % of P0 cycles were left empty.
+it enters in the next cycle. The yield does not wait on the replay decision
+of P3, so a replay in its cycle leaves the cycle empty. Without the yield, a
+fill that takes the slot of a chain of core ops pushes it two cycles, and with
+eight streams aligned on one set of one slice 9 % of P0 cycles were left
+empty.
 
 An op four or more cycles behind reads the tag row in P1 after P4 has written
 it, and every unit that the lookup reads shows the P4 update of the older op

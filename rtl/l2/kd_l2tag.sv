@@ -312,9 +312,11 @@ module kd_l2tag
   logic fill_yield;
   logic fill_yield_q;
 
-  assign core_follow_slot = core_offer && one_fits && !data_hold && !setless(
-      core_op_i.source, core_op_i.op
-  ) && p2_busy && (p2_set == core_op_i.set);
+  logic core_has_set;
+
+  assign core_has_set = !setless(core_op_i.source, core_op_i.op);
+  assign core_follow_slot = core_valid_i && core_clear && one_fits && !data_hold && core_has_set
+      && p2_busy && (p2_set == core_op_i.set);
   assign fill_next_clear = !(p2_busy && p2_set == fill_op_i.set) && (fill_op_i.set != core_op_i.set)
       && !(p1_valid_q && p1_op_q.bank_write && bank_t'(p1_set) == bank_t'(fill_op_i.set))
       && (rsp_count_t'(fill_op_i.credits) < credits_q);
@@ -345,10 +347,10 @@ module kd_l2tag
         delayed_go = 1'b1;
       end else if (urgent && maint_clear && !data_hold) begin
         maint_go = 1'b1;
-      end else if (fill_yield) begin
-        core_go = 1'b1;
       end else if (fill_valid_i && fill_clear && fill_fits && !data_hold) begin
-        fill_go = 1'b1;
+        // A replay in the cycle of a yield leaves it empty
+        fill_go = !fill_yield;
+        core_go = fill_yield && !replay;
       end else if (target_valid_i && target_clear && one_fits && !reserve && !data_hold) begin
         target_go = 1'b1;
       end else if (far_valid_i && far_clear && one_fits && !reserve && !data_hold) begin
