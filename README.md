@@ -283,7 +283,7 @@ clean-clone run of `bash .ci/run` given below.
 |-------------|--------|--------|-------------|
 | Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.86 | `make test` (`top_uc1`) |
 | Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 96.4 % on the slowest port (98.4 % before the MSHR choice moved to P2 and fills waited for their target lists) | `make test` (`top_uc2`) |
-| Use case 2 with the eight streams aligned on one set of one slice at every step | at least 90 % | 94.2 % on the slowest port (55.2 % before ops of one set could follow two cycles apart) | `make test` (`top_uc2_aligned`) |
+| Use case 2 with the eight streams aligned on one set of one slice at every step | at least 90 % | 93.8 % on the slowest port (55.2 % before ops of one set could follow two cycles apart) | `make test` (`top_uc2_aligned`) |
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 291 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
