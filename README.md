@@ -173,7 +173,10 @@ top-level testbench, with the same-set follow, the bounded maintenance wait,
 the register-file payload stores of the ingress, the crossbar input buffers
 and the MSHR target lists, and the memory judged at the ports. Before the
 stores were merged, the slice P0 rules alone also passed formal sweep1000
-to sweep1099.
+to sweep1099. The rows of the follow pairs ran on the RTL with ops of one set
+two cycles apart and the fill yield, and earlier states of that RTL also
+passed formal sweep730000 to sweep730199, formal mix sweep730000 to
+sweep730039 and reduced sweep740000 to sweep740053.
 
 | Tree | Build | Seeds | Requests per kernel | Failed | Make target |
 |------|-------|-------|---------------------|--------|-------------|
@@ -185,6 +188,8 @@ to sweep1099.
 | This release | `top_full` | sweep2000 to sweep2023 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_FIRST=2000 SWEEP_COUNT=24` |
 | This release | `top_formal` | sweep700000 to sweep700149 | 1,500 | 0 | `make sweep SWEEP_FIRST=700000 SWEEP_COUNT=150` |
 | This release | `top_reduced` | sweep720000 to sweep720039 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=720000 SWEEP_COUNT=40` |
+| Follow pairs | `top_formal` | sweep730200 to sweep730299 | 1,500 | 0 | `make sweep SWEEP_FIRST=730200 SWEEP_COUNT=100` |
+| Follow pairs | `top_reduced` | sweep740060 to sweep740083 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=740060 SWEEP_COUNT=24` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
 seeds failed. On the last release reduced sweep79 failed, and on the merge
