@@ -173,7 +173,10 @@ top-level testbench, with the same-set follow, the bounded maintenance wait,
 the register-file payload stores of the ingress, the crossbar input buffers
 and the MSHR target lists, and the memory judged at the ports. Before the
 stores were merged, the slice P0 rules alone also passed formal sweep1000
-to sweep1099.
+to sweep1099. The rows of the follow pairs ran on the RTL with ops of one set
+two cycles apart and the fill yield, and earlier states of that RTL also
+passed formal sweep730000 to sweep730199, formal mix sweep730000 to
+sweep730039 and reduced sweep740000 to sweep740053.
 
 | Tree | Build | Seeds | Requests per kernel | Failed | Make target |
 |------|-------|-------|---------------------|--------|-------------|
@@ -185,6 +188,8 @@ to sweep1099.
 | This release | `top_full` | sweep2000 to sweep2023 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_FIRST=2000 SWEEP_COUNT=24` |
 | This release | `top_formal` | sweep700000 to sweep700149 | 1,500 | 0 | `make sweep SWEEP_FIRST=700000 SWEEP_COUNT=150` |
 | This release | `top_reduced` | sweep720000 to sweep720039 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=720000 SWEEP_COUNT=40` |
+| Follow pairs | `top_formal` | sweep730200 to sweep730299 | 1,500 | 0 | `make sweep SWEEP_FIRST=730200 SWEEP_COUNT=100` |
+| Follow pairs | `top_reduced` | sweep740060 to sweep740083 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=740060 SWEEP_COUNT=24` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
 seeds failed. On the last release reduced sweep79 failed, and on the merge
@@ -283,7 +288,7 @@ clean-clone run of `bash .ci/run` given below.
 |-------------|--------|--------|-------------|
 | Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.86 | `make test` (`top_uc1`) |
 | Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 96.4 % on the slowest port (98.4 % before the MSHR choice moved to P2 and fills waited for their target lists) | `make test` (`top_uc2`) |
-| Use case 2 with the eight streams aligned on one set of every slice | at least 90 % | 55.2 % on every port (missed, see the known issues) | `make test` (`top_uc2_aligned`) |
+| Use case 2 with the eight streams aligned on one set of one slice at every step | at least 90 % | 93.8 % on the slowest port (55.2 % before ops of one set could follow two cycles apart) | `make test` (`top_uc2_aligned`) |
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 291 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
@@ -894,9 +899,6 @@ Open points of the target store of `kd_mshr_list`:
 
 Tests that fail or no longer reach their case:
 
-- `top_uc2_aligned` reaches 55.2 % read-data busy on every port against the
-  90 % of use case 2, because the eight lines of each step share one set of
-  one slice and the tag pipeline takes ops of one set only four cycles apart.
 - `top_flow_fill_reserve` (review row 25 at the top level) never offers a
   fill with fewer free response credits than its leading loads: at least 8
   stay free in the full build. Its streams send only slice loads and then
@@ -1007,7 +1009,8 @@ Weaknesses found and not yet covered:
   composed from the journal proofs (Kaduna-L2 Formal Proofs, section 3.1)
   starts at `kd_journal` and rests on a contract checked to 30 cycles.
 - The Murphi pipeline model still holds P0 while an older op of the set is
-  in P1 to P4, and has not been rerun for the same-set follow.
+  in P1 to P4, and has not been rerun for the same-set follow, nor for the
+  follow pairs two cycles apart.
 - The top-level acquire tests judge a parked acquire by its latency, because
   the guard is not visible at the ports. The acquire bound they check allows
   256 cycles for the core, the crossbar and the ingress, which the
