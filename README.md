@@ -176,7 +176,10 @@ stores were merged, the slice P0 rules alone also passed formal sweep1000
 to sweep1099. The rows of the follow pairs ran on the RTL with ops of one set
 two cycles apart and the fill yield, and earlier states of that RTL also
 passed formal sweep730000 to sweep730199, formal mix sweep730000 to
-sweep730039 and reduced sweep740000 to sweep740053.
+sweep730039 and reduced sweep740000 to sweep740053. The rows of the merged tree ran on
+the follow pairs together with the registered journal offer, the registered
+answers and credit of `kd_l2rspq` and the ingress issue read formed from
+flop compares.
 
 | Tree | Build | Seeds | Requests per kernel | Failed | Make target |
 |------|-------|-------|---------------------|--------|-------------|
@@ -190,6 +193,9 @@ sweep730039 and reduced sweep740000 to sweep740053.
 | This release | `top_reduced` | sweep720000 to sweep720039 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=720000 SWEEP_COUNT=40` |
 | Follow pairs | `top_formal` | sweep730200 to sweep730299 | 1,500 | 0 | `make sweep SWEEP_FIRST=730200 SWEEP_COUNT=100` |
 | Follow pairs | `top_reduced` | sweep740060 to sweep740083 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=740060 SWEEP_COUNT=24` |
+| Merged tree | `top_formal` | sweep750000 to sweep750199 | 1,500 | 0 | `make sweep SWEEP_FIRST=750000 SWEEP_COUNT=200` |
+| Merged tree | `top_reduced` | sweep752000 to sweep752039 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=752000 SWEEP_COUNT=40` |
+| Merged tree | `top_full` | sweep754000 to sweep754023 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_FIRST=754000 SWEEP_COUNT=24` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
 seeds failed. On the last release reduced sweep79 failed, and on the merge
@@ -249,6 +255,8 @@ operation.
 | This release | `release_bresp_mix` | `top_formal` | sweep2000 to sweep2049 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_FIRST=2000 SWEEP_COUNT=50` |
 | This release | `mix` | `top_formal` | sweep710000 to sweep710099 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_FIRST=710000 SWEEP_COUNT=100` |
 | This release | `release_bresp_mix` | `top_formal` | sweep730000 to sweep730059 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_FIRST=730000 SWEEP_COUNT=60` |
+| Merged tree | `mix` | `top_formal` | sweep751000 to sweep751059 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_FIRST=751000 SWEEP_COUNT=60` |
+| Merged tree | `release_bresp_mix` | `top_formal` | sweep753000 to sweep753059 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_FIRST=753000 SWEEP_COUNT=60` |
 
 ### Memory judged at the ports
 
@@ -525,33 +533,36 @@ block that lacks one of them.
 
 | Block | Cells | Macros | Area | WC setup / hold | BC setup / hold | DRC | Clock insertion WC / BC (spread) | Run time | Peak memory | Make target |
 |-------|-------|--------|------|-----------------|-----------------|-----|-------------------------|----------|-------------|-------------|
-| `kd_scope` | 826 | 0 | not recorded | +118.4 / +19.6 ps | +224.3 / +14.3 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_scope` |
-| `kd_journal` | 2,316 | 8 | not recorded | +19.1 / +24.7 ps | +56.4 / +10.2 ps | 0 | not recorded | not recorded | not recorded | `make pnr PNR_BLOCKS=kd_journal` |
-| `kd_epoch` | 551 | 0 | 65.9 um2 (die 2,687 um2) | +44.0 / +42.4 ps | +244.1 / +8.2 ps | 0 | 64 to 75 (11) / 35 to 43 (8) ps | 18 min | 2.1 GB | `make pnr PNR_BLOCKS=kd_epoch` |
-| `kd_axi` | 16,499 | 4 | 3,426.2 um2 (die 8,327.7 um2) | +48.5 / +34.1 ps | +306.7 / +19.6 ps | 0 | 206 to 269 (63) / 120 to 189 (69) ps | 58 min | 6.4 GB | `make pnr PNR_BLOCKS=kd_axi` |
+| `kd_scope` | 1,239 | 0 | 133.5 um2 (die 4,777.6 um2) | +140.4 / +2.2 ps | +218.8 / +2.2 ps | 0 | 95.2 to 110.4 (15.2) / 54.5 to 65.1 (10.6) ps | 11 min | 3.5 GB | `make pnr PNR_BLOCKS=kd_scope` |
+| `kd_journal` | 2,442 | 8 | 2,564.5 um2 (die 6,900.0 um2) | +64.0 / +42.2 ps | +178.0 / +8.2 ps | 0 | 129.6 to 177.8 (48.1) / 73.5 to 116.6 (43.1) ps | 25 min | 4.4 GB | `make pnr PNR_BLOCKS=kd_journal` |
+| `kd_epoch` | 515 | 0 | 63.6 um2 (die 3,856.4 um2) | +81.2 / +49.1 ps | +243.8 / +6.5 ps | 0 | 67.8 to 79.7 (11.9) / 39.5 to 47.5 (8.1) ps | 12 min | 2.3 GB | `make pnr PNR_BLOCKS=kd_epoch` |
+| `kd_axi` | 18,471 | 4 | 3,567.0 um2 (die 8,327.7 um2) | +39.8 / +36.5 ps | +303.6 / +12.7 ps | 0 | 178.3 to 240.2 (61.9) / 108.0 to 174.1 (66.2) ps | 32 min | 6.7 GB | `make pnr PNR_BLOCKS=kd_axi` |
+| `kd_l2rspq` | 4,755 | 12 | 1,832.7 um2 (die 4,592.8 um2) | +33.1 / +34.5 ps | +177.3 / +45.4 ps | 0 | 113.8 to 188.2 (74.4) / 65.7 to 107.7 (42.0) ps | 17 min | 2.9 GB | `make pnr PNR_BLOCKS=kd_l2rspq` |
 
 `make gates` found every control output known after reset in each of these
 netlists, started from unknown state in Icarus.
 
-The `kd_axi` figures are from its latest layout, against the insertion
-delays of the routed clock tree of its layout before (229 ps at WC and
-146 ps at BC, midway), and with the clock pin and macro clusters that the flow chose
-before the settings of `syn/pnr/common.mk` described below. Its run time
-counts the flow steps of the completed run. Two earlier starts of its
-detailed routing were ended by the memory limit of the machine while other
-builds ran, and are not counted.
+Every block in the table was laid out on the current RTL with both minimum
+port delays lowered by the difference between its slow-corner and
+fast-corner insertion delays (Kaduna-L2 Specification, section 1.3). The SDCs
+of `kd_scope`, `kd_journal` and `kd_epoch` carry the insertion delays that
+`make pnr-clock` measured before the layout, and those of `kd_axi` and
+`kd_l2rspq` the delays of their routed trees of the layout before. The routed
+trees in the table lie up to 30 ps (`kd_epoch`) from those figures, and the
+SDCs have not been set to them. `kd_epoch` was laid out with `ack_ready_i`
+budgeted `mid`, later than its SDC now gives it. `kd_scope` is repaired to a hold margin of
+5 ps, because its 700-bit core request passes to the L1 on wires and the
+margin of 20 ps would buffer every bit.
 
-The `kd_scope` and `kd_journal` figures are from their first layout, against
-a virtual clock of 100 ps. The `kd_epoch` figures are from its third layout,
-on the design with the registered clear and advance, and were also measured
-against a virtual clock of 100 ps. Its worst WC setup path runs from the
-epoch register to `delayed_valid_o`. Timed again against the insertion delay
-measured on it (69 ps at WC and 39 ps at BC, now in its SDC), the same routed
-block has +13.0 / +28.8 ps at WC and +213.1 / +30.8 ps at BC, with the worst
-setup path unchanged. The second layout missed WC setup by 103.4 ps from
-`acquire_valid_i` through two logic cells to `clear_current_o`, which now
-leaves a flop. `acquire_park_o` and `wb_hold_o` still reach the action logic
-of `kd_l2action` through logic.
+The ASAP7 register files and RAMs hold every input 50 ps past their clock
+edge at both corners (their Liberty files), so a path into a macro pin needs
+that much delay after the macro's clock. With the fast-corner input arrival,
+the write data of the ingress payload and of the response queue, which come
+from input ports, needed hold buffers on 686 and 648 bits, and hold repair
+stopped at the flow's buffer limit (20 % of the instances). The RAM wrapper
+therefore takes an optional falling-edge write clock for a register file
+whose write inputs settle in the first half of the cycle, and those two
+instances use it. The single-port RAMs have one clock and no such choice.
 
 The clock trees of the blocks with macros were deeper and wider than the
 logic of those blocks explains. The flow builds one tree for the macro clock
@@ -803,12 +814,15 @@ Layout and synthesis targets not met, and blocks not laid out:
   passed clock-tree synthesis with -155.5 ps of WC setup left on `info_o`
   (the entry view that `kd_l2tag` reads in P2) and stopped at global
   routing with congestion, at the default utilization of 40 %. The second
-  layouts of `kd_l2tag` and `kd_l2data` have not finished. After clock-tree
-  synthesis `kd_l2tag` had -86.9 ps on `stamp_o` and `kd_l2data` -29.0 ps on
-  `rsp_o`. The clock pin, the macro clusters and the die of `kd_l2data` have
-  since changed (see the clock trees above), and the SDCs of the three blocks
-  now carry the insertion delays measured with the new settings. None of the
-  three has been laid out with them. The target lists have since left the
+  layout of `kd_l2data`, with the clock pin, macro clusters, die and
+  insertion delays of `syn/pnr/common.mk` and its SDC and with the lowered
+  minimum delays, left -237.2 ps of WC setup on `rsp_o` (625 failing
+  endpoints) after the timing repair of clock-tree synthesis. That repair
+  then inserted 2,402 hold buffers, most on the write data of the data
+  macros, which hold their inputs 50 ps past the clock, and detailed
+  placement could not place them all at 60 % utilization. A clock tree built
+  with `-balance_levels` as well spread its macros over 314.4 to 542.3 ps at
+  WC, no less than without it. The target lists have since left the
   entry view of `kd_mshr` (Kaduna-L2 Specification, section 5.4.1), and no
   layout of `kd_mshr` has been run on that design.
 - The first layout of `kd_l2tag` on the current design (`make pnr
@@ -819,26 +833,21 @@ Layout and synthesis targets not met, and blocks not laid out:
   `rst_ni` into the P2 op register and from the P3 op register into the P4
   row register. Global routing then stopped with 2,403 overflowing edges,
   1,281 of them on M6, at a mean usage of 28 %. The congested regions have
-  not been examined, and no second layout has been run.
+  not been examined, and no second layout has been run. Ops of one set may
+  now issue two cycles apart (Kaduna-L2 Specification, section 5.2.3), which
+  adds a tag compare to P0 and a row select in front of the P2 compare, and
+  neither synthesis nor layout has been run on that RTL.
 - The macro clock pins of `kd_l2data` still spread over 227 ps at WC, against
   70 ps for its flops, which its flop-to-macro and macro-to-flop paths must
   absorb.
-- The SDCs of `kd_epoch`, `kd_scope`, `kd_journal`, `kd_axi` and `kd_l1d`
-  carry insertion delays of trees built before the clock pin and macro
-  cluster settings of `syn/pnr/common.mk`. They must be measured again with
-  `make pnr-clock` before the next layout of those blocks.
-- The first layout of `kd_l2rspq` (`make pnr PNR_BLOCKS=kd_l2rspq`, 8,070
-  cells, 12 macros, 2,121.5 um2 on a die of 4,957.0 um2, 22 minutes, 3.95 GB)
-  routed with 0 DRC and held at both corners (+33.9 ps WC, +20.7 ps BC), but
-  missed setup by 133.3 ps at WC and 15.1 ps at BC on the paths from
-  `data_rsp_valid_i` through three logic cells to `acq_ack_ready_o`,
-  `ack_ready_o` and `rsp_credit_o`. Its clock insertion delay was 88.4 to
-  176.2 ps (87.8) at WC and 58.7 to 109.1 ps (50.4) at BC, against the 140
-  and 75 ps of its SDC. No second layout has been run.
-- `kd_l2ingress` has not been laid out, so `make pnr`
-  fails on the blocks not run. The paths from an input to an output that remain in each
-  block, with their budgets, are listed in the Kaduna-L2 Specification,
-  section 9.11, and every one has time.
+- The SDC of `kd_l1d` carries the insertion delays of a tree built before
+  the clock pin and macro cluster settings of `syn/pnr/common.mk`. It must be
+  measured again with `make pnr-clock` before the next layout.
+- INGRESS_PLACEHOLDER
+- The paths from an input to an output that remain in each block, with
+  their budgets, are listed in the Kaduna-L2 Specification, section 9.11.
+  A budget is not a layout result, and the input and output buffers of the
+  flow alone take about 100 ps of such a path at WC.
 - `kd_mshr` alone misses the generic port budgets of the unit synthesis,
   by 111.0 ps with `kd_mshr_list` and by 36.5 ps before it. The linked
   full-size top, at +287.1 ps, was linked before `kd_mshr_list` and has not
@@ -1026,3 +1035,23 @@ Weaknesses found and not yet covered:
   formal build counts for the full one too.
 - The error-log tests allow 4 cycles of register polling within the 8-cycle
   bound of the error log.
+- The follow pairs two cycles apart, the forward of the older op's victim
+  line and the fill that yields a cycle to a follower have no cover point in
+  the coverage builds. The follow sweep of the slice bench reaches them
+  (24 followers of the older op's victim in 2,506 pairs) and runs without
+  coverage counters, and no planted fault has shown that it catches a
+  missing victim forward.
+- The Answer term of the release bound of the Kaduna-L2 Specification,
+  section 5.7.1 (`CORES` + 2 cycles) may be short. A release acknowledgement
+  takes turns with the responses of the queue side, so behind a stream of
+  hits the journal's answers may take about 2 x `CORES` + 1 cycles, as the
+  Interface Specification, section 5.6, gives for acquire answers. This has
+  not been traced.
+- The planted fault of `formal/faults.tsv` in which `kd_evict` leaves
+  `issued_d` clear for an issued entry is no longer caught by the `bmc` task
+  of `kd_dirty_once`, at its depth or at 34 cycles, on this RTL or the
+  RTL before the registered journal offer. `formal/run_faults.sh` runs
+  outside CI, and the table still lists the fault as caught.
+- `top_uc2_aligned` lets each core keep up to 256 loads outstanding, the
+  request ids of its core agent, where the use case allows 200. It measured
+  34.5 loads in flight per core on average.
