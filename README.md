@@ -537,6 +537,7 @@ block that lacks one of them.
 | `kd_journal` | 2,442 | 8 | 2,564.5 um2 (die 6,900.0 um2) | +64.0 / +42.2 ps | +178.0 / +8.2 ps | 0 | 129.6 to 177.8 (48.1) / 73.5 to 116.6 (43.1) ps | 25 min | 4.4 GB | `make pnr PNR_BLOCKS=kd_journal` |
 | `kd_epoch` | 515 | 0 | 63.6 um2 (die 3,856.4 um2) | +81.2 / +49.1 ps | +243.8 / +6.5 ps | 0 | 67.8 to 79.7 (11.9) / 39.5 to 47.5 (8.1) ps | 12 min | 2.3 GB | `make pnr PNR_BLOCKS=kd_epoch` |
 | `kd_axi` | 18,471 | 4 | 3,567.0 um2 (die 8,327.7 um2) | +39.8 / +36.5 ps | +303.6 / +12.7 ps | 0 | 178.3 to 240.2 (61.9) / 108.0 to 174.1 (66.2) ps | 32 min | 6.7 GB | `make pnr PNR_BLOCKS=kd_axi` |
+| `kd_l2ingress` | 6,304 | 15 | 2,291.8 um2 (die 9,079.4 um2) | +7.0 / +28.1 ps | +187.9 / +50.4 ps | 0 | 131.6 to 229.8 (98.2) / 76.8 to 130.3 (53.5) ps | 23 min | 4.7 GB | `make pnr PNR_BLOCKS=kd_l2ingress` |
 | `kd_l2rspq` | 4,755 | 12 | 1,832.7 um2 (die 4,592.8 um2) | +33.1 / +34.5 ps | +177.3 / +45.4 ps | 0 | 113.8 to 188.2 (74.4) / 65.7 to 107.7 (42.0) ps | 17 min | 2.9 GB | `make pnr PNR_BLOCKS=kd_l2rspq` |
 
 `make gates` found every control output known after reset in each of these
@@ -545,7 +546,7 @@ netlists, started from unknown state in Icarus.
 Every block in the table was laid out on the current RTL with both minimum
 port delays lowered by the difference between its slow-corner and
 fast-corner insertion delays (Kaduna-L2 Specification, section 1.3). The SDCs
-of `kd_scope`, `kd_journal` and `kd_epoch` carry the insertion delays that
+of `kd_scope`, `kd_journal`, `kd_epoch` and `kd_l2ingress` carry the insertion delays that
 `make pnr-clock` measured before the layout, and those of `kd_axi` and
 `kd_l2rspq` the delays of their routed trees of the layout before. The routed
 trees in the table lie up to 30 ps (`kd_epoch`) from those figures, and the
@@ -843,7 +844,8 @@ Layout and synthesis targets not met, and blocks not laid out:
 - The SDC of `kd_l1d` carries the insertion delays of a tree built before
   the clock pin and macro cluster settings of `syn/pnr/common.mk`. It must be
   measured again with `make pnr-clock` before the next layout.
-- INGRESS_PLACEHOLDER
+- `make pnr` fails on the blocks that are not clean or not run: `kd_l1d`,
+  the three parts of `kd_evict`, `kd_l2tag`, `kd_l2data` and `kd_mshr`.
 - The paths from an input to an output that remain in each block, with
   their budgets, are listed in the Kaduna-L2 Specification, section 9.11.
   A budget is not a layout result, and the input and output buffers of the
