@@ -335,13 +335,11 @@ each.
        running.
      - ``l2slice_release_behind_fills_formal``
    * - 32
-     - With eight streams aligned on one set of every slice, each streamed
-       line takes two P0 slots of that set (request and fill). The
-       set-conflict check held the ingress head in 8.4 % of cycles on the
-       slowest slice, and use case 2 with aligned streams reached 89.7 %
-       read-data busy against 90 %. With bases built through the address map,
-       so that the eight lines of every step meet in one set of one slice, a
-       set took one op every four cycles and use case 2 reached 55.2 %.
+     - With eight streams whose lines meet in one set of one slice at every
+       step, each streamed line takes two P0 slots of that set (request and
+       fill). A set took one op every four cycles, the ingress head waited
+       for its set and held every younger request, and use case 2 reached
+       55.2 % read-data busy against 90 %.
      - Missed target
      - An op waits at P0 while an older op of its set is in P1 or P3, or in
        P2 unless both are core loads or stores or fills of different lines
