@@ -14,10 +14,12 @@ module tb_kd_ram;
   localparam int unsigned SpWidth[SpLanes] = '{512, 64, 70, 100, 13};
   localparam int unsigned SpDepth[SpLanes] = '{256, 2048, 300, 40, 1024};
 
-  // 1R1W: MSHR payload, AXI beat buffer, write-back data, a flop array
-  localparam int unsigned RfLanes = 4;
-  localparam int unsigned RfWidth[RfLanes] = '{640, 256, 512, 100};
-  localparam int unsigned RfDepth[RfLanes] = '{384, 64, 32, 16};
+  // 1R1W: MSHR payload, AXI beat buffer, write-back data, a flop array, a
+  // falling-edge write like the response queue
+  localparam int unsigned RfLanes = 5;
+  localparam int unsigned RfWidth[RfLanes] = '{640, 256, 512, 100, 560};
+  localparam int unsigned RfDepth[RfLanes] = '{384, 64, 32, 16, 16};
+  localparam bit RfWriteOnFall[RfLanes] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
 
   localparam int unsigned Cycles = 20000;
 
@@ -49,9 +51,10 @@ module tb_kd_ram;
 
   for (genvar lane = 0; lane < RfLanes; lane++) begin : g_rf
     tb_ram_1r1w_lane #(
-      .WIDTH (RfWidth[lane]),
-      .DEPTH (RfDepth[lane]),
-      .CYCLES(Cycles)
+      .WIDTH        (RfWidth[lane]),
+      .DEPTH        (RfDepth[lane]),
+      .CYCLES       (Cycles),
+      .WRITE_ON_FALL(RfWriteOnFall[lane])
     ) u_lane (
       .clk_i   (clk_i),
       .errors_o(rf_errors[lane]),

@@ -4,9 +4,10 @@
 // ============================================================================
 
 module tb_ram_1r1w_lane #(
-  parameter int unsigned WIDTH  = 32,
-  parameter int unsigned DEPTH  = 64,
-  parameter int unsigned CYCLES = 20000
+  parameter int unsigned WIDTH         = 32,
+  parameter int unsigned DEPTH         = 64,
+  parameter int unsigned CYCLES        = 20000,
+  parameter bit          WRITE_ON_FALL = 1'b0
 ) (
   input  logic        clk_i,
   output int unsigned errors_o,
@@ -28,8 +29,9 @@ module tb_ram_1r1w_lane #(
   bit                   have_expected;
 
   kd_ram_1r1w #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH        (WIDTH),
+    .DEPTH        (DEPTH),
+    .WRITE_ON_FALL(WRITE_ON_FALL)
   ) u_dut (
     .clk_i  (clk_i),
     .rst_ni (1'b1),
@@ -72,7 +74,14 @@ module tb_ram_1r1w_lane #(
     window_base   = 0;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
-      @(negedge clk_i);
+      // A falling-edge write samples its inputs at the falling edge, so they
+      // change just after the rising edge instead
+      if (WRITE_ON_FALL) begin
+        @(posedge clk_i);
+        #1;
+      end else begin
+        @(negedge clk_i);
+      end
 
       // Read data is defined only in the cycle after the read
       if (have_expected) begin
