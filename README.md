@@ -512,8 +512,9 @@ The layout runs the reduced build (one L1 and one 64 KiB slice) unit by unit
 through the OpenROAD flow for ASAP7, each unit with its own configuration and
 port budget in `syn/pnr`. The port delays are given against a virtual clock
 whose latency is the block's own clock insertion delay (Kaduna-L2
-Specification, section 1.3). A block SDC carries the figures of its routed
-clock tree, and a block not yet routed takes 140 ps at WC and 75 ps at BC.
+Specification, section 1.3). A block SDC carries the insertion delays
+measured on its clock tree, by `make pnr-clock` or on a routed layout, and a
+block never measured takes 140 ps at WC and 75 ps at BC.
 `make pnr` first runs `scripts/syn_budget_check.py`, which compares the
 class of every unit input in `kd_l2slice` and `kd_core_group` with the class
 of every unit output that drives it, directly, through a member or bit
