@@ -837,8 +837,13 @@ Layout and synthesis targets not met, and blocks not laid out:
   1,281 of them on M6, at a mean usage of 28 %. The congested regions have
   not been examined, and no second layout has been run. Ops of one set may
   now issue two cycles apart (Kaduna-L2 Specification, section 5.2.3), which
-  adds a tag compare to P0 and a row select in front of the P2 compare, and
-  neither synthesis nor layout has been run on that RTL.
+  adds a tag compare to P0 and a row select in front of the P2 compare. The
+  first layout of that RTL (30,328 cells after synthesis, on a die of
+  240.30 um) left -175.3 ps of WC setup on 1,600 endpoints after the timing
+  repair of clock-tree synthesis, worst on `core_ready_o`, and its hold
+  repair stopped at the flow's buffer limit after 10,141 buffers with
+  -161.8 ps left on the P1 op register, which takes the offered ops from the
+  input ports.
 - The macro clock pins of `kd_l2data` still spread over 227 ps at WC, against
   70 ps for its flops, which its flop-to-macro and macro-to-flop paths must
   absorb.
