@@ -747,24 +747,24 @@ following table gives these seeds.
 
 The following table gives the steps of one `bash .ci/run` on a clean clone
 of this release with an empty HOME and compiler cache, on the eight-core
-machine with no other build running. It ran on the tree before the last
-two commits, which change only this document. Its tests passed (495 tests and 1
-known failure), and so did coverage (100 % of lines and branches after the
-exclusions, 137 of 137 cover points), the mutants (39 killed, 5 proved
-equivalent) and the 15 proofs.
+machine while a layout ran on three of its cores. It ran on the tree before
+the last commits, which change only this document. Its tests passed (495
+tests and 1 known failure), and so did coverage (100 % of lines and branches
+after the exclusions, 137 of 137 cover points), the mutants (39 killed, 5
+proved equivalent) and the 15 proofs.
 
 | Step | Wall | CPU |
 |------|------|-----|
-| `lint` | 28 s | 28 s |
-| `elab` | 80 s | 81 s |
-| `test` (495 tests and 1 known failure) | 430 s | 2,837 s |
+| `lint` | 54 s | 54 s |
+| `elab` | 110 s | 111 s |
+| `test` (495 tests and 1 known failure) | 616 s | 3,545 s |
 | `coverage` | 2 s | 1 s |
-| `mutants` | 704 s | 2,075 s |
-| `formal`, beside the steps above | 208 s | 571 s |
-| Total | 1,244 s | 5,593 s |
+| `mutants` | 800 s | 2,357 s |
+| `formal`, beside the steps above | 333 s | 911 s |
+| Total | 1,582 s | 6,979 s |
 
-The run took 5,593 CPU seconds (93 minutes), which on a two-core machine
-is about 47 minutes of the 120 allowed.
+The run took 6,979 CPU seconds (116 minutes), which on a two-core machine
+is about 58 minutes of the 120 allowed.
 
 ## Known issues
 
@@ -973,8 +973,8 @@ Weaknesses found and not yet covered:
 - The bench sees a maintenance op from its first offer, so the cycles in
   which a way op waits at the head of the journal's queue without a credit,
   which count toward `MAINT_WAIT`, are not measured.
-- CI took 105 CPU minutes in its last whole run (see the CI table),
-  against the 150 aimed at. The test step (3,153 s) is the largest. Most tests of `top_full` cannot move to `top_reduced`, because
+- CI took 116 CPU minutes in its last whole run (see the CI table),
+  against the 150 aimed at. The test step (3,545 s) is the largest. Most tests of `top_full` cannot move to `top_reduced`, because
   the reduced build has one core and one slice. Run there, 10 of its tests
   stop at once because they need two, four or eight cores, as do the two
   IRIW tests. The four other litmus tests never finish, because the
