@@ -93,12 +93,13 @@ set kd_external_fraction 0.30
 #
 # One SDC serves both corners, but the virtual clock carries the slow
 # corner's insertion delay, and the fast corner's tree is shorter by the
-# difference between the two. Both minimum delays therefore take it off,
-# so that at the fast corner a port is checked against a neighbour clocked at
-# the fast corner's latency, and hold repair buffers each input as far as the
-# receiving flops need. At the slow corner the same minimum delays ask the
-# inputs for about that difference more hold delay than the corner needs,
-# which costs buffers but leaves no path unchecked.
+# difference between the two. Until the clock tree is built, both minimum
+# delays therefore take it off, so that at the fast corner a port is checked
+# against a neighbour clocked at the fast corner's latency. No hold repair
+# runs before the tree. Once it is built, cts_reference.tcl gives both
+# minimum delays against a sink of the tree midway between its earliest and
+# latest sink, which times each corner at its own latency, and hold repair
+# buffers each input as far as the receiving flops need.
 set kd_corner_gap   [expr {$kd_insertion_wc - $kd_insertion_bc}]
 set kd_min_arrival  [expr {$clock_period * 0.01 - $kd_corner_gap}]
 set kd_min_required [expr {$kd_corner_gap - $clock_period * 0.01}]

@@ -30,50 +30,13 @@ set dbu   [[ord::get_db_tech] getDbUnitsPerMicron]
 # Tree walk
 # ----------------------------------------------------------------------------
 
-# Every instance on the clock net that drives another net of the tree is a
-# tree cell (buffer or inverter). Any other load is a sink.
-proc kd_tree_cell {inst} {
-  set master [$inst getMaster]
-  if {[$master getType] ne "CORE"} {
-    return 0
-  }
-  return [regexp {^(BUF|INV|CKINV|HB)} [$master getName]]
-}
+source [file join [file dirname [info script]] clock_sinks.tcl]
 
-set root_term [$block findBTerm clk_i]
-if {$root_term eq "NULL"} {
-  error "clocktree: no port clk_i"
-}
-set root_box [$root_term getBBox]
+set sinks [kd_clock_sinks $block buffers]
+
+set root_box [[$block findBTerm clk_i] getBBox]
 set root_x   [expr {([$root_box xMin] + [$root_box xMax]) / 2.0 / $dbu}]
 set root_y   [expr {([$root_box yMin] + [$root_box yMax]) / 2.0 / $dbu}]
-
-set frontier [list [list [$root_term getNet] 0]]
-set sinks    {}
-set buffers  0
-while {[llength $frontier] > 0} {
-  set next {}
-  foreach item $frontier {
-    lassign $item net level
-    foreach iterm [$net getITerms] {
-      if {![$iterm isInputSignal]} {
-        continue
-      }
-      set inst [$iterm getInst]
-      if {[kd_tree_cell $inst]} {
-        incr buffers
-        foreach output [$inst getITerms] {
-          if {[$output isOutputSignal] && [$output getNet] ne "NULL"} {
-            lappend next [list [$output getNet] [expr {$level + 1}]]
-          }
-        }
-      } else {
-        lappend sinks [list $iterm $level]
-      }
-    }
-  }
-  set frontier $next
-}
 
 # ----------------------------------------------------------------------------
 # Arrivals
@@ -90,11 +53,8 @@ foreach item $sinks {
   lassign $item iterm level
   set inst [$iterm getInst]
   set kind [expr {[[$inst getMaster] getType] eq "BLOCK" ? "macro" : "flop"}]
-  set name "[$inst getName]/[[$iterm getMTerm] getName]"
-  set pin  [get_pins -quiet $name]
-  if {$pin eq ""} {
-    error "clocktree: no timing pin $name"
-  }
+  set pin  [kd_sink_pin $iterm]
+  set name [get_full_name $pin]
   set arrival [get_property $pin arrival_max_rise]
   if {$arrival eq "" || ![string is double -strict $arrival]} {
     error "clocktree: no clock arrival at $name"
@@ -115,10 +75,6 @@ foreach item $sinks {
   lassign [$iterm getAvgXY] found x y
   set distance [expr {abs($x / double($dbu) - $root_x) + abs($y / double($dbu) - $root_y)}]
   lappend rows [list $arrival $level $distance $kind $name]
-}
-
-if {[llength $sinks] == 0} {
-  error "clocktree: clk_i reaches no sink"
 }
 
 # ----------------------------------------------------------------------------

@@ -1,0 +1,70 @@
+# ============================================================================
+# cts_reference.tcl
+# Port hold reference moved onto the built clock tree
+# ============================================================================
+
+# Sourced by the flow before clock-tree synthesis. One SDC serves both
+# corners, and its virtual clock has one latency, so before the tree exists
+# the minimum port delays can match the fast corner only by asking the slow
+# corner for the difference between the two insertion delays. Once the tree
+# is built, both minimum delays are given against the clock pin of the sink
+# that lies midway between the earliest and latest sink at both corners, so
+# that each corner times a neighbour at its own latency (Kaduna-L2
+# Specification, section 1.3). The timing repair and every later step read
+# them from there.
+
+source [file join [file dirname [info script]] clock_sinks.tcl]
+
+proc kd_reference_ports {} {
+  # The estimate leaves out the nets of an ideal clock
+  set clock [get_clocks core_clock]
+  set_propagated_clock $clock
+  estimate_parasitics -placement
+
+  # Latest arrivals are of the slow corner, earliest of the fast one
+  set arrivals {}
+  foreach item [kd_clock_sinks [ord::get_db_block] buffers] {
+    set pin  [kd_sink_pin [lindex $item 0]]
+    set late  [get_property $pin arrival_max_rise]
+    set early [get_property $pin arrival_min_rise]
+    if {![string is double -strict $late] || ![string is double -strict $early]} {
+      error "cts_reference: no clock arrival at [get_full_name $pin]"
+    }
+    lappend arrivals [list $pin $late $early]
+  }
+  set late_values  [lsort -real [lmap row $arrivals {lindex $row 1}]]
+  set early_values [lsort -real [lmap row $arrivals {lindex $row 2}]]
+  set middle_wc [expr {([lindex $late_values 0] + [lindex $late_values end]) / 2.0}]
+  set middle_bc [expr {([lindex $early_values 0] + [lindex $early_values end]) / 2.0}]
+
+  set best     ""
+  set best_off 1e9
+  foreach row $arrivals {
+    lassign $row pin late early
+    set off [expr {abs($late - $middle_wc) + abs($early - $middle_bc)}]
+    if {$off < $best_off} {
+      set best     $row
+      set best_off $off
+    }
+  }
+  lassign $best pin late early
+
+  # A flop with no logic after it, 1 % of the cycle at the fast corner
+  set change [expr {[get_property $clock period] * 0.01}]
+
+  set inputs  [all_inputs -no_clocks]
+  set outputs [all_outputs]
+  unset_input_delay -min -clock [get_clocks io_clock] $inputs
+  unset_output_delay -min -clock [get_clocks io_clock] $outputs
+  set_input_delay -min $change -clock $clock -reference_pin $pin -add_delay $inputs
+  set_output_delay -min [expr {-$change}] -clock $clock -reference_pin $pin -add_delay $outputs
+
+  puts [format "cts_reference: %s at %.1f ps WC and %.1f ps BC, midway %.1f and %.1f ps" \
+    [get_full_name $pin] $late $early $middle_wc $middle_bc]
+}
+
+rename repair_timing_helper kd_flow_repair_timing_helper
+proc repair_timing_helper {args} {
+  kd_reference_ports
+  kd_flow_repair_timing_helper {*}$args
+}
