@@ -149,15 +149,16 @@ ext         70 %      A port of ``kd_top``, where the logic outside keeps 30 % o
 ==========  ========  ====================================================================
 
 The fastest sender is a flop with no logic after it, about 19 ps (1 % of the
-cycle) after its clock at the fast corner. Hold is checked against that
-figure on both sides of a boundary. An input may change 19 ps after the
-fast-corner latency, and an output must not change before then. One SDC
-serves both corners, so both minimum delays are lowered by the difference
-between the slow-corner and fast-corner insertion delays: the minimum input
-delay is 19 ps less that difference, and the minimum output delay is that
-difference less 19 ps. At the fast corner every port is then checked against
-a neighbour clocked at the fast corner's latency. At the slow corner the
-inputs are held about that difference longer than they need to be.
+cycle) after its clock. Hold is checked against that figure on both sides of
+a boundary at both corners. An input may change 19 ps after the neighbour's
+clock at that corner, and an output must not change before then. The
+neighbour's clock at each corner is the arrival of the block's own clock at
+the sink that lies midway between the earliest and the latest sink at both
+corners, and once the tree is built both minimum delays are given against
+that sink's clock pin, before the timing repair of clock-tree synthesis. One
+SDC serves both corners and its virtual clock has one latency, so until then
+both minimum delays are lowered by the difference between the slow-corner and
+fast-corner insertion delays. No hold repair runs before the tree is built.
 
 The sender and the receiver of a signal agree when the receiver's input delay
 is no earlier than the sender's split point plus the wire, so a receiver may

@@ -12,9 +12,10 @@ proc kd_tree_cell {inst} {
   return [regexp {^(BUF|INV|CKINV|HB)} [$master getName]]
 }
 
-# Every pin reached from clk_i through the tree, as {iterm level} with the
-# number of tree cells in front of it, and the count of tree cells in the
-# variable named by buffers_var
+# Every pin reached from clk_i through the tree, as {iterm level inverted}
+# with the number of tree cells in front of it and whether an odd number of
+# them invert, and the count of tree cells in the variable named by
+# buffers_var
 proc kd_clock_sinks {block buffers_var} {
   upvar $buffers_var buffers
 
@@ -23,13 +24,13 @@ proc kd_clock_sinks {block buffers_var} {
     error "clock_sinks: no port clk_i"
   }
 
-  set frontier [list [list [$root_term getNet] 0]]
+  set frontier [list [list [$root_term getNet] 0 0]]
   set sinks    {}
   set buffers  0
   while {[llength $frontier] > 0} {
     set next {}
     foreach item $frontier {
-      lassign $item net level
+      lassign $item net level inverted
       foreach iterm [$net getITerms] {
         if {![$iterm isInputSignal]} {
           continue
@@ -37,13 +38,14 @@ proc kd_clock_sinks {block buffers_var} {
         set inst [$iterm getInst]
         if {[kd_tree_cell $inst]} {
           incr buffers
+          set flip [regexp {^(INV|CKINV)} [[$inst getMaster] getName]]
           foreach output [$inst getITerms] {
             if {[$output isOutputSignal] && [$output getNet] ne "NULL"} {
-              lappend next [list [$output getNet] [expr {$level + 1}]]
+              lappend next [list [$output getNet] [expr {$level + 1}] [expr {$inverted ^ $flip}]]
             }
           }
         } else {
-          lappend sinks [list $iterm $level]
+          lappend sinks [list $iterm $level $inverted]
         }
       }
     }

@@ -15,16 +15,29 @@
 
 source [file join [file dirname [info script]] clock_sinks.tcl]
 
-proc kd_reference_ports {} {
-  # The estimate leaves out the nets of an ideal clock
+# The estimate leaves out the nets of an ideal clock, so it is made again
+# once the clock is propagated, unless extracted parasitics are read
+proc kd_reference_ports {{estimate 1}} {
   set clock [get_clocks core_clock]
   set_propagated_clock $clock
-  estimate_parasitics -placement
+  if {$estimate} {
+    estimate_parasitics -placement
+  }
 
-  # Latest arrivals are of the slow corner, earliest of the fast one
+  # Arrivals are read from a timed graph
+  sta::redirect_string_begin
+  report_wns
+  sta::redirect_string_end
+
+  # Latest arrivals are of the slow corner, earliest of the fast one. A
+  # register file written on the falling edge is left out.
   set arrivals {}
   foreach item [kd_clock_sinks [ord::get_db_block] buffers] {
-    set pin  [kd_sink_pin [lindex $item 0]]
+    lassign $item iterm level inverted
+    if {$inverted} {
+      continue
+    }
+    set pin  [kd_sink_pin $iterm]
     set late  [get_property $pin arrival_max_rise]
     set early [get_property $pin arrival_min_rise]
     if {![string is double -strict $late] || ![string is double -strict $early]} {
@@ -41,7 +54,7 @@ proc kd_reference_ports {} {
   set best_off 1e9
   foreach row $arrivals {
     lassign $row pin late early
-    set off [expr {abs($late - $middle_wc) + abs($early - $middle_bc)}]
+    set off [expr {max(abs($late - $middle_wc), abs($early - $middle_bc))}]
     if {$off < $best_off} {
       set best     $row
       set best_off $off
@@ -54,8 +67,10 @@ proc kd_reference_ports {} {
 
   set inputs  [all_inputs -no_clocks]
   set outputs [all_outputs]
-  unset_input_delay -min -clock [get_clocks io_clock] $inputs
-  unset_output_delay -min -clock [get_clocks io_clock] $outputs
+  foreach name {io_clock core_clock} {
+    unset_input_delay -min -clock [get_clocks $name] $inputs
+    unset_output_delay -min -clock [get_clocks $name] $outputs
+  }
   set_input_delay -min $change -clock $clock -reference_pin $pin -add_delay $inputs
   set_output_delay -min [expr {-$change}] -clock $clock -reference_pin $pin -add_delay $outputs
 
@@ -63,8 +78,11 @@ proc kd_reference_ports {} {
     [get_full_name $pin] $late $early $middle_wc $middle_bc]
 }
 
-rename repair_timing_helper kd_flow_repair_timing_helper
-proc repair_timing_helper {args} {
-  kd_reference_ports
-  kd_flow_repair_timing_helper {*}$args
+# In the flow, before the timing repair
+if {[info procs repair_timing_helper] ne ""} {
+  rename repair_timing_helper kd_flow_repair_timing_helper
+  proc repair_timing_helper {args} {
+    kd_reference_ports
+    kd_flow_repair_timing_helper {*}$args
+  }
 }

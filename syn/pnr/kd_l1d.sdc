@@ -4,11 +4,10 @@
 # ============================================================================
 
 # Clock insertion delay, midway between the earliest and latest sink of the
-# kd_l1d clock tree, measured after clock-tree synthesis with the timing
-# repair skipped and placement parasitics (make pnr with
-# SKIP_CTS_REPAIR_TIMING=1, 363.3 to 487.8 ps WC, 251.6 to 373.6 ps BC)
-set kd_insertion_wc 426
-set kd_insertion_bc 313
+# kd_l1d clock tree (make pnr-clock, 258.5 to 512.9 ps WC, 201.7 to 370.7 ps
+# BC, with clk_i at the middle of the bottom edge)
+set kd_insertion_wc 386
+set kd_insertion_bc 286
 
 source $::env(KD_BUDGET_TCL)
 

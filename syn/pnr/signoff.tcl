@@ -20,6 +20,10 @@ read_sdc $results/6_final.sdc
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 
+# Minimum port delays against the midway sink of the routed tree
+source [file join [file dirname [info script]] cts_reference.tcl]
+kd_reference_ports 0
+
 # ----------------------------------------------------------------------------
 # Size
 # ----------------------------------------------------------------------------
