@@ -152,11 +152,15 @@ The fastest sender is a flop with no logic after it, about 19 ps (1 % of the
 cycle) after its clock. Hold is checked against that figure on both sides of
 a boundary at both corners. An input may change 19 ps after the neighbour's
 clock at that corner, and an output must not change before then. The
-neighbour's clock at each corner is the arrival of the block's own clock at
-the sink that lies midway between the earliest and the latest sink at both
-corners, and once the tree is built both minimum delays are given against
-that sink's clock pin, before the timing repair of clock-tree synthesis. One
-SDC serves both corners and its virtual clock has one latency, so until then
+neighbour's clock at each corner is the block's own clock midway between its
+earliest and latest sink at that corner. Once the tree is built, both minimum
+delays are given against the clock pin of one sink, the one whose distance
+from midway differs least between the corners, with that distance taken off.
+The rest of the difference is taken the safe way at each port, so an input
+is checked arriving no later and an output holding no shorter than midway
+gives at either corner. This is done before the timing repair of clock-tree
+synthesis and again at sign-off on the routed tree. One SDC serves both
+corners and its virtual clock has one latency, so until the tree is built
 both minimum delays are lowered by the difference between the slow-corner and
 fast-corner insertion delays. No hold repair runs before the tree is built.
 

@@ -50,20 +50,27 @@ proc kd_reference_ports {{estimate 1}} {
   set middle_wc [expr {([lindex $late_values 0] + [lindex $late_values end]) / 2.0}]
   set middle_bc [expr {([lindex $early_values 0] + [lindex $early_values end]) / 2.0}]
 
+  # A sink that is as far from midway at one corner as at the other serves
+  # both, with its distance taken off. What is left between the corners
+  # makes both delays the safer way: inputs earlier, outputs held longer.
   set best     ""
   set best_off 1e9
   foreach row $arrivals {
     lassign $row pin late early
-    set off [expr {max(abs($late - $middle_wc), abs($early - $middle_bc))}]
+    set off [expr {abs(($late - $middle_wc) - ($early - $middle_bc))}]
     if {$off < $best_off} {
       set best     $row
       set best_off $off
     }
   }
   lassign $best pin late early
+  set ahead_wc [expr {$late - $middle_wc}]
+  set ahead_bc [expr {$early - $middle_bc}]
 
   # A flop with no logic after it, 1 % of the cycle at the fast corner
-  set change [expr {[get_property $clock period] * 0.01}]
+  set change     [expr {[get_property $clock period] * 0.01}]
+  set min_input  [expr {$change - max($ahead_wc, $ahead_bc)}]
+  set min_output [expr {min($ahead_wc, $ahead_bc) - $change}]
 
   set inputs  [all_inputs -no_clocks]
   set outputs [all_outputs]
@@ -71,11 +78,13 @@ proc kd_reference_ports {{estimate 1}} {
     unset_input_delay -min -clock [get_clocks $name] $inputs
     unset_output_delay -min -clock [get_clocks $name] $outputs
   }
-  set_input_delay -min $change -clock $clock -reference_pin $pin -add_delay $inputs
-  set_output_delay -min [expr {-$change}] -clock $clock -reference_pin $pin -add_delay $outputs
+  set_input_delay -min $min_input -clock $clock -reference_pin $pin -add_delay $inputs
+  set_output_delay -min $min_output -clock $clock -reference_pin $pin -add_delay $outputs
 
   puts [format "cts_reference: %s at %.1f ps WC and %.1f ps BC, midway %.1f and %.1f ps" \
     [get_full_name $pin] $late $early $middle_wc $middle_bc]
+  puts [format "cts_reference: minimum input delay %.1f ps, minimum output delay %.1f ps" \
+    $min_input $min_output]
 }
 
 # In the flow, before the timing repair
