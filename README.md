@@ -333,7 +333,7 @@ exceeds the longest trace the scenario allows.
 
 | Property | Proof | Reach |
 |----------|-------|-------|
-| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, where a release or walk after the tracked store is not reached (first reached at steps 47 and 48 in the narrow scenarios). The store-then-walk scenario is covered past its longest trace (53 cycles, every trace done by step 49), and so is the store-then-release scenario (61 cycles, every trace done by step 58) |
+| No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, where neither a write of the tracked byte nor a release or walk after the tracked store is reached (the latter first reached at steps 47 and 48 in the narrow scenarios). The store-then-walk scenario is covered past its longest trace (53 cycles, every trace done by step 49), and so is the store-then-release scenario (61 cycles, every trace done by step 58) |
 | No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at both, by 2-induction |
 | Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice with free requests, and the two-request scenario past its longest trace (44 cycles) |
 | Every release completes within a stated depth | `kd_release_bound` and `kd_journal_bound` | 16 cycles for a release into an idle slice, checked to 26 cycles. Under traffic the slice meets the journal contract to 30 cycles (task `contract`), and under it the journal serves every open release and ends every pass within 238 cycles of its start, unbounded (tasks `serve` and `induct`). A release that has reached `kd_journal` is therefore answered within 483 cycles while the contract holds (Kaduna-L2 Formal Proofs, section 3.1). The contract is checked on the slice to 30 cycles only, and the wait before `kd_journal` is not proved, so no bound from the slice input under traffic is proved |
@@ -881,7 +881,8 @@ Proofs short of the case they must cover:
 - No slice proof is unbounded. abc pdr reached frames 10 to 18 in about 13
   minutes on each slice task without closing. With free requests the three
   slice proofs reach 26 to 32 cycles, where release and walk completion
-  after a store are not reached. Only the narrow scenarios reach them.
+  after a store are not reached, nor any write of the byte that
+  `kd_dirty_once` tracks. Only the narrow scenarios reach them.
 - A release bound is proved only for a release into an idle slice (16
   cycles, `kd_release_bound`). Under traffic the slice meets the journal
   contract (an op at the head of the offer queue is taken within
@@ -1055,11 +1056,6 @@ Weaknesses found and not yet covered:
   hits the journal's answers may take about 2 x `CORES` + 1 cycles, as the
   Interface Specification, section 5.6, gives for acquire answers. This has
   not been traced.
-- The planted fault of `formal/faults.tsv` in which `kd_evict` leaves
-  `issued_d` clear for an issued entry is no longer caught by the `bmc` task
-  of `kd_dirty_once`, at its depth or at 34 cycles, on this RTL or the
-  RTL before the registered journal offer. `formal/run_faults.sh` runs
-  outside CI, and the table still lists the fault as caught.
 - `top_uc2_aligned` lets each core keep up to 256 loads outstanding, the
   request ids of its core agent, where the use case allows 200. It measured
   34.5 loads in flight per core on average.

@@ -248,7 +248,7 @@ proof depth therefore covers.
 
 | Proof              | Environment          | Event                                              | First step | Found with                       |
 |--------------------|----------------------|----------------------------------------------------|------------|----------------------------------|
-| `kd_dirty_once`    | free, two requests   | Marker written to memory                           | 30         | two to three requests, prompt memory |
+| `kd_dirty_once`    | free, two requests   | Marker written to memory                           | not reached by step 31 | task `reach` at depth 33 |
 | `kd_dirty_once`    | free, two requests   | Release or walk ends after the marked store's acknowledgement | not reached by step 31 | three requests, prompt memory |
 | `kd_dirty_once`    | store, then release  | Release answered after the marked store's acknowledgement (`ReleaseWrites_A` checked) | 47 | task `release_reach` |
 | `kd_dirty_once`    | store, then walk     | Walk ends after the marked store's acknowledgement (`WalkWrites_A` checked) | 48 | task `walk_reach` |
@@ -265,7 +265,8 @@ The slice needs 5 cycles after reset to initialize its tags, so the first
 request enters at step 7, and a store to a line that is not cached is
 written to memory only by an eviction, a walk or a release pass. The checks
 that need a release or a walk to complete after the tracked store was
-acknowledged are not reached within the 32 cycles of the free environment.
+acknowledged are not reached within the 32 cycles of the free environment,
+and neither is a write of the tracked byte.
 The narrow scenarios of section 4.2, which send each request in the first
 cycle it may be sent, reach them at step 47 (release) and step 48 (walk). A
 scenario task asserts `ScenarioDone_A`, which states that every trace of the
@@ -401,9 +402,10 @@ The following table lists what each wrapper assumes of the inputs it drives.
 | `kd_journal_bound` | The contract of section 4.3, write-back credits never above the entry count, no write-back hold, and each core has at most one release open. Scan ways, appends, commands and credits are free |
 
 The request count and the prompt memory of the slice proofs cut the trace
-space so that the depth reaches the first write of the tracked byte. With
-three requests and free memory timing, abc bmc3 took 305 seconds to reach
-step 29 of `kd_dirty_once`, still short of that write.
+space, but the free environment of `kd_dirty_once` still writes no tracked
+byte within its depth (section 3). With three requests and free memory
+timing, abc bmc3 took 305 seconds to reach step 29 of `kd_dirty_once`,
+still short of that write.
 
 ### 4.2 Narrow Scenarios
 
@@ -472,7 +474,10 @@ replaced by the fixed latencies above, which also let the environment of
   closing, so the runs were stopped. The free environments stay bounded at
   26 to 32 cycles with one or two requests, where release and walk
   completion after a store (`ReleaseWrites_A`, `WalkWrites_A`) and loads
-  that miss are not reached. Only the narrow scenarios reach them.
+  that miss are not reached. Only the narrow scenarios reach them. The
+  free requests of `kd_dirty_once` write no tracked byte by step 31
+  either, so `MarkerOnce_A` and `NoWriteAfterNewest_A` are checked only by
+  the tasks `walk` and `release`.
 * `kd_release_bound` proves a bound only for a release into an idle slice
   (16 cycles). Section 3.1 gives the composed bound under traffic. Its
   journal side is proved except the pass bound, whose parts abc pdr did not
@@ -507,13 +512,13 @@ fail. A row may name the task to run. The following table lists the results.
 | 2     | `kd_l1d_fill`    | Flash clear no longer waits for the epoch wrap guard     | caught by `MshrStaleEpoch_A`         |
 | 3     | `kd_l1d_fill`    | Flash clear leaves the valid bits set                    | caught by `LineFresh_A`              |
 | 4     | `kd_xbar_order`  | Every pop takes the head slot of output 0                | caught by `ReqInOrder_A`             |
-| 5     | `kd_evict_once`  | A write-back combines into an entry already sent         | caught by `NewestInMemory_A`         |
+| 5     | `kd_evict_once`  | A write-back combines into an entry already sent         | caught by `MarkerFromStore_A`        |
 | 6     | `kd_evict_once`  | A second write of a line is not held behind the first    | caught by `OneWritePerLine_A`        |
 | 7     | `kd_fence_bound` | Release drain condition made an AND, so a release hangs  | caught by `FenceBound_A`             |
 | 8     | `kd_scope_bound` | As fault 7                                               | caught by `FenceBound_A`             |
 | 9     | `kd_epoch_fresh` | An acquire may advance the epoch onto the floor          | caught by `FreshIsNew_A` (task `bmc`, 20 cycles) |
 | 10    | `kd_epoch_fresh` | A fill installs full without its current bit             | caught by `FreshIsNew_A` (task `bmc`, 20 cycles) |
-| 11    | `kd_dirty_once`  | `kd_evict` leaves a sent entry eligible to be sent again | caught by `MarkerOnce_A` at step 31  |
+| 11    | `kd_dirty_once`, task `walk` | `kd_evict` leaves a sent entry eligible to be sent again | caught by `MarkerOnce_A` and `NoWriteAfterNewest_A` at step 46 |
 | 12    | `kd_release_bound` | `kd_journal` never raises an acknowledgement           | caught by `ReleaseBound_A` at step 25 |
 | 13    | `kd_slice_order`, task `pair` | A fill overwrites the dirty bytes with memory data | caught by `LoadSeesStore_A`          |
 | 14    | `kd_journal_bound` | `kd_journal` never raises an acknowledgement           | caught by `AckEachCycle_A`           |
@@ -521,9 +526,11 @@ fail. A row may name the task to run. The following table lists the results.
 | 16    | `kd_dirty_once`, task `walk` | The walk busy flag drops when the pass starts | caught by `WalkWrites_A`             |
 | 17    | `kd_journal_bound`, task `pass_bmc` | A pass ends only when every write-back entry is free, not only those of its snapshot | caught by `TailBound_A` at step 20 |
 
-Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 17
-is checked by the task `pass_bmc`, the 24-cycle base case of the task
-`induct`, because a failed induction step gives no counterexample. Fault 6
+Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 17 is
+checked by the task `pass_bmc`, the 24-cycle base case of the task `induct`,
+because a failed induction step gives no counterexample. Fault 11 is checked
+by the task `walk`, because the task `bmc` writes no tracked byte to memory
+within its depth. The task `release` also catches it, at step 49. Fault 6
 puts two writes of one line on AXI. `NewestInMemory_A` alone sees it only
 when their B responses also come in reverse order, in a counterexample of 17
 cycles, so `OneWritePerLine_A` states the rule itself and catches the fault
