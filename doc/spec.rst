@@ -1385,8 +1385,8 @@ Wait at the ingress and P0            (``INGRESS_DEPTH`` - 1) T_head +          
                                       (``L2_TARGETS`` + 3) + 8
 Pass already running                  Pass bound                                      6,304         453,165
 Journal pass or tag walk              Pass bound                                      6,304         453,165
-Answer                                ``CORES`` + 2                                   4             10
-Release bound                         Sum                                             17,133        912,381
+Answer                                2 ``CORES`` + 1                                 5             17
+Release bound                         Sum                                             17,134        912,388
 ====================================  ==============================================  ============  ==========
 
 The internal ops that rank above the release are bounded by the MSHRs that
@@ -1394,13 +1394,24 @@ may be open while it waits, each with one fill, one far result, one refetch
 and its targets, which gives the second term of the first row. In the formal
 build a walk (12 ops) is the larger pass, and in the full build a walk (8,704
 ops) is too. A drain of the full journal of the full build has a pass bound
-of 44,828 cycles. A release into an idle slice of the formal build is
-answered within 16 cycles, which the proof of ``kd_release_bound`` checks
-(Kaduna-L2 Formal Proofs, section 3). Under the maintenance wait of section
-5.2.4 and with prompt memory, a pass of the formal build is proved to end
-within 238 cycles of its start (Kaduna-L2 Formal Proofs, section 3.1), well
-inside its pass bound. The figures are bounds built from the parts, and no
-test drives a release to them.
+of 44,828 cycles.
+
+The answer is counted from the cycle in which the last entry of the pass's
+snapshot retires. ``kd_journal`` offers the releases that the pass served
+from the next cycle, up to ``CORES`` of them and one at a time. Behind a
+stream of hits, an answer is taken into the answer register of
+``kd_journal`` while the queue side has the turn and reaches the output
+register in the next cycle. The register takes no answer in that cycle
+(section 5.3), so each answer takes two cycles, and the last of ``CORES`` is
+on ``rsp_valid_o`` 2 ``CORES`` + 1 cycles after the last retirement.
+
+A release into an idle slice of the formal build is answered within 16
+cycles, which the proof of ``kd_release_bound`` checks (Kaduna-L2 Formal
+Proofs, section 3). Under the maintenance wait of section 5.2.4 and with
+prompt memory, a pass of the formal build is proved to end within 238 cycles
+of its start (Kaduna-L2 Formal Proofs, section 3.1), well inside its pass
+bound. The figures are bounds built from the parts, and no test drives a
+release to them.
 
 5.8 Flush and Invalidate Walks
 ------------------------------

@@ -467,7 +467,7 @@ each is meant to catch.
 =========================================  ==========================================  ==========================================
 Test                                       Checks                                      Fails when
 =========================================  ==========================================  ==========================================
-``l2slice_wb_credit_starve_formal``        Release within 17,133 cycles, the bench's   Core stores take every returned credit
+``l2slice_wb_credit_starve_formal``        Release within 17,134 cycles, the bench's   Core stores take every returned credit
                                            data and write checks, the slice release    and the way op is never offered
                                            checker (4,032 cycles), and no refusal of
                                            the release at P0 without a reason listed
@@ -476,10 +476,10 @@ Test                                       Checks                               
                                            cycles of its first offer, no op of its     fill or a writer of its bank, or the
                                            set, writer of its bank or fill of more     release waits on the walk
                                            than one load taken while it is urgent,
-                                           release within 17,133 cycles, and no
+                                           release within 17,134 cycles, and no
                                            refusal of the release at P0 without a
                                            reason listed below
-``l2slice_release_behind_fills_formal``    Release within 17,133 cycles, the bench's   The release waits on set 0 behind the
+``l2slice_release_behind_fills_formal``    Release within 17,134 cycles, the bench's   The release waits on set 0 behind the
                                            data checks, and the release taken at P0    internal ops, or the set-conflict check
                                            in every cycle in which it is offered and   holds it at all
                                            none of the reasons listed below applies
@@ -489,8 +489,8 @@ Test                                       Checks                               
                                            apart as a follow pair, and a follower      stale memory, or P0 lets two ops of one
                                            taken 2 cycles behind the eviction of its   set closer than the rule allows
                                            line
-``top_release_under_stream``               Each release within 912,381 cycles, and     Core stores take every returned credit
-                                           answered within 913,381 cycles of its       and the drain's way op is never offered
+``top_release_under_stream``               Each release within 912,388 cycles, and     Core stores take every returned credit
+                                           answered within 913,388 cycles of its       and the drain's way op is never offered
                                            issue at the core, at least 32
                                            write-backs of the filled sets and one
                                            new evicting store while it is open, and
@@ -517,7 +517,7 @@ let go. ``top_release_under_stream`` measures from the release at the core
 port, which adds the L1 and the crossbar to the slice's count. While fewer
 stores than the journal limit (1,024 at reset) have reached slice 0, no append
 can have been dropped and every pass is a drain, so those rounds are also held
-to 93,587 cycles (the first row of the release bound with a drain of the full
+to 95,714 cycles (the first row of the release bound with a drain of the full
 journal in place of the walk, twice, and the answer). At least one round must
 qualify.
 
@@ -552,9 +552,9 @@ Test                                       Measured
                                            of one set at least 4 cycles apart except 2,506
                                            follow pairs 2 apart, 24 of them on the older op's
                                            victim line
-``top_release_under_stream``               Release in 179 to 193 cycles, 54 to 55 write-backs of
+``top_release_under_stream``               Release in 180 to 193 cycles, 54 to 55 write-backs of
                                            the filled sets during each, 4 of 6 rounds held to
-                                           93,587 cycles
+                                           95,714 cycles
 =========================================  =====================================================
 
 The follow sweep classifies the older op from the events of its P3 and P4

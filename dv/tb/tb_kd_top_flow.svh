@@ -644,7 +644,7 @@ localparam int unsigned ReleaseWatchdogMargin = 1000;
 // the answer, for the full build. It holds while fewer stores than the journal
 // limit (1,024 at reset) have reached the slice, because no append can then
 // have been dropped and every pass is a drain.
-localparam int unsigned DrainReleaseBound = 6041 + 2 * 43768 + 10;
+localparam int unsigned DrainReleaseBound = 6041 + 2 * 44828 + 17;
 
 // Partial stores to new lines of full dirty sets, so that each store
 // evicts a dirty line and takes a write-back credit at P3

@@ -929,8 +929,8 @@ Tests that fail or no longer reach their case:
 
 Weaknesses found and not yet covered:
 
-- The release bounds of the Kaduna-L2 Specification, section 5.7.1 (17,133
-  cycles in the formal build, 912,381 in the full build) lie far above every
+- The release bounds of the Kaduna-L2 Specification, section 5.7.1 (17,134
+  cycles in the formal build, 912,388 in the full build) lie far above every
   measured release, so a test checked against them catches a hang but not a
   slow release. The slice release checker of the bring-up bench stops at
   4,032 cycles, below the stated bound of the formal build.
@@ -1050,12 +1050,6 @@ Weaknesses found and not yet covered:
   (24 followers of the older op's victim in 2,506 pairs) and runs without
   coverage counters, and no planted fault has shown that it catches a
   missing victim forward.
-- The Answer term of the release bound of the Kaduna-L2 Specification,
-  section 5.7.1 (`CORES` + 2 cycles) may be short. A release acknowledgement
-  takes turns with the responses of the queue side, so behind a stream of
-  hits the journal's answers may take about 2 x `CORES` + 1 cycles, as the
-  Interface Specification, section 5.6, gives for acquire answers. This has
-  not been traced.
 - `top_uc2_aligned` lets each core keep up to 256 loads outstanding, the
   request ids of its core agent, where the use case allows 200. It measured
   34.5 loads in flight per core on average.

@@ -374,7 +374,7 @@ part of either proof. In the environment of the task `contract` it is bounded on
 by its depth, and a bound of 16 cycles failed at step 28 there. The
 Kaduna-L2 Specification, section 5.7.1, states that part (4,521 cycles at
 the formal size with 80 cycles of memory latency) and the whole release
-bound (17,133 cycles), and neither figure is proved.
+bound (17,134 cycles), and neither figure is proved.
 
 ## 4 Environment
 
