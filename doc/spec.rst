@@ -1403,7 +1403,9 @@ stream of hits, an answer is taken into the answer register of
 ``kd_journal`` while the queue side has the turn and reaches the output
 register in the next cycle. The register takes no answer in that cycle
 (section 5.3), so each answer takes two cycles, and the last of ``CORES`` is
-on ``rsp_valid_o`` 2 ``CORES`` + 1 cycles after the last retirement.
+on ``rsp_valid_o`` 2 ``CORES`` + 1 cycles after the last retirement. The
+proof of ``kd_answer_bound`` checks this term for both builds (Kaduna-L2
+Formal Proofs, section 2).
 
 A release into an idle slice of the formal build is answered within 16
 cycles, which the proof of ``kd_release_bound`` checks (Kaduna-L2 Formal

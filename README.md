@@ -325,8 +325,9 @@ undefined reads alike, and the same miter fails with the killed m039 planted
 instead. m024 is killed on the bring-up bench, m041 on
 `l2slice_release_formal` and m042 on `formal_release_bresp`.
 
-The proofs run on the `KD_CFG_FORMAL` build and are listed in the Kaduna-L2
-Formal Proofs. The following table gives what each of the four required
+The proofs run on the `KD_CFG_FORMAL` build, except one task of
+`kd_answer_bound` on the full build, and are listed in the Kaduna-L2 Formal
+Proofs. The following table gives what each of the four required
 properties reached with `make formal`. A narrow scenario fixes the requests
 of a trace (for example one store, then a walk command), so that its depth
 exceeds the longest trace the scenario allows.
@@ -336,7 +337,7 @@ exceeds the longest trace the scenario allows.
 | No dirty byte is lost or written twice | `kd_dirty_once`, whole slice | 32 cycles with free requests, where neither a write of the tracked byte nor a release or walk after the tracked store is reached (the latter first reached at steps 47 and 48 in the narrow scenarios). The store-then-walk scenario is covered past its longest trace (53 cycles, every trace done by step 49), and so is the store-then-release scenario (61 cycles, every trace done by step 58) |
 | No fill installs data older than its core's last acquire | `kd_l1d_fill` at the L1, `kd_epoch_fresh` at the slice | unbounded at both, by 2-induction |
 | Same-address order per source | `kd_xbar_order` and `kd_slice_order`, whole slice | 10 cycles in the crossbar, 26 cycles in the slice with free requests, and the two-request scenario past its longest trace (44 cycles) |
-| Every release completes within a stated depth | `kd_release_bound` and `kd_journal_bound` | 16 cycles for a release into an idle slice, checked to 26 cycles. Under traffic the slice meets the journal contract to 30 cycles (task `contract`), and under it the journal serves every open release and ends every pass within 238 cycles of its start, unbounded (tasks `serve` and `induct`). A release that has reached `kd_journal` is therefore answered within 483 cycles while the contract holds (Kaduna-L2 Formal Proofs, section 3.1). The contract is checked on the slice to 30 cycles only, and the wait before `kd_journal` is not proved, so no bound from the slice input under traffic is proved |
+| Every release completes within a stated depth | `kd_release_bound`, `kd_journal_bound` and `kd_answer_bound` | 16 cycles for a release into an idle slice, checked to 26 cycles. The answers of a pass reach `rsp_valid_o` within 2 `CORES` + 1 cycles of its end, unbounded in the formal and the full build (`kd_answer_bound`). Under traffic the slice meets the journal contract to 30 cycles (task `contract`), and under it the journal serves every open release and ends every pass within 238 cycles of its start, unbounded (tasks `serve` and `induct`). A release that has reached `kd_journal` is therefore answered within 483 cycles while the contract holds (Kaduna-L2 Formal Proofs, section 3.1). The contract is checked on the slice to 30 cycles only, and the wait before `kd_journal` is not proved, so no bound from the slice input under traffic is proved |
 
 The following synthesis results are for the slow corner before placement,
 after pre-placement buffering, against the 1,876 ps clock. They were measured

@@ -4,12 +4,13 @@
 
 The proofs run on the `KD_CFG_FORMAL` build (two cores, two slices, L1 of 4
 sets by 2 ways with 2 MSHRs, L2 of 4 sets by 2 ways with 4 MSHRs, 4 write-back
-entries and a journal of 4 entries). Each proof has a wrapper module in this
-folder that instantiates the design, drives its inputs freely under the
-assumptions listed in section 4, keeps ghost state and states the properties
-with `KD_PROVE`. Under `FORMAL` the macro gives an immediate assertion for
-Yosys, and in simulation the same expression is a concurrent assertion.
-Sources are read with `read_slang` and the defines `FORMAL` and
+entries and a journal of 4 entries), except the task `full` of
+`kd_answer_bound`, which runs the full build. Each proof has a wrapper module
+in this folder that instantiates the design, drives its inputs freely under
+the assumptions listed in section 4, keeps ghost state and states the
+properties with `KD_PROVE`. Under `FORMAL` the macro gives an immediate
+assertion for Yosys, and in simulation the same expression is a concurrent
+assertion. Sources are read with `read_slang` and the defines `FORMAL` and
 `KD_CFG_FORMAL`.
 
 The three slice proofs share one wrapper, `kd_l2slice_fv`, around the whole
@@ -57,6 +58,8 @@ table lists the proofs of `make formal`.
 | `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 20   | 10  |
 | `kd_l1d_fill`             | `kd_l1d`, `kd_l1_rspbuf` | No fill older than the core's last acquire               | smtbmc yices, induction | unbounded (k = 2)  | 18   | 15  |
 | `kd_scope_bound`          | `kd_scope`             | A fence completes within 2 cycles once ready               | abc pdr                 | unbounded          | 4    | 3   |
+| `kd_answer_bound`, `formal` | `kd_l2rspq`          | The release answers of a pass are on `rsp_valid_o` within 5 cycles of its end | abc pdr | unbounded       | 2    | 1   |
+| `kd_answer_bound`, `full` | `kd_l2rspq`, full build | As above, for 8 cores within 17 cycles                    | abc pdr                 | unbounded          | 3    | 2   |
 
 Times are seconds from `formal/run_formal.sh` on the shared 8-core machine,
 which layout and simulation jobs kept loaded to a load average of 17 to 55.
@@ -89,7 +92,9 @@ the head of its offer queue and its credit compare, and their figures are
 from that run. The task `walk_reach` was run beside them, and its
 figures are the clock and process times that sby reported. The ten tasks
 also passed, in 534 CPU seconds together, on the registered answer readies
-and response credit of `kd_l2rspq` without the journal change.
+and response credit of `kd_l2rspq` without the journal change. The two
+tasks of `kd_answer_bound` were added last and run alone, at a load average
+of about 12.
 
 The tasks `walk` and `release` run bmc3 with the Glucose solver. On the
 design with the slice pipeline that never stalls, at a load average of
@@ -184,6 +189,16 @@ The properties are stated as follows.
    acknowledged each message phase. The fence response of `kd_scope` comes no
    later than 2 cycles after the first ready cycle, and the core response of
    the core group no later than 3 cycles after it.
+9. `kd_answer_bound`: the answer of a release is owed from the cycle after
+   the end of its pass and is on `rsp_valid_o` no later than 2 `CORES` + 1
+   cycles after that end (`AnswerBound_A`), as the Answer term of the
+   release bound in the Kaduna-L2 Specification, section 5.7.1, states.
+   `kd_l2rspq` passes the fields of an answer through unread, so the
+   wrapper marks the watched answer in its tag and only counts the others.
+   The offer of one owed answer in every cycle is what `AckEachCycle_A` of
+   `kd_journal_bound` shows for `kd_journal`. The same tasks with a bound
+   of 2 `CORES` fail at steps 6 (formal build) and 18 (full build), so the
+   bound is tight.
 
 ### 2.1 Invariants of the Epoch Proof
 
@@ -400,6 +415,7 @@ The following table lists what each wrapper assumes of the inputs it drives.
 | `kd_xbar_order`  | Requests carry their own core as source, with the payload beyond op, address and tag tied off because the crossbar does not read it. Ingress credits are honoured and the response network is idle |
 | `kd_epoch_fresh` | Fill, target and core ops carry their own source and four tags per set, the MSHR view, lock vector, current bits, write-back lookup, write-back credits and response credit returns are free, and a re-issued target works on its own way |
 | `kd_journal_bound` | The contract of section 4.3, write-back credits never above the entry count, no write-back hold, and each core has at most one release open. Scan ways, appends, commands and credits are free |
+| `kd_answer_bound` | One pass ends in a trace. One owed answer is offered in every cycle, in any order. Other answers may be owed at any time while at most `CORES` - 1 other cores have one owed, in the answer register or on the output, counting after the pass end those already answered. Data-stage responses are free within the room of the queue, the response port is always ready and no acquire is answered |
 
 The request count and the prompt memory of the slice proofs cut the trace
 space, but the free environment of `kd_dirty_once` still writes no tracked
@@ -525,6 +541,7 @@ fail. A row may name the task to run. The following table lists the results.
 | 15    | `kd_journal_bound` | An idle journal starts no pass for a waiting release   | caught by `IdleStarts_A`             |
 | 16    | `kd_dirty_once`, task `walk` | The walk busy flag drops when the pass starts | caught by `WalkWrites_A`             |
 | 17    | `kd_journal_bound`, task `pass_bmc` | A pass ends only when every write-back entry is free, not only those of its snapshot | caught by `TailBound_A` at step 20 |
+| 18    | `kd_answer_bound` | An answer waits until the queue side is empty            | caught by `AnswerBound_A` at step 7  |
 
 Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 17 is
 checked by the task `pass_bmc`, the 24-cycle base case of the task `induct`,
