@@ -4,12 +4,13 @@
 
 The proofs run on the `KD_CFG_FORMAL` build (two cores, two slices, L1 of 4
 sets by 2 ways with 2 MSHRs, L2 of 4 sets by 2 ways with 4 MSHRs, 4 write-back
-entries and a journal of 4 entries). Each proof has a wrapper module in this
-folder that instantiates the design, drives its inputs freely under the
-assumptions listed in section 4, keeps ghost state and states the properties
-with `KD_PROVE`. Under `FORMAL` the macro gives an immediate assertion for
-Yosys, and in simulation the same expression is a concurrent assertion.
-Sources are read with `read_slang` and the defines `FORMAL` and
+entries and a journal of 4 entries), except the task `full` of
+`kd_answer_bound`, which runs the full build. Each proof has a wrapper module
+in this folder that instantiates the design, drives its inputs freely under
+the assumptions listed in section 4, keeps ghost state and states the
+properties with `KD_PROVE`. Under `FORMAL` the macro gives an immediate
+assertion for Yosys, and in simulation the same expression is a concurrent
+assertion. Sources are read with `read_slang` and the defines `FORMAL` and
 `KD_CFG_FORMAL`.
 
 The three slice proofs share one wrapper, `kd_l2slice_fv`, around the whole
@@ -57,6 +58,8 @@ table lists the proofs of `make formal`.
 | `kd_xbar_order`, `bmc`    | `kd_xbar`              | Per-source request order, no loss or duplication           | smtbmc yices            | 10 cycles          | 20   | 10  |
 | `kd_l1d_fill`             | `kd_l1d`, `kd_l1_rspbuf` | No fill older than the core's last acquire               | smtbmc yices, induction | unbounded (k = 2)  | 18   | 15  |
 | `kd_scope_bound`          | `kd_scope`             | A fence completes within 2 cycles once ready               | abc pdr                 | unbounded          | 4    | 3   |
+| `kd_answer_bound`, `formal` | `kd_l2rspq`          | The release answers of a pass are on `rsp_valid_o` within 5 cycles of its end | abc pdr | unbounded       | 2    | 1   |
+| `kd_answer_bound`, `full` | `kd_l2rspq`, full build | As above, for 8 cores within 17 cycles                    | abc pdr                 | unbounded          | 3    | 2   |
 
 Times are seconds from `formal/run_formal.sh` on the shared 8-core machine,
 which layout and simulation jobs kept loaded to a load average of 17 to 55.
@@ -89,7 +92,9 @@ the head of its offer queue and its credit compare, and their figures are
 from that run. The task `walk_reach` was run beside them, and its
 figures are the clock and process times that sby reported. The ten tasks
 also passed, in 534 CPU seconds together, on the registered answer readies
-and response credit of `kd_l2rspq` without the journal change.
+and response credit of `kd_l2rspq` without the journal change. The two
+tasks of `kd_answer_bound` were added last and run alone, at a load average
+of about 12.
 
 The tasks `walk` and `release` run bmc3 with the Glucose solver. On the
 design with the slice pipeline that never stalls, at a load average of
@@ -184,6 +189,16 @@ The properties are stated as follows.
    acknowledged each message phase. The fence response of `kd_scope` comes no
    later than 2 cycles after the first ready cycle, and the core response of
    the core group no later than 3 cycles after it.
+9. `kd_answer_bound`: the answer of a release is owed from the cycle after
+   the end of its pass and is on `rsp_valid_o` no later than 2 `CORES` + 1
+   cycles after that end (`AnswerBound_A`), as the Answer term of the
+   release bound in the Kaduna-L2 Specification, section 5.7.1, states.
+   `kd_l2rspq` passes the fields of an answer through unread, so the
+   wrapper marks the watched answer in its tag and only counts the others.
+   The offer of one owed answer in every cycle is what `AckEachCycle_A` of
+   `kd_journal_bound` shows for `kd_journal`. The same tasks with a bound
+   of 2 `CORES` fail at steps 6 (formal build) and 18 (full build), so the
+   bound is tight.
 
 ### 2.1 Invariants of the Epoch Proof
 
@@ -248,7 +263,7 @@ proof depth therefore covers.
 
 | Proof              | Environment          | Event                                              | First step | Found with                       |
 |--------------------|----------------------|----------------------------------------------------|------------|----------------------------------|
-| `kd_dirty_once`    | free, two requests   | Marker written to memory                           | 30         | two to three requests, prompt memory |
+| `kd_dirty_once`    | free, two requests   | Marker written to memory                           | not reached by step 31 | task `reach` at depth 33 |
 | `kd_dirty_once`    | free, two requests   | Release or walk ends after the marked store's acknowledgement | not reached by step 31 | three requests, prompt memory |
 | `kd_dirty_once`    | store, then release  | Release answered after the marked store's acknowledgement (`ReleaseWrites_A` checked) | 47 | task `release_reach` |
 | `kd_dirty_once`    | store, then walk     | Walk ends after the marked store's acknowledgement (`WalkWrites_A` checked) | 48 | task `walk_reach` |
@@ -265,7 +280,8 @@ The slice needs 5 cycles after reset to initialize its tags, so the first
 request enters at step 7, and a store to a line that is not cached is
 written to memory only by an eviction, a walk or a release pass. The checks
 that need a release or a walk to complete after the tracked store was
-acknowledged are not reached within the 32 cycles of the free environment.
+acknowledged are not reached within the 32 cycles of the free environment,
+and neither is a write of the tracked byte.
 The narrow scenarios of section 4.2, which send each request in the first
 cycle it may be sent, reach them at step 47 (release) and step 48 (walk). A
 scenario task asserts `ScenarioDone_A`, which states that every trace of the
@@ -373,7 +389,7 @@ part of either proof. In the environment of the task `contract` it is bounded on
 by its depth, and a bound of 16 cycles failed at step 28 there. The
 Kaduna-L2 Specification, section 5.7.1, states that part (4,521 cycles at
 the formal size with 80 cycles of memory latency) and the whole release
-bound (17,133 cycles), and neither figure is proved.
+bound (17,134 cycles), and neither figure is proved.
 
 ## 4 Environment
 
@@ -399,11 +415,13 @@ The following table lists what each wrapper assumes of the inputs it drives.
 | `kd_xbar_order`  | Requests carry their own core as source, with the payload beyond op, address and tag tied off because the crossbar does not read it. Ingress credits are honoured and the response network is idle |
 | `kd_epoch_fresh` | Fill, target and core ops carry their own source and four tags per set, the MSHR view, lock vector, current bits, write-back lookup, write-back credits and response credit returns are free, and a re-issued target works on its own way |
 | `kd_journal_bound` | The contract of section 4.3, write-back credits never above the entry count, no write-back hold, and each core has at most one release open. Scan ways, appends, commands and credits are free |
+| `kd_answer_bound` | One pass ends in a trace. One owed answer is offered in every cycle, in any order. Other answers may be owed at any time while at most `CORES` - 1 other cores have one owed, in the answer register or on the output, counting after the pass end those already answered. Data-stage responses are free within the room of the queue, the response port is always ready and no acquire is answered |
 
 The request count and the prompt memory of the slice proofs cut the trace
-space so that the depth reaches the first write of the tracked byte. With
-three requests and free memory timing, abc bmc3 took 305 seconds to reach
-step 29 of `kd_dirty_once`, still short of that write.
+space, but the free environment of `kd_dirty_once` still writes no tracked
+byte within its depth (section 3). With three requests and free memory
+timing, abc bmc3 took 305 seconds to reach step 29 of `kd_dirty_once`,
+still short of that write.
 
 ### 4.2 Narrow Scenarios
 
@@ -472,7 +490,10 @@ replaced by the fixed latencies above, which also let the environment of
   closing, so the runs were stopped. The free environments stay bounded at
   26 to 32 cycles with one or two requests, where release and walk
   completion after a store (`ReleaseWrites_A`, `WalkWrites_A`) and loads
-  that miss are not reached. Only the narrow scenarios reach them.
+  that miss are not reached. Only the narrow scenarios reach them. The
+  free requests of `kd_dirty_once` write no tracked byte by step 31
+  either, so `MarkerOnce_A` and `NoWriteAfterNewest_A` are checked only by
+  the tasks `walk` and `release`.
 * `kd_release_bound` proves a bound only for a release into an idle slice
   (16 cycles). Section 3.1 gives the composed bound under traffic. Its
   journal side is proved except the pass bound, whose parts abc pdr did not
@@ -507,23 +528,26 @@ fail. A row may name the task to run. The following table lists the results.
 | 2     | `kd_l1d_fill`    | Flash clear no longer waits for the epoch wrap guard     | caught by `MshrStaleEpoch_A`         |
 | 3     | `kd_l1d_fill`    | Flash clear leaves the valid bits set                    | caught by `LineFresh_A`              |
 | 4     | `kd_xbar_order`  | Every pop takes the head slot of output 0                | caught by `ReqInOrder_A`             |
-| 5     | `kd_evict_once`  | A write-back combines into an entry already sent         | caught by `NewestInMemory_A`         |
+| 5     | `kd_evict_once`  | A write-back combines into an entry already sent         | caught by `MarkerFromStore_A`        |
 | 6     | `kd_evict_once`  | A second write of a line is not held behind the first    | caught by `OneWritePerLine_A`        |
 | 7     | `kd_fence_bound` | Release drain condition made an AND, so a release hangs  | caught by `FenceBound_A`             |
 | 8     | `kd_scope_bound` | As fault 7                                               | caught by `FenceBound_A`             |
 | 9     | `kd_epoch_fresh` | An acquire may advance the epoch onto the floor          | caught by `FreshIsNew_A` (task `bmc`, 20 cycles) |
 | 10    | `kd_epoch_fresh` | A fill installs full without its current bit             | caught by `FreshIsNew_A` (task `bmc`, 20 cycles) |
-| 11    | `kd_dirty_once`  | `kd_evict` leaves a sent entry eligible to be sent again | caught by `MarkerOnce_A` at step 31  |
+| 11    | `kd_dirty_once`, task `walk` | `kd_evict` leaves a sent entry eligible to be sent again | caught by `MarkerOnce_A` and `NoWriteAfterNewest_A` at step 46 |
 | 12    | `kd_release_bound` | `kd_journal` never raises an acknowledgement           | caught by `ReleaseBound_A` at step 25 |
 | 13    | `kd_slice_order`, task `pair` | A fill overwrites the dirty bytes with memory data | caught by `LoadSeesStore_A`          |
 | 14    | `kd_journal_bound` | `kd_journal` never raises an acknowledgement           | caught by `AckEachCycle_A`           |
 | 15    | `kd_journal_bound` | An idle journal starts no pass for a waiting release   | caught by `IdleStarts_A`             |
 | 16    | `kd_dirty_once`, task `walk` | The walk busy flag drops when the pass starts | caught by `WalkWrites_A`             |
 | 17    | `kd_journal_bound`, task `pass_bmc` | A pass ends only when every write-back entry is free, not only those of its snapshot | caught by `TailBound_A` at step 20 |
+| 18    | `kd_answer_bound` | An answer waits until the queue side is empty            | caught by `AnswerBound_A` at step 7  |
 
-Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 17
-is checked by the task `pass_bmc`, the 24-cycle base case of the task
-`induct`, because a failed induction step gives no counterexample. Fault 6
+Faults 1 to 3 are checked at 12 cycles and fault 4 at 10 cycles. Fault 17 is
+checked by the task `pass_bmc`, the 24-cycle base case of the task `induct`,
+because a failed induction step gives no counterexample. Fault 11 is checked
+by the task `walk`, because the task `bmc` writes no tracked byte to memory
+within its depth. The task `release` also catches it, at step 49. Fault 6
 puts two writes of one line on AXI. `NewestInMemory_A` alone sees it only
 when their B responses also come in reverse order, in a counterexample of 17
 cycles, so `OneWritePerLine_A` states the rule itself and catches the fault
