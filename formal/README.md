@@ -375,11 +375,10 @@ may be one cycle shorter than proved. In the trace of the longest gap a
 walk takes its four scans back to back, the first three report no ways and
 the last reports its ways 4 cycles after its take. The way op reaches the
 head of the offer queue 2 cycles later and is taken after its full wait of
-11 cycles, 16 cycles after the scan. This is longer than the M + 2 = 13
-cycles per op of the Kaduna-L2 Specification, section 5.7.1, because the
-formula leaves out the scan latency. The specification formula also
-counts credit waits and slow memory, which the contract excludes, so its
-figure and the proved bound are not comparable. The induction did not close with `TAIL_MAX` of 14 or 15 at depth 20, nor with
+11 cycles, 16 cycles after the scan, which is the M + 5 = 16 cycles per op
+of the Kaduna-L2 Specification, section 5.7.1. The specification formula
+also counts credit waits and slow memory, which the contract excludes, so
+its figure and the proved bound are not comparable. The induction did not close with `TAIL_MAX` of 14 or 15 at depth 20, nor with
 `GAP_MAX` of 14 at depth 24.
 
 The bound holds only under the contract of section 4.3, which the task
