@@ -1764,12 +1764,12 @@ logs ``ERR_REQUEST``, although the L1 never sends one.
 An atomic that finds its line full and fresh, with no MSHR for the line, is
 one pipeline op. Its data op reads the bank in D0 like a partial store. In D1
 ``kd_atomic`` selects the old word and the operand at the atomic's byte lanes
-and registers them, and in D2 it forms the result, which is written with the
-atomic's bytes of the dirty mask in the same bank write. The ALU takes two
-stages because a 64-bit add with its result mux does not fit one cycle after
-the bank read. Synthesized alone for the slow corner before placement,
-``kd_atomic`` has 3,215 cells, and its second stage meets the 30 % output
-budget with 488 ps of slack (``make synth SYN_DESIGN=kd_atomic`` with
+and registers them with the result of the ``AMO_CAS`` compare, and in D2 it
+forms the result, which is written with the atomic's bytes of the dirty mask
+in the same bank write. The ALU takes two stages because a 64-bit add with
+its result mux does not fit one cycle after the bank read. Synthesized alone for the slow corner before placement,
+``kd_atomic`` has 2,914 cells, and its second stage meets the 30 % output
+budget with 526 ps of slack (``make synth SYN_DESIGN=kd_atomic`` with
 ``SYN_FILE_LISTS`` set to the primitive, ASAP7 RAM and L2 file lists). The response
 carries the old word at the atomic's byte lanes and zero elsewhere. The tag write sets D, so an atomic that makes an S line
 dirty with J clear also appends it to the journal (section 5.7).
@@ -2252,9 +2252,11 @@ Port                    Dir  Type               Description
 A data op leaves P4 and enters D0 in the next cycle, and nothing in
 ``kd_l2data`` holds it. A fill answers its k leading loads from D2, one per
 cycle, while D1 is empty behind it (section 5.2.2). A response is written into
-the response queue without a ready, because its credit was taken at P0. An
-atomic data op carries its code, size and compare value, and ``kd_l2data``
-holds the ``kd_atomic`` instance. The following table lists the ports of
+the response queue without a ready, because its credit was taken at P0. Its
+data is selected in D1 and registered with its valid and requester, so
+``rsp_valid_o`` and ``rsp_o`` leave D2 from flops. An atomic data op carries
+its code, size and compare value, and ``kd_l2data`` holds the ``kd_atomic``
+instance. The following table lists the ports of
 ``kd_l2data``.
 
 ==================  ===  ==================  ==============================================
@@ -2420,8 +2422,9 @@ slice's ``stat_advance_o``.
 ---------------
 
 ``kd_atomic`` is instanced in ``kd_l2data``. Its first stage registers the
-words in the cycle that the data op moves from D1 to D2, and its second stage
-is combinational in D2. The following table lists its ports.
+words and the compare result in the cycle that the data op moves from D1 to
+D2, and its second stage is combinational in D2. The following table lists
+its ports.
 
 ===============  ===  =================  =====================================================
 Port             Dir  Type               Description
@@ -2434,7 +2437,6 @@ Port             Dir  Type               Description
 ``amo_i``        in   ``kd_amo_e``       Operation code
 ``size_i``       in   ``kd_amo_size_e``  Word size
 ``compare_i``    in   ``amo_data_t``     ``AMO_CAS`` compare value
-``old_o``        out  ``amo_data_t``     Old word in the low bits, from the registers
 ``result_o``     out  ``amo_data_t``     New word in the low bits, upper half zero for a
                                          32-bit word
 ===============  ===  =================  =====================================================

@@ -32,7 +32,7 @@ pair: read_slang -DFORMAL -DKD_CFG_FORMAL -DKD_FV_ORDER -G REQ_MAX=2 -G SCENARIO
 pair_reach: read_slang -DKD_FV_REACH -DKD_FV_REACH_LATE -DFORMAL -DKD_CFG_FORMAL -DKD_FV_ORDER -G REQ_MAX=2 -G SCENARIO=3 -G PAIR_GAP=4 -G DONE_BY=127 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr_list.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2ingress.sv kd_l2rspq.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_slice_order_sva.sv kd_l2slice_fv.sv
 pair_miss: read_slang -DKD_FV_REACH -DKD_FV_REACH_MISS -DFORMAL -DKD_CFG_FORMAL -DKD_FV_ORDER -G REQ_MAX=2 -G SCENARIO=3 -G PAIR_GAP=4 -G DONE_BY=127 -G PROMPT=1 --top kd_l2slice_fv kd_pkg.sv kd_fifo.sv kd_rr_arb.sv kd_credit.sv kd_prio_enc.sv kd_ram_sp.sv kd_ram_1r1w.sv kd_l2_pkg.sv kd_far.sv kd_mshr_list.sv kd_mshr.sv kd_l2action.sv kd_l2tag.sv kd_epoch.sv kd_atomic.sv kd_l2data.sv kd_evict.sv kd_axi.sv kd_journal.sv kd_l2ingress.sv kd_l2rspq.sv kd_l2slice.sv kd_dirty_once_sva.sv kd_slice_order_sva.sv kd_l2slice_fv.sv
 prep -top kd_l2slice_fv
-cutpoint w:u_slice.u_data.amo_result w:u_slice.u_data.amo_old
+cutpoint w:u_slice.u_data.amo_result w:u_slice.u_data.amo_old_spread
 memory_map
 opt -fast
 techmap

@@ -20,7 +20,6 @@ module kd_atomic
   input kd_amo_size_e size_i,
   input amo_data_t    compare_i,
 
-  output amo_data_t old_o,
   output amo_data_t result_o
 );
 
@@ -30,21 +29,26 @@ module kd_atomic
 
   amo_data_t    old_q;
   amo_data_t    operand_q;
-  amo_data_t    compare_q;
+  logic         cas_hit_q;
   kd_amo_e      amo_q;
   kd_amo_size_e size_q;
+  amo_data_t    compare_word;
+
+  // The CAS compare is made in stage 1, which has most of the cycle after the
+  // bank read, to keep it off the path from the result mux to the bank write
+  assign compare_word = (size_i == AMO_SIZE_64) ? compare_i : {32'h0, compare_i[31:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       old_q     <= '0;
       operand_q <= '0;
-      compare_q <= '0;
+      cas_hit_q <= 1'b0;
       amo_q     <= AMO_ADD;
       size_q    <= AMO_SIZE_32;
     end else if (advance_i) begin
       old_q     <= amo_word(line_i, be_i, size_i);
       operand_q <= amo_word(operand_i, be_i, size_i);
-      compare_q <= (size_i == AMO_SIZE_64) ? compare_i : {32'h0, compare_i[31:0]};
+      cas_hit_q <= (amo_word(line_i, be_i, size_i) == compare_word);
       amo_q     <= amo_i;
       size_q    <= size_i;
     end
@@ -82,12 +86,11 @@ module kd_atomic
       AMO_UMIN: result = unsigned_less ? old_q : operand_q;
       AMO_UMAX: result = unsigned_less ? operand_q : old_q;
       AMO_XCHG: result = operand_q;
-      AMO_CAS:  result = (old_q == compare_q) ? operand_q : old_q;
+      AMO_CAS:  result = cas_hit_q ? operand_q : old_q;
       default:  result = old_q;
     endcase
   end
 
-  assign old_o    = old_q;
   assign result_o = result;
 
   // --------------------------------------------------------------------------

@@ -60,6 +60,9 @@ module kd_l2data
   line_data_t    d2_new_data_q;
   byte_mask_t    d2_new_mask_q;
   target_count_t d2_sent_q;
+  logic          rsp_valid_q;
+  kd_l2_dest_t   rsp_dest_q;
+  line_data_t    rsp_data_q;
 
   logic          d2_hold;
   logic          d2_done;
@@ -200,22 +203,21 @@ module kd_l2data
 
   // The word is taken from the bank in D1 and the result is formed in D2, in
   // time for the D2 bank write. A far result carries its old word in data.
-  amo_data_t  amo_old;
+  line_data_t amo_line;
   amo_data_t  amo_result;
-  line_data_t amo_old_spread;
-  line_data_t amo_old_lanes;
+
+  assign amo_line = d1_q.read ? old_data : d1_q.data;
 
   kd_atomic u_atomic (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .advance_i(d1_valid_q && d1_q.atomic),
-    .line_i   (d1_q.read ? old_data : d1_q.data),
+    .line_i   (amo_line),
     .operand_i(d1_q.data),
     .be_i     (d1_q.be),
     .amo_i    (d1_q.amo),
     .size_i   (d1_q.size),
     .compare_i(d1_q.compare),
-    .old_o    (amo_old),
     .result_o (amo_result)
   );
 
@@ -224,10 +226,32 @@ module kd_l2data
     if (d2_q.atomic) begin
       d2_write_data = merge_bytes(d2_new_data_q, amo_spread(amo_result, d2_q.size), d2_q.be);
     end
-    amo_old_spread = amo_spread(amo_old, d2_q.size);
+  end
+
+  // --------------------------------------------------------------------------
+  // Response data
+  // --------------------------------------------------------------------------
+
+  // The response is selected in D1 and leaves D2 straight from flops, because
+  // the port must be driven within a quarter of the cycle
+  line_data_t amo_old_spread;
+  line_data_t amo_old_lanes;
+  line_data_t rsp_data;
+
+  always_comb begin
+    amo_old_spread = amo_spread(amo_word(amo_line, d1_q.be, d1_q.size), d1_q.size);
     for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
-      amo_old_lanes[lane*8+:8] = d2_q.be[lane] ? amo_old_spread[lane*8+:8] : 8'h0;
+      amo_old_lanes[lane*8+:8] = d1_q.be[lane] ? amo_old_spread[lane*8+:8] : 8'h0;
     end
+  end
+
+  always_comb begin
+    unique case (d1_q.rsp_data)
+      DATA_READ:   rsp_data = old_data;
+      DATA_MERGED: rsp_data = new_data;
+      DATA_ATOMIC: rsp_data = amo_old_lanes;
+      default:     rsp_data = '0;
+    endcase
   end
 
   // --------------------------------------------------------------------------
@@ -236,43 +260,47 @@ module kd_l2data
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d2_valid_q    <= 1'b0;
-      d2_q          <= '0;
-      d2_old_data_q <= '0;
-      d2_old_mask_q <= '0;
-      d2_new_data_q <= '0;
-      d2_new_mask_q <= '0;
-      d2_sent_q     <= '0;
+      d2_valid_q  <= 1'b0;
+      d2_q        <= '0;
+      d2_sent_q   <= '0;
+      rsp_valid_q <= 1'b0;
     end else if (!d2_hold) begin
-      d2_valid_q <= d1_valid_q;
-      d2_sent_q  <= '0;
+      d2_valid_q  <= d1_valid_q;
+      d2_sent_q   <= '0;
+      rsp_valid_q <= d1_valid_q && (d1_q.rsp_count != '0);
       if (d1_valid_q) begin
-        d2_q          <= d1_q;
-        d2_old_data_q <= old_data;
-        d2_old_mask_q <= old_mask;
-        d2_new_data_q <= new_data;
-        d2_new_mask_q <= new_mask;
+        d2_q <= d1_q;
       end
     end else begin
       d2_sent_q <= d2_sent_q + 1'b1;
     end
   end
 
-  assign rsp_valid_o = d2_valid_q && (d2_q.rsp_count != '0);
-  assign rsp_o.kind  = d2_q.rsp_kind;
-  assign rsp_o.dst   = d2_q.rsp_dest[target_idx_t'(d2_sent_q)].src;
-  assign rsp_o.src   = slice_id_i;
-  assign rsp_o.tag   = d2_q.rsp_dest[target_idx_t'(d2_sent_q)].tag;
-  assign rsp_o.err   = d2_q.rsp_err;
-
-  always_comb begin
-    unique case (d2_q.rsp_data)
-      DATA_READ:   rsp_o.data = d2_old_data_q;
-      DATA_MERGED: rsp_o.data = d2_new_data_q;
-      DATA_ATOMIC: rsp_o.data = amo_old_lanes;
-      default:     rsp_o.data = '0;
-    endcase
+  // The data registers are not reset. The ASAP7 flop with a reset is slower
+  // and has only an inverted output, which these paths to the ports and the
+  // bank write data cannot afford.
+  always_ff @(posedge clk_i) begin
+    if (!d2_hold) begin
+      if (d1_valid_q) begin
+        d2_old_data_q <= old_data;
+        d2_old_mask_q <= old_mask;
+        d2_new_data_q <= new_data;
+        d2_new_mask_q <= new_mask;
+        rsp_dest_q    <= d1_q.rsp_dest[0];
+        rsp_data_q    <= rsp_data;
+      end
+    end else begin
+      rsp_dest_q <= d2_q.rsp_dest[target_idx_t'(d2_sent_q+1'b1)];
+    end
   end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o.kind = d2_q.rsp_kind;
+  assign rsp_o.dst = rsp_dest_q.src;
+  assign rsp_o.src = slice_id_i;
+  assign rsp_o.tag = rsp_dest_q.tag;
+  assign rsp_o.err = d2_q.rsp_err;
+  assign rsp_o.data = rsp_data_q;
 
   // A victim read in D0 to D2 reaches kd_evict only at D2, so a lookup in P1
   // would miss it or see an older entry of the same line.
@@ -308,6 +336,8 @@ module kd_l2data
              d2_done && d2_q.rsp_count != '0 |-> d2_sent_q + 1'b1 == d2_q.rsp_count)
   `KD_ASSERT(OneResponsePerLoad_A, d2_hold |=> d2_valid_q && d2_sent_q != '0)
   `KD_ASSERT(WriteOnlyIsPlain_A, d0_write_only |-> d0_q.mode != WRITE_MERGE || d0_q.be == '1)
+  `KD_ASSERT(ResponseValid_A, rsp_valid_q == (d2_valid_q && d2_q.rsp_count != '0))
+  `KD_ASSERT(ResponseDest_A, rsp_valid_q |-> rsp_dest_q == d2_q.rsp_dest[target_idx_t'(d2_sent_q)])
   `KD_ASSERT(SentInRange_A, d2_valid_q |-> d2_sent_q < d2_q.rsp_count || d2_q.rsp_count == '0)
   `KD_ASSERT(EvictHasDirt_A, wb_valid_o |-> wb_o.mask != '0)
   `KD_ASSERT(ReleaseSilent_A,

@@ -659,7 +659,7 @@ an unknown control output bit.
 | `kd_scope` | 1,977 | 0 | 6 | 6 | 0 |
 | `kd_l1d` with `kd_l1_mshr` | 89,729 | 2 | 8 | 8 | 0 |
 | `kd_l2tag` with `kd_l2action` | 32,792 | 10 | 22 | 22 | 0 |
-| `kd_l2data` with `kd_atomic` | 31,917 | 12 | 7 | 7 | 0 |
+| `kd_l2data` with `kd_atomic` | 41,421 | 12 | 6 | 6 | 0 |
 | `kd_mshr` with `kd_far` | 205,141 | 30 | 12 | 106 | 0 |
 | `kd_evict` | 48,755 | 12 | 8 | 39 | 0 |
 | `kd_journal` | 3,185 | 8 | 4 | 4 | 0 |
@@ -827,6 +827,14 @@ Layout and synthesis targets not met, and blocks not laid out:
   WC, no less than without it. The target lists have since left the
   entry view of `kd_mshr` (Kaduna-L2 Specification, section 5.4.1), and no
   layout of `kd_mshr` has been run on that design.
+- `kd_l2data` now drives `rsp_o` from flops (Kaduna-L2 Specification,
+  section 9.5). Placed with the ideal clock at the latency of its SDC (the
+  `place` step of the flow with `syn/pnr/kd_l2data.mk`, timed at WC with
+  placement parasitics), it has -12.0 ps of WC setup on one endpoint, a bit
+  of `wb_o` whose D2 register sits far from its pin. `rsp_o` keeps +93.8 ps
+  (the `slice_id_i` feedthrough), and the worst path inside the block, from
+  the `kd_atomic` registers into the bank write data, keeps +309.1 ps. No
+  clock tree has been built on this design.
 - The first layout of `kd_l2tag` on the current design (`make pnr
   PNR_BLOCKS=kd_l2tag`, 27,357 cells after synthesis, 10 macros) stopped at
   the pin placer on the 190 um die, because its 8,646 pins need a perimeter
