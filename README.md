@@ -535,25 +535,36 @@ block that lacks one of them.
 
 | Block | Cells | Macros | Area | WC setup / hold | BC setup / hold | DRC | Clock insertion WC / BC (spread) | Run time | Peak memory | Make target |
 |-------|-------|--------|------|-----------------|-----------------|-----|-------------------------|----------|-------------|-------------|
-| `kd_scope` | 1,239 | 0 | 133.5 um2 (die 4,777.6 um2) | +140.4 / +2.2 ps | +218.8 / +2.2 ps | 0 | 95.2 to 110.4 (15.2) / 54.5 to 65.1 (10.6) ps | 11 min | 3.5 GB | `make pnr PNR_BLOCKS=kd_scope` |
-| `kd_journal` | 2,442 | 8 | 2,564.5 um2 (die 6,900.0 um2) | +64.0 / +42.2 ps | +178.0 / +8.2 ps | 0 | 129.6 to 177.8 (48.1) / 73.5 to 116.6 (43.1) ps | 25 min | 4.4 GB | `make pnr PNR_BLOCKS=kd_journal` |
-| `kd_epoch` | 515 | 0 | 63.6 um2 (die 3,856.4 um2) | +81.2 / +49.1 ps | +243.8 / +6.5 ps | 0 | 67.8 to 79.7 (11.9) / 39.5 to 47.5 (8.1) ps | 12 min | 2.3 GB | `make pnr PNR_BLOCKS=kd_epoch` |
-| `kd_axi` | 18,471 | 4 | 3,567.0 um2 (die 8,327.7 um2) | +39.8 / +36.5 ps | +303.6 / +12.7 ps | 0 | 178.3 to 240.2 (61.9) / 108.0 to 174.1 (66.2) ps | 32 min | 6.7 GB | `make pnr PNR_BLOCKS=kd_axi` |
-| `kd_l2ingress` | 6,304 | 15 | 2,291.8 um2 (die 9,079.4 um2) | +7.0 / +28.1 ps | +187.9 / +50.4 ps | 0 | 131.6 to 229.8 (98.2) / 76.8 to 130.3 (53.5) ps | 23 min | 4.7 GB | `make pnr PNR_BLOCKS=kd_l2ingress` |
-| `kd_l2rspq` | 4,755 | 12 | 1,832.7 um2 (die 4,592.8 um2) | +33.1 / +34.5 ps | +177.3 / +45.4 ps | 0 | 113.8 to 188.2 (74.4) / 65.7 to 107.7 (42.0) ps | 17 min | 2.9 GB | `make pnr PNR_BLOCKS=kd_l2rspq` |
+| `kd_scope` | 1,239 | 0 | 133.5 um2 (die 4,777.6 um2) | +140.4 / +1.9 ps | +218.8 / +1.9 ps | 0 | 95.2 to 110.4 (15.2) / 54.5 to 65.1 (10.6) ps | 11 min | 3.5 GB | `make pnr PNR_BLOCKS=kd_scope` |
+| `kd_journal` | 2,442 | 8 | 2,564.5 um2 (die 6,900.0 um2) | +64.0 / +53.8 ps | +178.0 / +3.3 ps | 0 | 129.6 to 177.8 (48.1) / 73.5 to 116.6 (43.1) ps | 25 min | 4.4 GB | `make pnr PNR_BLOCKS=kd_journal` |
+| `kd_epoch` | 515 | 0 | 63.6 um2 (die 3,856.4 um2) | +81.2 / +48.7 ps | +243.8 / +24.6 ps | 0 | 67.8 to 79.7 (11.9) / 39.5 to 47.5 (8.1) ps | 12 min | 2.3 GB | `make pnr PNR_BLOCKS=kd_epoch` |
+| `kd_axi` | 18,471 | 4 | 3,567.0 um2 (die 8,327.7 um2) | +39.8 / +80.5 ps | +303.6 / +8.5 ps | 0 | 178.3 to 240.2 (61.9) / 108.0 to 174.1 (66.2) ps | 32 min | 6.7 GB | `make pnr PNR_BLOCKS=kd_axi` |
+| `kd_l2ingress` | 6,304 | 15 | 2,291.8 um2 (die 9,079.4 um2) | +7.0 / +70.9 ps | +187.9 / +43.5 ps | 0 | 131.6 to 229.8 (98.2) / 76.8 to 130.3 (53.5) ps | 23 min | 4.7 GB | `make pnr PNR_BLOCKS=kd_l2ingress` |
+| `kd_l2rspq` | 4,755 | 12 | 1,832.7 um2 (die 4,592.8 um2) | +33.1 / +94.0 ps | +177.3 / +35.5 ps | 0 | 113.8 to 188.2 (74.4) / 65.7 to 107.7 (42.0) ps | 17 min | 2.9 GB | `make pnr PNR_BLOCKS=kd_l2rspq` |
 
 `make gates` found every control output known after reset in each of these
 netlists, started from unknown state in Icarus.
 
-Every block in the table was laid out on the current RTL with both minimum
-port delays lowered by the difference between its slow-corner and
-fast-corner insertion delays (Kaduna-L2 Specification, section 1.3). The SDCs
-of `kd_scope`, `kd_journal`, `kd_epoch` and `kd_l2ingress` carry the insertion delays that
-`make pnr-clock` measured before the layout, and those of `kd_axi` and
-`kd_l2rspq` the delays of their routed trees of the layout before. The routed
-trees in the table lie up to 30 ps (`kd_epoch`) from those figures, and the
-SDCs have not been set to them. `kd_epoch` was laid out with `ack_ready_i`
-budgeted `mid`, later than its SDC now gives it. `kd_scope` is repaired to a hold margin of
+The SDCs give both minimum port delays against the virtual clock, lowered by
+the difference between the block's slow-corner and fast-corner insertion
+delays, and no hold repair runs on them. Before the timing repair of
+clock-tree synthesis, `syn/pnr/cts_reference.tcl` gives both minimum delays
+against the clock pin of the sink whose distance from midway between the
+earliest and latest sink differs least between the corners, with that
+distance taken off, and sign-off does the same on the routed tree (Kaduna-L2
+Specification, section 1.3). Each corner is then timed against a neighbour
+at its own latency. The earlier form, the lowered delays at both corners,
+asked the slow corner for the whole gap in extra hold delay, and on
+`kd_l2tag` that made hold repair stop at the flow's buffer limit.
+
+`kd_scope`, `kd_journal`, `kd_epoch`, `kd_axi`, `kd_l2rspq` and
+`kd_l2ingress` were laid out with the earlier form, and their hold figures in
+the table are from `make pnr-signoff` on the same routed databases with the
+midway sink. Their SDCs carry the insertion delays that `make pnr-clock`
+measured before the layout (`kd_scope`, `kd_journal`, `kd_epoch`,
+`kd_l2ingress`) or those of the routed trees of the layout before (`kd_axi`,
+`kd_l2rspq`). `kd_epoch` was laid out with `ack_ready_i` budgeted `mid`,
+later than its SDC now gives it. `kd_scope` is repaired to a hold margin of
 5 ps, because its 700-bit core request passes to the L1 on wires and the
 margin of 20 ps would buffer every bit.
 
