@@ -459,6 +459,11 @@ dirty lines
 Eight cores stream device-scope load misses to         ``top_uc2_aligned``                         The eight lines of every step issued have
 consecutive lines from bases that differ only in                                                   one home slice and one L2 set under the
 bits whose slice and tag folds are zero                                                            testbench's address map
+One core leaves a dirty line as the PLRU victim of a   ``reduced_follow_pairs``                    Every cover point of the table below is
+set and sends a load miss of the set with a load of                                                hit
+the victim right behind it, then streams device
+loads, stores with an empty byte enable and partial
+stores over 96 lines of four sets
 =====================================================  ==========================================  ==========================================
 
 The following table gives the checks of each test and the design fault that
@@ -500,6 +505,10 @@ Test                                       Checks                               
                                            every port over 10,000 cycles after 2,000   pipeline too far apart to keep the R
                                            of warm-up, every step in one slice and     channels busy
                                            set, and every load checked
+``reduced_follow_pairs``                   Every load checked by the reference         A follower misses the P4 update of the
+                                           model, then a release and a read of every   older op, or a follower of the victim
+                                           line at both scopes                         line misses its write-back and reads
+                                                                                       stale memory
 =========================================  ==========================================  ==========================================
 
 The release is a setless op that uses no bank, so P0 may refuse it only in a
@@ -533,6 +542,8 @@ The bases of ``top_uc2_aligned`` are line 0x0_0010_0000 XORed, for each set
 bit b of the core number, with line-address bits 20 + b, 21 + b, 29 + b and
 30 + b. Each core offers a load in every cycle in which its ready is high,
 memory answers 80 cycles after the AR handshake, and every ready is high.
+Each core of ``top_uc2_aligned`` keeps at most 200 loads outstanding
+(``+outstanding``).
 ``top_uc2`` streams workgroup-scope loads from line 0x1_0000_0000 with bases
 0x1000_0040 lines apart, which the set fold spreads over the slices and sets.
 
@@ -556,6 +567,30 @@ Test                                       Measured
                                            the filled sets during each, 4 of 6 rounds held to
                                            93,587 cycles
 =========================================  =====================================================
+
+The follow pairs and the fill yield are counted by cover points of
+``kd_l2tag``, which watch its op source ports and the events of P3 and P4 in
+the builds with coverage. A pair counts when two ops of one set are taken at P0
+two cycles apart, each a core load, a core store or a fill, their lines
+differ, the older op carries no ``bank_write``, and both pass P4 (a core op
+with its hit or miss count). Every store but one with an empty byte enable
+writes its bank (Kaduna-L2 Specification, section 5.2), so the stores that
+lead a pair have an empty byte enable. A yield counts when a fill is refused in
+the cycle in which a core follower of another set is taken, no op of the
+fill's set and no op without a set is in P1 to P3, and the same fill is taken
+in the next cycle. The following table lists the cover points.
+
+=====================================================  ==========================================  =============================================
+Case                                                   Tests                                       Cover points
+=====================================================  ==========================================  =============================================
+A core load, core store or fill taken two cycles       ``reduced_follow_pairs``                    ``kd_l2tag_cover.follow_load_*``,
+behind a core load, core store or fill of its set,                                                 ``kd_l2tag_cover.follow_store_*``,
+each of the nine pairs of kinds                                                                    ``kd_l2tag_cover.follow_fill_*``
+A follower whose older op allocated an MSHR            ``reduced_follow_pairs``                    ``kd_l2tag_cover.follow_behind_allocation``
+A follower whose older op evicted a dirty victim       ``reduced_follow_pairs``                    ``kd_l2tag_cover.follow_behind_dirty_victim``
+A follower of the line that its older op evicted       ``reduced_follow_pairs``                    ``kd_l2tag_cover.follow_on_victim_line``
+A fill that yields one cycle to a core follower        ``reduced_follow_pairs``                    ``kd_l2tag_cover.fill_yield``
+=====================================================  ==========================================  =============================================
 
 The follow sweep classifies the older op from the events of its P3 and P4
 cycles (a credit taken, a hit or a miss, an MSHR allocated) and takes its

@@ -298,7 +298,7 @@ module kd_tb_core_agent
   function automatic void present_next();
     kd_tb_op_t    op;
     kd_core_req_t request;
-    if (free_ids.size() == 0) begin
+    if (free_ids.size() == 0 || env.outstanding[CORE] >= env.outstanding_limit) begin
       req_valid_o <= 1'b0;
       return;
     end

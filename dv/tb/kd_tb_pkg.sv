@@ -700,6 +700,7 @@ package kd_tb_pkg;
     // Core state
     int unsigned        outstanding             [      CORES];
     int unsigned        presenting              [      CORES];
+    int unsigned        outstanding_limit;
     bit                 hold_in_reset;
 
     // Statistics
@@ -745,6 +746,7 @@ package kd_tb_pkg;
       run_age                 = 0;
       last_progress           = 0;
       max_cycles              = 200000;
+      outstanding_limit       = IDS;
       latency                 = 80;
       write_delay             = 0;
       ready_percent           = 100;

@@ -759,9 +759,10 @@ module tb_kd_top
     end
     wait_idle("streaming misses");
 
-    $display("use case 2: %s loads, %s, %0.1f in flight per core", scope.name(),
-             aligned ? "aligned bases" : $sformatf("stagger %0d lines", stagger),
-             real'(env.window_loads_open) / real'(env.window_cycles) / real'(CORES));
+    $display("use case 2: %s loads, %s, %0.1f in flight per core, at most %0d outstanding",
+             scope.name(), aligned ? "aligned bases" : $sformatf("stagger %0d lines", stagger),
+             real'(env.window_loads_open) / real'(env.window_cycles) / real'(CORES),
+             env.outstanding_limit);
     foreach (bases[core]) begin
       $display("use case 2: core %0d base 0x%09h, slice %0d set %0d", core, bases[core],
                slice_of_line(bases[core]), set_of_line(bases[core]));
@@ -943,6 +944,7 @@ module tb_kd_top
     void'($value$plusargs("write_delay=%d", env.write_delay));
     void'($value$plusargs("ready=%d", env.ready_percent));
     void'($value$plusargs("max_cycles=%d", env.max_cycles));
+    void'($value$plusargs("outstanding=%d", env.outstanding_limit));
     void'($value$plusargs("atomics=%d", env.atomic_percent));
     void'($value$plusargs("far_latency=%d", env.far_latency));
     void'($value$plusargs("far_ready=%d", env.far_ready_percent));

@@ -840,6 +840,82 @@ task automatic test_release_under_stream(int unsigned rounds);
 endtask
 
 // --------------------------------------------------------------------------
+// Same-set follow pairs
+// --------------------------------------------------------------------------
+
+localparam longint unsigned FollowVictimTag = 64'h6_9000;
+localparam longint unsigned FollowMixTag = 64'h6_a000;
+localparam int unsigned FollowFirstSet = 8;
+localparam int unsigned FollowMixSets = 4;
+localparam int unsigned FollowMixTags = 24;
+
+// Core 0 works on a few sets of one slice. Each round first leaves a dirty
+// line as the PLRU victim of its set, then sends a load miss of the set with
+// a load of that victim right behind it. A random stream of device loads,
+// stores with an empty byte enable (which write no bank) and partial stores
+// then keeps misses, fills and dirty evictions of four sets going.
+task automatic test_follow_pairs(int unsigned rounds, int unsigned requests);
+  kd_tb_random random;
+  kd_tb_op_t   ops     [$];
+  line_addr_t  lines   [$];
+  line_addr_t  victim;
+  line_addr_t  line;
+  int unsigned set;
+  longint      loads;
+  longint      checked;
+
+  random = random_for(6400);
+  memory_latency(FlowLatency);
+  checked = env.loads_checked;
+  loads   = 0;
+
+  // Victim line right behind the miss that evicts it
+  for (int unsigned round = 0; round < rounds; round++) begin
+    set    = (FollowFirstSet + round) % L2_SETS;
+    victim = line_in_set(FlowStreamSlice, set, FollowVictimTag);
+    ops    = '{store_op(victim, SCOPE_DEV, random.store_mask() | byte_mask_t'(1),
+                        random.line_data())};
+    lines.push_back(victim);
+    for (int unsigned way = 1; way < L2_WAYS; way++) begin
+      line = line_in_set(FlowStreamSlice, set, FollowVictimTag + 64'(way));
+      ops.push_back(load_op(line, SCOPE_DEV));
+      lines.push_back(line);
+    end
+    set_queue(0, ops);
+    wait_idle($sformatf("set %0d filled", set));
+
+    line = line_in_set(FlowStreamSlice, set, FollowVictimTag + 64'(L2_WAYS));
+    lines.push_back(line);
+    set_queue(0, '{load_op(line, SCOPE_DEV), load_op(victim, SCOPE_DEV)});
+    wait_idle($sformatf("set %0d victim followed", set));
+    loads += longint'(L2_WAYS) + 1;
+  end
+
+  // Random stream over four sets
+  ops.delete();
+  for (int unsigned request = 0; request < requests; request++) begin
+    set  = (FollowFirstSet + rounds + random.below(FollowMixSets)) % L2_SETS;
+    line = line_in_set(FlowStreamSlice, set, FollowMixTag + 64'(random.below(FollowMixTags)));
+    case (random.below(10))
+      0, 1, 2, 3, 4, 5: begin
+        ops.push_back(load_op(line, SCOPE_DEV));
+        loads++;
+      end
+      6, 7:    ops.push_back(store_op(line, SCOPE_DEV, '0, random.line_data()));
+      default: ops.push_back(store_op(line, SCOPE_DEV, random.store_mask(), random.line_data()));
+    endcase
+    if (!(line inside {lines})) begin
+      lines.push_back(line);
+    end
+  end
+  set_queue(0, ops);
+  wait_idle("follow stream");
+
+  require("loads checked", env.loads_checked - checked, loads);
+  audit(lines);
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 
@@ -850,6 +926,7 @@ task automatic run_flow_test(string name, output bit found);
     "flow_answer_slot":  test_flow_answer_slot(plusarg_or("rounds", 3));
     "flow_fill_reserve": test_flow_fill_reserve(plusarg_or("rounds", 24));
     "release_under_stream": test_release_under_stream(plusarg_or("rounds", 4));
+    "follow_pairs":      test_follow_pairs(plusarg_or("rounds", 8), plusarg_or("requests", 3000));
     default:             found = 1'b0;
   endcase
 endtask
