@@ -348,7 +348,8 @@ each.
        follower. An op four or more cycles behind sees every P4 update in
        its P1 lookup, and write-backs still in the data stage are matched
        there.
-     - ``top_uc2_aligned``, ``l2slice_follow_sweep_formal``
+     - ``top_uc2_aligned``, ``l2slice_follow_sweep_formal``,
+       ``reduced_follow_pairs``
 
 2 Budgets Checked
 =================

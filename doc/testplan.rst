@@ -570,15 +570,15 @@ Test                                       Measured
 
 The follow pairs and the fill yield are counted by cover points of
 ``kd_l2tag``, which watch its op source ports and the events of P3 and P4 in
-the builds with coverage. A pair counts when two ops of one set are taken at P0
-two cycles apart, each a core load, a core store or a fill, their lines
+the builds with coverage. A pair counts when two ops of one set are taken at
+P0 two cycles apart, each a core load, a core store or a fill, their lines
 differ, the older op carries no ``bank_write``, and both pass P4 (a core op
-with its hit or miss count). Every store but one with an empty byte enable
-writes its bank (Kaduna-L2 Specification, section 5.2), so the stores that
-lead a pair have an empty byte enable. A yield counts when a fill is refused in
-the cycle in which a core follower of another set is taken, no op of the
-fill's set and no op without a set is in P1 to P3, and the same fill is taken
-in the next cycle. The following table lists the cover points.
+with its hit or miss count). A store is a writer of its bank unless its byte
+enable is empty (Kaduna-L2 Specification, section 5.2), so only such stores
+lead a pair. A yield counts when a fill is refused in the cycle in which a
+core follower of another set is taken while no other source offers an op, no
+op of the fill's set and no op without a set is in P1 to P3, and the same
+fill is taken in the next cycle. The following table lists the cover points.
 
 =====================================================  ==========================================  =============================================
 Case                                                   Tests                                       Cover points

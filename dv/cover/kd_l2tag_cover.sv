@@ -124,9 +124,9 @@ module kd_l2tag_cover
   // Fill yield
   // --------------------------------------------------------------------------
 
-  // A fill offered beside a core follower, with no op of its set and no
-  // setless op in P1 to P3 and no writer in P2, is refused while the core op
-  // is taken, and is taken in the next cycle
+  // A fill offered beside a core follower, with no other source offered, no
+  // op of its set and no setless op in P1 to P3 and no writer in P2, is
+  // refused while the core op is taken, and is taken in the next cycle
   logic       core_follows;
   logic       fill_set_free;
   logic       yield_q;
@@ -150,7 +150,8 @@ module kd_l2tag_cover
       yield_q      <= 1'b0;
       yield_line_q <= '0;
     end else begin
-      yield_q      <= fill_valid_i && !fill_taken_i && core_follows && fill_set_free;
+      yield_q      <= fill_valid_i && !fill_taken_i && core_follows && fill_set_free
+          && (other_valid_i == '0);
       yield_line_q <= fill_op_i.addr;
     end
   end
