@@ -734,6 +734,7 @@ package kd_tb_pkg;
     longint             window_read_beats       [     SLICES];
     longint             window_reads_open       [     SLICES];
     longint             window_loads_open;
+    int unsigned        window_outstanding_peak;
 
     function new();
       memory = new();

@@ -179,6 +179,9 @@ module tb_kd_top
     if (env.measuring) begin
       foreach (env.outstanding[core]) begin
         env.window_loads_open += env.outstanding[core];
+        if (env.outstanding[core] > env.window_outstanding_peak) begin
+          env.window_outstanding_peak = env.outstanding[core];
+        end
       end
     end
     env.run_age = rst_ni ? env.run_age + 1 : 0;
@@ -759,10 +762,10 @@ module tb_kd_top
     end
     wait_idle("streaming misses");
 
-    $display("use case 2: %s loads, %s, %0.1f in flight per core, at most %0d outstanding",
+    $display("use case 2: %s loads, %s, %0.1f in flight per core, peak %0d of %0d allowed",
              scope.name(), aligned ? "aligned bases" : $sformatf("stagger %0d lines", stagger),
              real'(env.window_loads_open) / real'(env.window_cycles) / real'(CORES),
-             env.outstanding_limit);
+             env.window_outstanding_peak, env.outstanding_limit);
     foreach (bases[core]) begin
       $display("use case 2: core %0d base 0x%09h, slice %0d set %0d", core, bases[core],
                slice_of_line(bases[core]), set_of_line(bases[core]));

@@ -296,7 +296,7 @@ clean-clone run of `bash .ci/run` given below.
 |-------------|--------|--------|-------------|
 | Use case 1: lines per cycle returned by the slices for L2-resident reads | at least 3.6 | 3.86 | `make test` (`top_uc1`) |
 | Use case 2: read-data beats busy per port for streaming misses | at least 90 % | 96.4 % on the slowest port (98.4 % before the MSHR choice moved to P2 and fills waited for their target lists) | `make test` (`top_uc2`) |
-| Use case 2 with the eight streams aligned on one set of one slice at every step | at least 90 % | 93.8 % on the slowest port (55.2 % before ops of one set could follow two cycles apart) | `make test` (`top_uc2_aligned`) |
+| Use case 2 with the eight streams aligned on one set of one slice at every step, at most 200 loads outstanding per core | at least 90 % | 93.8 % on the slowest port, at a peak of 49 loads outstanding per core (55.2 % before ops of one set could follow two cycles apart) | `make test` (`top_uc2_aligned`) |
 | Use case 3: cycles from acceptance to completion of a system release after 256 partial line writes | at most 400 | 291 | `make test` (`top_uc3_sparse_release`) |
 | Use case 3: dirty bytes written exactly once, clean bytes never written | every byte | every byte | `make test` (`top_uc3_sparse_release`) |
 | Use case 4: stale clean lines hit after a system acquire, GPU dirty bytes lost in the refill merge | none | none | `make test` (`top_uc4_host_rewrite`) |
@@ -310,8 +310,12 @@ clean-clone run of `bash .ci/run` given below.
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the use case 2 and 3 tests, at most 517 per core and run under the backpressure and errors of `*_allops_*` | `make test` |
 | RTL lines and branches hit, all builds with counters merged | at least 90 % each | 100 % and 100 % after the excluded lines of `dv/coverage_exclusions.txt` (99.8 % and 99.6 % before) | `make coverage` |
-| Cover points of the test plan hit | every one | 137 of 137 | `make coverage` |
+| Cover points of the test plan hit | every one | 150 of 150 | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most 2 waived | 39 killed and 5 proved equivalent of 44 standing rows, none survived or waived | `make mutants` |
+
+The cover point count and the `top_uc2_aligned` row come from `make test`
+and `make coverage` of this tree with two jobs, outside that run, in which
+496 tests passed beside the 1 known failure.
 
 The system acquire latency runs from the fence's acceptance to its response,
 so it includes the wait for the core's own earlier loads. One of the acquire
@@ -1043,12 +1047,9 @@ Weaknesses found and not yet covered:
   formal build counts for the full one too.
 - The error-log tests allow 4 cycles of register polling within the 8-cycle
   bound of the error log.
-- The follow pairs two cycles apart, the forward of the older op's victim
-  line and the fill that yields a cycle to a follower have no cover point in
-  the coverage builds. The follow sweep of the slice bench reaches them
-  (24 followers of the older op's victim in 2,506 pairs) and runs without
-  coverage counters, and no planted fault has shown that it catches a
-  missing victim forward.
+- No planted fault has shown that the follow sweep of the slice bench or
+  `reduced_follow_pairs` catches a missing forward of the older op's victim
+  line to its follower.
 - The Answer term of the release bound of the Kaduna-L2 Specification,
   section 5.7.1 (`CORES` + 2 cycles) may be short. A release acknowledgement
   takes turns with the responses of the queue side, so behind a stream of
@@ -1060,6 +1061,3 @@ Weaknesses found and not yet covered:
   of `kd_dirty_once`, at its depth or at 34 cycles, on this RTL or the
   RTL before the registered journal offer. `formal/run_faults.sh` runs
   outside CI, and the table still lists the fault as caught.
-- `top_uc2_aligned` lets each core keep up to 256 loads outstanding, the
-  request ids of its core agent, where the use case allows 200. It measured
-  34.5 loads in flight per core on average.
