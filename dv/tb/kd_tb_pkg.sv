@@ -700,6 +700,7 @@ package kd_tb_pkg;
     // Core state
     int unsigned        outstanding             [      CORES];
     int unsigned        presenting              [      CORES];
+    int unsigned        outstanding_limit;
     bit                 hold_in_reset;
 
     // Statistics
@@ -733,6 +734,7 @@ package kd_tb_pkg;
     longint             window_read_beats       [     SLICES];
     longint             window_reads_open       [     SLICES];
     longint             window_loads_open;
+    int unsigned        window_outstanding_peak;
 
     function new();
       memory = new();
@@ -745,6 +747,7 @@ package kd_tb_pkg;
       run_age                 = 0;
       last_progress           = 0;
       max_cycles              = 200000;
+      outstanding_limit       = IDS;
       latency                 = 80;
       write_delay             = 0;
       ready_percent           = 100;
