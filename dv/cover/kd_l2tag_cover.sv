@@ -27,7 +27,7 @@ bind kd_l2tag kd_l2tag_cover u_cover (
   .clk_i          (clk_i),
   .rst_ni         (rst_ni),
   .scrub_locked_i (p3_valid_q && action.scrub && (p3_lookup_q.locked != '0)),
-  .scrub_held_i   (scrub_valid_i && !scrub_clear),
+  .scrub_held_i   (scrub_valid_i && !(scrub_open && !(urgent && scrub_blocked))),
   .fill_short_i   (fill_valid_i && !fill_ready_o && (32'(rsp_credits_o) < 32'(fill_op_i.credits))),
   .core_reserved_i(core_valid_i && !core_ready_o && (rsp_credits_o != '0))
 );

@@ -60,7 +60,8 @@ module kd_l2action
   kd_l2_tag_entry_t evict_entry;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic             need_replay;
+  logic             replay_fixed;
+  logic             replay_credit;
   logic             tag_write;
   logic             scrub;
   l2_way_t          write_way;
@@ -169,7 +170,6 @@ module kd_l2action
   endfunction
 
   always_comb begin
-    need_replay   = 1'b0;
     tag_write     = 1'b0;
     scrub         = 1'b0;
     write_way     = lookup_i.hit_way;
@@ -221,7 +221,7 @@ module kd_l2action
           dop.rsp_err = 1'b1;
         end else if (lookup_i.mshr_hit) begin
           if (info_i.tail == TargetsMax) begin
-            need_replay = 1'b1;
+            // Replayed
           end else begin
             cmd_valid  = 1'b1;
             cmd.cmd    = MSHR_JOIN;
@@ -230,10 +230,10 @@ module kd_l2action
         end else if (amo_far) begin
           // System atomic with no entry: write back and hand over the line
           if (!alloc_found_i) begin
-            need_replay = 1'b1;
+            // Replayed
           end else if (lookup_i.hit) begin
             if (lookup_i.hit_entry.dirty && !credit_ok) begin
-              need_replay = 1'b1;
+              // Replayed
             end else begin
               tag_write        = 1'b1;
               write_entry      = far_entry(lookup_i.hit_entry, epoch_i);
@@ -256,7 +256,7 @@ module kd_l2action
               count_miss       = 1'b1;
             end
           end else if (!lookup_i.victim_found || (victim_dirty && !credit_ok)) begin
-            need_replay = 1'b1;
+            // Replayed
           end else begin
             tag_write      = 1'b1;
             write_way      = lookup_i.victim_way;
@@ -294,7 +294,7 @@ module kd_l2action
               dop.rsp_data  = DATA_ATOMIC;
             end
           end else if (!alloc_found_i) begin
-            need_replay = 1'b1;
+            // Replayed
           end else if (lookup_i.hit) begin
             // A partial or stale line gives its dirty bytes as the merge mask
             tag_write        = 1'b1;
@@ -320,7 +320,7 @@ module kd_l2action
             dop.rsp_count    = '0;
             count_miss       = 1'b1;
           end else if (!lookup_i.victim_found || (victim_dirty && !credit_ok)) begin
-            need_replay = 1'b1;
+            // Replayed
           end else begin
             tag_write      = 1'b1;
             write_way      = lookup_i.victim_way;
@@ -360,7 +360,7 @@ module kd_l2action
           dop.rsp_kind  = XRSP_ACK;
           count_hit     = 1'b1;
         end else if (!lookup_i.victim_found || (victim_dirty && !credit_ok)) begin
-          need_replay = 1'b1;
+          // Replayed
         end else begin
           // Store without fetch, only the written bytes are valid
           tag_write     = 1'b1;
@@ -572,7 +572,33 @@ module kd_l2action
     end
   end
 
-  assign action_o.replay     = need_replay;
+  // Replay decode with the write-back credit applied last. The credit
+  // arrives late and the replay gates the P0 arbitration of the same cycle.
+  always_comb begin
+    replay_fixed  = 1'b0;
+    replay_credit = 1'b0;
+    if (op.source == SOURCE_CORE && !(op.op inside {XOP_SYS_ACQ, XOP_SYS_REL}) && !amo_bad) begin
+      if (lookup_i.mshr_hit) begin
+        replay_fixed = (info_i.tail == TargetsMax);
+      end else if (amo_far && lookup_i.hit) begin
+        replay_fixed  = !alloc_found_i;
+        replay_credit = lookup_i.hit_entry.dirty;
+      end else if (amo_far) begin
+        replay_fixed  = !alloc_found_i || !lookup_i.victim_found;
+        replay_credit = victim_dirty;
+      end else if (op.op inside {XOP_READ, XOP_ATOMIC}) begin
+        if (!(lookup_i.hit && lookup_i.hit_entry.full && lookup_i.fresh)) begin
+          replay_fixed  = !alloc_found_i || (!lookup_i.hit && !lookup_i.victim_found);
+          replay_credit = !lookup_i.hit && victim_dirty;
+        end
+      end else if (!be_none && !lookup_i.hit) begin
+        replay_fixed  = !lookup_i.victim_found;
+        replay_credit = victim_dirty;
+      end
+    end
+  end
+
+  assign action_o.replay     = replay_fixed || (replay_credit && !credit_ok);
   assign action_o.tag_write  = tag_write;
   assign action_o.scrub      = scrub;
   assign action_o.way        = write_way;

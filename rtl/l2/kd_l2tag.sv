@@ -167,13 +167,7 @@ module kd_l2tag
   logic          maint_go;
   logic          core_go;
   logic          scrub_go;
-  logic          fill_clear;
-  logic          target_clear;
-  logic          far_clear;
   logic          maint_clear;
-  logic          core_clear;
-  logic          scrub_clear;
-  logic          core_offer;
   logic          accept;
   kd_l2_op_t     p0_op;
   l2_set_t       scrub_set;
@@ -240,31 +234,49 @@ module kd_l2tag
   // An urgent maintenance op keeps new ops of its set, writers of its bank
   // and fills that hold D2 for more than a cycle out of P0
   logic    urgent;
+  logic    urgent_held;
   l2_set_t urgent_set;
   logic    fill_single;
 
-  assign urgent      = maint_valid_i && maint_urgent_i && !wb_hold_i;
+  assign urgent_held = maint_urgent_i && !wb_hold_i;
+  assign urgent      = maint_valid_i && urgent_held;
   assign urgent_set  = maint_op_i.set;
   assign fill_single = (fill_op_i.credits <= target_count_t'(1));
 
   function automatic logic urgent_block(l2_set_t set, logic has_set, logic bank_write,
                                         logic long_fill);
-    return urgent && ((has_set && set == urgent_set)
-        || (bank_write && bank_t'(set) == bank_t'(urgent_set)) || long_fill);
+    return (has_set && set == urgent_set) || (bank_write && bank_t'(set) == bank_t'(urgent_set))
+        || long_fill;
   endfunction
 
+  // Conflict terms without the maintenance valid
+  logic fill_open;
+  logic fill_blocked;
+  logic target_open;
+  logic target_blocked;
+  logic far_open;
+  logic far_blocked;
+  logic core_open;
+  logic core_blocked;
+  logic core_has_set;
+  logic scrub_open;
+  logic scrub_blocked;
+
+  assign core_has_set = !setless(core_op_i.source, core_op_i.op);
+
   always_comb begin
-    fill_clear = op_clear(fill_op_i.source, fill_op_i.op, fill_op_i.set, fill_op_i.addr) &&
-        !urgent_block(fill_op_i.set, 1'b1, fill_op_i.bank_write, !fill_single);
-    target_clear = op_clear(target_op_i.source, target_op_i.op, target_op_i.set, target_op_i.addr)
-        && !urgent_block(target_op_i.set, 1'b1, target_op_i.bank_write, 1'b0);
-    far_clear = op_clear(far_op_i.source, far_op_i.op, far_op_i.set, far_op_i.addr) &&
-        !urgent_block(far_op_i.set, 1'b1, far_op_i.bank_write, 1'b0);
+    fill_open = op_clear(fill_op_i.source, fill_op_i.op, fill_op_i.set, fill_op_i.addr);
+    fill_blocked = urgent_block(fill_op_i.set, 1'b1, fill_op_i.bank_write, !fill_single);
+    target_open = op_clear(target_op_i.source, target_op_i.op, target_op_i.set, target_op_i.addr);
+    target_blocked = urgent_block(target_op_i.set, 1'b1, target_op_i.bank_write, 1'b0);
+    far_open = op_clear(far_op_i.source, far_op_i.op, far_op_i.set, far_op_i.addr);
+    far_blocked = urgent_block(far_op_i.set, 1'b1, far_op_i.bank_write, 1'b0);
     maint_clear = op_clear(maint_op_i.source, maint_op_i.op, maint_op_i.set, maint_op_i.addr);
-    core_clear = (op_clear(core_op_i.source, core_op_i.op, core_op_i.set, core_op_i.addr) ||
-                  setless(core_op_i.source, core_op_i.op)) && !urgent_block(
-        core_op_i.set, !setless(core_op_i.source, core_op_i.op), core_op_i.bank_write, 1'b0);
-    scrub_clear = !set_busy(scrub_set, '0, 1'b0) && !(urgent && scrub_set == urgent_set);
+    core_open = op_clear(core_op_i.source, core_op_i.op, core_op_i.set, core_op_i.addr) ||
+        !core_has_set;
+    core_blocked = urgent_block(core_op_i.set, core_has_set, core_op_i.bank_write, 1'b0);
+    scrub_open = !set_busy(scrub_set, '0, 1'b0);
+    scrub_blocked = (scrub_set == urgent_set);
   end
 
   // --------------------------------------------------------------------------
@@ -300,8 +312,6 @@ module kd_l2tag
   // parked acquire holds the write-back credits.
   logic scrub_last_q;
 
-  assign core_offer = core_valid_i && core_clear && !replay;
-
   // A core op that may issue now only as a follower two cycles behind an
   // older op of its set (section 5.2.3) is held in the next two cycles. A
   // fill that may issue in the next cycle as well yields this cycle to it,
@@ -312,17 +322,11 @@ module kd_l2tag
   logic fill_yield;
   logic fill_yield_q;
 
-  logic core_has_set;
-
-  assign core_has_set = !setless(core_op_i.source, core_op_i.op);
-  assign core_follow_slot = core_valid_i && core_clear && one_fits && !data_hold && core_has_set
+  assign core_follow_slot = core_valid_i && core_open && one_fits && !data_hold && core_has_set
       && p2_busy && (p2_set == core_op_i.set);
   assign fill_next_clear = !(p2_busy && p2_set == fill_op_i.set) && (fill_op_i.set != core_op_i.set)
       && !(p1_valid_q && p1_op_q.bank_write && bank_t'(p1_set) == bank_t'(fill_op_i.set))
       && (rsp_count_t'(fill_op_i.credits) < credits_q);
-  assign fill_yield = fill_valid_i && fill_clear && fill_fits && core_follow_slot && fill_next_clear
-      && !fill_yield_q && !delayed_valid_i && !urgent && !target_valid_i && !far_valid_i
-      && !maint_valid_i && !scrub_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -334,38 +338,89 @@ module kd_l2tag
     end
   end
 
-  always_comb begin
-    delayed_go = 1'b0;
-    fill_go    = 1'b0;
-    target_go  = 1'b0;
-    far_go     = 1'b0;
-    maint_go   = 1'b0;
-    core_go    = 1'b0;
-    scrub_go   = 1'b0;
+  // Grants for one value of the maintenance valid and of the replay. Both
+  // arrive late, so the grants are formed for each value from the early terms
+  // and the two are applied last, which keeps them off the long P0 paths.
+  typedef struct packed {
+    logic delayed;
+    logic fill;
+    logic target;
+    logic far_result;
+    logic maint;
+    logic core;
+    logic scrub;
+    logic yield;
+  } grants_t;
+
+  function automatic grants_t arbitrate(logic maint_offer, logic replay_now);
+    grants_t grants;
+    logic    urgent_now;
+    logic    fill_offer;
+
+    urgent_now = maint_offer && urgent_held;
+    fill_offer = fill_valid_i && fill_open && !(urgent_now && fill_blocked) && fill_fits
+        && !data_hold;
+
+    grants = '0;
+    grants.yield = fill_offer && core_follow_slot && fill_next_clear && !fill_yield_q
+        && !delayed_valid_i && !urgent_now && !target_valid_i && !far_valid_i && !maint_offer
+        && !scrub_valid_i;
     if (init_done_o) begin
       if (delayed_valid_i) begin
-        delayed_go = 1'b1;
-      end else if (urgent && maint_clear && !data_hold) begin
-        maint_go = 1'b1;
-      end else if (fill_valid_i && fill_clear && fill_fits && !data_hold) begin
+        grants.delayed = 1'b1;
+      end else if (urgent_now && maint_clear && !data_hold) begin
+        grants.maint = 1'b1;
+      end else if (fill_offer) begin
         // A replay in the cycle of a yield leaves it empty
-        fill_go = !fill_yield;
-        core_go = fill_yield && !replay;
-      end else if (target_valid_i && target_clear && one_fits && !reserve && !data_hold) begin
-        target_go = 1'b1;
-      end else if (far_valid_i && far_clear && one_fits && !reserve && !data_hold) begin
-        far_go = 1'b1;
-      end else if (maint_valid_i && maint_clear && !wb_hold_i && !data_hold) begin
-        maint_go = 1'b1;
-      end else if (scrub_valid_i && scrub_clear && scrub_urgent_i && !scrub_last_q) begin
-        scrub_go = 1'b1;
-      end else if (core_offer && one_fits && !reserve && !data_hold) begin
-        core_go = 1'b1;
-      end else if (scrub_valid_i && scrub_clear) begin
-        scrub_go = 1'b1;
+        grants.fill = !grants.yield;
+        grants.core = grants.yield && !replay_now;
+      end else if (target_valid_i && target_open && !(urgent_now && target_blocked) && one_fits
+                   && !reserve && !data_hold) begin
+        grants.target = 1'b1;
+      end else if (far_valid_i && far_open && !(urgent_now && far_blocked) && one_fits
+                   && !reserve && !data_hold) begin
+        grants.far_result = 1'b1;
+      end else if (maint_offer && maint_clear && !wb_hold_i && !data_hold) begin
+        grants.maint = 1'b1;
+      end else if (scrub_valid_i && scrub_open && !(urgent_now && scrub_blocked) && scrub_urgent_i
+                   && !scrub_last_q) begin
+        grants.scrub = 1'b1;
+      end else if (core_valid_i && core_open && !(urgent_now && core_blocked) && !replay_now
+                   && one_fits && !reserve && !data_hold) begin
+        grants.core = 1'b1;
+      end else if (scrub_valid_i && scrub_open && !(urgent_now && scrub_blocked)) begin
+        grants.scrub = 1'b1;
       end
     end
+    return grants;
+  endfunction
+
+  grants_t grants_idle;
+  grants_t grants_idle_replay;
+  grants_t grants_maint;
+  grants_t grants_maint_replay;
+  grants_t grants;
+
+  always_comb begin
+    grants_idle         = arbitrate(1'b0, 1'b0);
+    grants_idle_replay  = arbitrate(1'b0, 1'b1);
+    grants_maint        = arbitrate(1'b1, 1'b0);
+    grants_maint_replay = arbitrate(1'b1, 1'b1);
+    if (maint_valid_i) begin
+      grants = replay ? grants_maint_replay : grants_maint;
+    end else begin
+      grants = replay ? grants_idle_replay : grants_idle;
+    end
   end
+
+  assign delayed_go = grants.delayed;
+  assign fill_go = grants.fill;
+  assign target_go = grants.target;
+  assign far_go = grants.far_result;
+  assign maint_go = grants.maint;
+  assign core_go = grants.core;
+  assign scrub_go = grants.scrub;
+  assign fill_yield = grants.yield;
 
   assign delayed_ready_o = delayed_go;
   assign fill_ready_o = fill_go;
@@ -376,6 +431,8 @@ module kd_l2tag
   assign scrub_ready_o = scrub_go;
   assign accept = delayed_go || fill_go || target_go || far_go || maint_go || core_go || scrub_go;
 
+  // P1 loads the op of the grant in every cycle. An op left in P1 with its
+  // valid low is never read, so the idle select falls on the core request.
   always_comb begin
     unique case (1'b1)
       delayed_go: p0_op = delayed_op_i;
@@ -471,9 +528,7 @@ module kd_l2tag
     end else begin
       p1_valid_q <= accept;
       p1_take_q  <= p0_take;
-      if (accept) begin
-        p1_op_q <= p0_op;
-      end
+      p1_op_q    <= p0_op;
     end
   end
 
