@@ -322,7 +322,7 @@ module kd_l2tag
   logic fill_yield;
   logic fill_yield_q;
 
-  assign core_follow_slot = core_valid_i && core_open && one_fits && !data_hold && core_has_set
+  assign core_follow_slot = core_valid_i && one_fits && !data_hold && core_has_set
       && p2_busy && (p2_set == core_op_i.set);
   assign fill_next_clear = !(p2_busy && p2_set == fill_op_i.set) && (fill_op_i.set != core_op_i.set)
       && !(p1_valid_q && p1_op_q.bank_write && bank_t'(p1_set) == bank_t'(fill_op_i.set))
@@ -338,9 +338,9 @@ module kd_l2tag
     end
   end
 
-  // Grants for one value of the maintenance valid and of the replay. Both
-  // arrive late, so the grants are formed for each value from the early terms
-  // and the two are applied last, which keeps them off the long P0 paths.
+  // Grants for one value of each late term: the core conflict check, the
+  // maintenance valid and the replay. The grants are formed for every value
+  // from the early terms, and the late terms pick among them last.
   typedef struct packed {
     logic delayed;
     logic fill;
@@ -352,7 +352,7 @@ module kd_l2tag
     logic yield;
   } grants_t;
 
-  function automatic grants_t arbitrate(logic maint_offer, logic replay_now);
+  function automatic grants_t arbitrate(logic core_free, logic maint_offer, logic replay_now);
     grants_t grants;
     logic    urgent_now;
     logic    fill_offer;
@@ -362,7 +362,7 @@ module kd_l2tag
         && !data_hold;
 
     grants = '0;
-    grants.yield = fill_offer && core_follow_slot && fill_next_clear && !fill_yield_q
+    grants.yield = fill_offer && core_free && core_follow_slot && fill_next_clear && !fill_yield_q
         && !delayed_valid_i && !urgent_now && !target_valid_i && !far_valid_i && !maint_offer
         && !scrub_valid_i;
     if (init_done_o) begin
@@ -385,7 +385,7 @@ module kd_l2tag
       end else if (scrub_valid_i && scrub_open && !(urgent_now && scrub_blocked) && scrub_urgent_i
                    && !scrub_last_q) begin
         grants.scrub = 1'b1;
-      end else if (core_valid_i && core_open && !(urgent_now && core_blocked) && !replay_now
+      end else if (core_valid_i && core_free && !(urgent_now && core_blocked) && !replay_now
                    && one_fits && !reserve && !data_hold) begin
         grants.core = 1'b1;
       end else if (scrub_valid_i && scrub_open && !(urgent_now && scrub_blocked)) begin
@@ -395,22 +395,25 @@ module kd_l2tag
     return grants;
   endfunction
 
-  grants_t grants_idle;
-  grants_t grants_idle_replay;
-  grants_t grants_maint;
-  grants_t grants_maint_replay;
-  grants_t grants;
+  grants_t [7:0] grants_of;
+  grants_t       grants;
+  // Only the grants of the other sources are taken from the held-core case
+  // verilator lint_off UNUSEDSIGNAL
+  grants_t       others;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    grants_idle         = arbitrate(1'b0, 1'b0);
-    grants_idle_replay  = arbitrate(1'b0, 1'b1);
-    grants_maint        = arbitrate(1'b1, 1'b0);
-    grants_maint_replay = arbitrate(1'b1, 1'b1);
-    if (maint_valid_i) begin
-      grants = replay ? grants_maint_replay : grants_maint;
-    end else begin
-      grants = replay ? grants_idle_replay : grants_idle;
+    for (int unsigned index = 0; index < 8; index++) begin
+      grants_of[index] = arbitrate(index[2], index[1], index[0]);
     end
+    grants = core_open
+        ? (maint_valid_i ? (replay ? grants_of[7] : grants_of[6])
+                         : (replay ? grants_of[5] : grants_of[4]))
+        : (maint_valid_i ? (replay ? grants_of[3] : grants_of[2])
+                         : (replay ? grants_of[1] : grants_of[0]));
+    // Grants as if the core request were held, which name the op issued
+    // whenever the core request does not go
+    others = maint_valid_i ? grants_of[2] : grants_of[0];
   end
 
   assign delayed_go = grants.delayed;
@@ -431,21 +434,24 @@ module kd_l2tag
   assign scrub_ready_o = scrub_go;
   assign accept = delayed_go || fill_go || target_go || far_go || maint_go || core_go || scrub_go;
 
-  // P1 loads the op of the grant in every cycle. An op left in P1 with its
-  // valid low is never read, so the idle select falls on the core request.
+  // P1 loads the op of the grant in every cycle, and an op left in P1 with
+  // its valid low is never read. The core grant, the latest select, is
+  // applied last.
+  kd_l2_op_t other_op;
+
   always_comb begin
     unique case (1'b1)
-      delayed_go: p0_op = delayed_op_i;
-      fill_go:    p0_op = fill_op_i;
-      target_go:  p0_op = target_op_i;
-      far_go:     p0_op = far_op_i;
-      maint_go:   p0_op = maint_op_i;
-      scrub_go:   p0_op = scrub_op_i;
-      default:    p0_op = core_op_i;
+      others.delayed:    other_op = delayed_op_i;
+      others.fill:       other_op = fill_op_i;
+      others.target:     other_op = target_op_i;
+      others.far_result: other_op = far_op_i;
+      others.maint:      other_op = maint_op_i;
+      default:           other_op = scrub_op_i;
     endcase
-    if (scrub_go) begin
-      p0_op.set = scrub_set;
+    if (others.scrub) begin
+      other_op.set = scrub_set;
     end
+    p0_op = core_go ? core_op_i : other_op;
   end
 
   assign credits_take = accept ? rsp_count_t'(p0_op.credits) : '0;
