@@ -353,77 +353,116 @@ module kd_l2tag
   } grants_t;
 
   function automatic grants_t arbitrate(logic core_free, logic maint_offer, logic replay_now);
-    grants_t grants;
-    logic    urgent_now;
-    logic    fill_offer;
+    logic urgent_now;
+    logic fill_offer;
+    logic yield;
+    logic delayed;
+    logic fill;
+    logic target;
+    logic far_result;
+    logic maint;
+    logic core;
+    logic scrub;
 
     urgent_now = maint_offer && urgent_held;
     fill_offer = fill_valid_i && fill_open && !(urgent_now && fill_blocked) && fill_fits
         && !data_hold;
-
-    grants = '0;
-    grants.yield = fill_offer && core_free && core_follow_slot && fill_next_clear && !fill_yield_q
+    yield = fill_offer && core_free && core_follow_slot && fill_next_clear && !fill_yield_q
         && !delayed_valid_i && !urgent_now && !target_valid_i && !far_valid_i && !maint_offer
         && !scrub_valid_i;
+
+    delayed = 1'b0;
+    fill = 1'b0;
+    target = 1'b0;
+    far_result = 1'b0;
+    maint = 1'b0;
+    core = 1'b0;
+    scrub = 1'b0;
     if (init_done_o) begin
       if (delayed_valid_i) begin
-        grants.delayed = 1'b1;
+        delayed = 1'b1;
       end else if (urgent_now && maint_clear && !data_hold) begin
-        grants.maint = 1'b1;
+        maint = 1'b1;
       end else if (fill_offer) begin
         // A replay in the cycle of a yield leaves it empty
-        grants.fill = !grants.yield;
-        grants.core = grants.yield && !replay_now;
+        fill = !yield;
+        core = yield && !replay_now;
       end else if (target_valid_i && target_open && !(urgent_now && target_blocked) && one_fits
                    && !reserve && !data_hold) begin
-        grants.target = 1'b1;
+        target = 1'b1;
       end else if (far_valid_i && far_open && !(urgent_now && far_blocked) && one_fits
                    && !reserve && !data_hold) begin
-        grants.far_result = 1'b1;
+        far_result = 1'b1;
       end else if (maint_offer && maint_clear && !wb_hold_i && !data_hold) begin
-        grants.maint = 1'b1;
+        maint = 1'b1;
       end else if (scrub_valid_i && scrub_open && !(urgent_now && scrub_blocked) && scrub_urgent_i
                    && !scrub_last_q) begin
-        grants.scrub = 1'b1;
+        scrub = 1'b1;
       end else if (core_valid_i && core_free && !(urgent_now && core_blocked) && !replay_now
                    && one_fits && !reserve && !data_hold) begin
-        grants.core = 1'b1;
+        core = 1'b1;
       end else if (scrub_valid_i && scrub_open && !(urgent_now && scrub_blocked)) begin
-        grants.scrub = 1'b1;
+        scrub = 1'b1;
       end
     end
-    return grants;
+    return {delayed, fill, target, far_result, maint, core, scrub, yield};
   endfunction
 
-  grants_t [7:0] grants_of;
-  grants_t       grants;
-  // Only the grants of the other sources are taken from the held-core case
+  // Grants by case, indexed by the core conflict check, the maintenance
+  // valid and the replay
   // verilator lint_off UNUSEDSIGNAL
-  grants_t       others;
+  logic [7:0] delayed_of;
+  logic [7:0] target_of;
+  logic [7:0] far_of;
+  logic [7:0] maint_of;
   // verilator lint_on UNUSEDSIGNAL
+  logic [7:0] fill_of;
+  logic [7:0] core_of;
+  logic [7:0] scrub_of;
+  logic [7:0] yield_of;
 
   always_comb begin
     for (int unsigned index = 0; index < 8; index++) begin
-      grants_of[index] = arbitrate(index[2], index[1], index[0]);
+      {delayed_of[index], fill_of[index], target_of[index], far_of[index], maint_of[index],
+       core_of[index], scrub_of[index], yield_of[index]} =
+          arbitrate(index[2], index[1], index[0]);
     end
-    grants = core_open
-        ? (maint_valid_i ? (replay ? grants_of[7] : grants_of[6])
-                         : (replay ? grants_of[5] : grants_of[4]))
-        : (maint_valid_i ? (replay ? grants_of[3] : grants_of[2])
-                         : (replay ? grants_of[1] : grants_of[0]));
-    // Grants as if the core request were held, which name the op issued
-    // whenever the core request does not go
-    others = maint_valid_i ? grants_of[2] : grants_of[0];
   end
 
-  assign delayed_go = grants.delayed;
-  assign fill_go = grants.fill;
-  assign target_go = grants.target;
-  assign far_go = grants.far_result;
-  assign maint_go = grants.maint;
-  assign core_go = grants.core;
-  assign scrub_go = grants.scrub;
-  assign fill_yield = grants.yield;
+  function automatic logic late_pick(logic [7:0] cases);
+    return core_open ? (maint_valid_i ? (replay ? cases[7] : cases[6])
+                                      : (replay ? cases[5] : cases[4]))
+                     : (maint_valid_i ? (replay ? cases[3] : cases[2])
+                                      : (replay ? cases[1] : cases[0]));
+  endfunction
+
+  // The fill grant and the yield do not depend on the replay
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic late_pick_held(logic [7:0] cases);
+    return core_open ? (maint_valid_i ? cases[6] : cases[4]) : (maint_valid_i ? cases[2] : cases[0]);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Each grant is taken from the cases of only the late terms it depends on.
+  // The delayed advance ranks first and depends on none of them, and the
+  // sources above the core request do not depend on the replay or on the
+  // core conflict check.
+  logic fill_other;
+  logic scrub_other;
+
+  assign delayed_go = delayed_of[0];
+  assign fill_go = late_pick_held(fill_of);
+  assign target_go = maint_valid_i ? target_of[2] : target_of[0];
+  assign far_go = maint_valid_i ? far_of[2] : far_of[0];
+  assign maint_go = maint_valid_i ? maint_of[2] : maint_of[0];
+  assign core_go = late_pick(core_of);
+  assign scrub_go = late_pick(scrub_of);
+  assign fill_yield = late_pick_held(yield_of);
+
+  // Grants as if the core request were held, which name the op issued
+  // whenever the core request does not go
+  assign fill_other = maint_valid_i ? fill_of[2] : fill_of[0];
+  assign scrub_other = maint_valid_i ? scrub_of[2] : scrub_of[0];
 
   assign delayed_ready_o = delayed_go;
   assign fill_ready_o = fill_go;
@@ -441,14 +480,14 @@ module kd_l2tag
 
   always_comb begin
     unique case (1'b1)
-      others.delayed:    other_op = delayed_op_i;
-      others.fill:       other_op = fill_op_i;
-      others.target:     other_op = target_op_i;
-      others.far_result: other_op = far_op_i;
-      others.maint:      other_op = maint_op_i;
-      default:           other_op = scrub_op_i;
+      delayed_go: other_op = delayed_op_i;
+      fill_other: other_op = fill_op_i;
+      target_go:  other_op = target_op_i;
+      far_go:     other_op = far_op_i;
+      maint_go:   other_op = maint_op_i;
+      default:    other_op = scrub_op_i;
     endcase
-    if (others.scrub) begin
+    if (scrub_other) begin
       other_op.set = scrub_set;
     end
     p0_op = core_go ? core_op_i : other_op;
