@@ -256,7 +256,9 @@ module kd_l2tag
   logic target_blocked;
   logic far_open;
   logic far_blocked;
-  logic core_open;
+  logic core_lines_differ;
+  logic core_open_differ;
+  logic core_open_same;
   logic core_blocked;
   logic core_has_set;
   logic scrub_open;
@@ -272,12 +274,26 @@ module kd_l2tag
     far_open = op_clear(far_op_i.source, far_op_i.op, far_op_i.set, far_op_i.addr);
     far_blocked = urgent_block(far_op_i.set, 1'b1, far_op_i.bank_write, 1'b0);
     maint_clear = op_clear(maint_op_i.source, maint_op_i.op, maint_op_i.set, maint_op_i.addr);
-    core_open = op_clear(core_op_i.source, core_op_i.op, core_op_i.set, core_op_i.addr) ||
-        !core_has_set;
     core_blocked = urgent_block(core_op_i.set, core_has_set, core_op_i.bank_write, 1'b0);
     scrub_open = !set_busy(scrub_set, '0, 1'b0);
     scrub_blocked = (scrub_set == urgent_set);
   end
+
+  // The line compare of the follow check is the latest core term, so the
+  // core conflict check is formed for both of its results
+  function automatic logic core_clear_if(logic lines_differ);
+    logic busy;
+    logic bank_held;
+    busy = (p1_busy && p1_set == core_op_i.set) || (p3_busy && p3_set == core_op_i.set)
+        || (p2_busy && p2_set == core_op_i.set
+        && !(follows(core_op_i.source, core_op_i.op) && p2_lead && lines_differ));
+    bank_held = uses_bank(core_op_i.source, core_op_i.op) && bank_busy(bank_t'(core_op_i.set));
+    return (!busy && !bank_held) || !core_has_set;
+  endfunction
+
+  assign core_lines_differ = (p2_tag != tag_of(core_op_i.addr));
+  assign core_open_differ  = core_clear_if(1'b1);
+  assign core_open_same    = core_clear_if(1'b0);
 
   // --------------------------------------------------------------------------
   // Response credits and data-stage holds
@@ -430,16 +446,21 @@ module kd_l2tag
   end
 
   function automatic logic late_pick(logic [7:0] cases);
-    return core_open ? (maint_valid_i ? (replay ? cases[7] : cases[6])
-                                      : (replay ? cases[5] : cases[4]))
-                     : (maint_valid_i ? (replay ? cases[3] : cases[2])
-                                      : (replay ? cases[1] : cases[0]));
+    logic open;
+    logic held;
+    open = maint_valid_i ? (replay ? cases[7] : cases[6]) : (replay ? cases[5] : cases[4]);
+    held = maint_valid_i ? (replay ? cases[3] : cases[2]) : (replay ? cases[1] : cases[0]);
+    return core_lines_differ ? (core_open_differ ? open : held) : (core_open_same ? open : held);
   endfunction
 
   // The fill grant and the yield do not depend on the replay
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic late_pick_held(logic [7:0] cases);
-    return core_open ? (maint_valid_i ? cases[6] : cases[4]) : (maint_valid_i ? cases[2] : cases[0]);
+    logic open;
+    logic held;
+    open = maint_valid_i ? cases[6] : cases[4];
+    held = maint_valid_i ? cases[2] : cases[0];
+    return core_lines_differ ? (core_open_differ ? open : held) : (core_open_same ? open : held);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
