@@ -167,13 +167,7 @@ module kd_l2tag
   logic          maint_go;
   logic          core_go;
   logic          scrub_go;
-  logic          fill_clear;
-  logic          target_clear;
-  logic          far_clear;
   logic          maint_clear;
-  logic          core_clear;
-  logic          scrub_clear;
-  logic          core_offer;
   logic          accept;
   kd_l2_op_t     p0_op;
   l2_set_t       scrub_set;
@@ -240,32 +234,66 @@ module kd_l2tag
   // An urgent maintenance op keeps new ops of its set, writers of its bank
   // and fills that hold D2 for more than a cycle out of P0
   logic    urgent;
+  logic    urgent_held;
   l2_set_t urgent_set;
   logic    fill_single;
 
-  assign urgent      = maint_valid_i && maint_urgent_i && !wb_hold_i;
+  assign urgent_held = maint_urgent_i && !wb_hold_i;
+  assign urgent      = maint_valid_i && urgent_held;
   assign urgent_set  = maint_op_i.set;
   assign fill_single = (fill_op_i.credits <= target_count_t'(1));
 
   function automatic logic urgent_block(l2_set_t set, logic has_set, logic bank_write,
                                         logic long_fill);
-    return urgent && ((has_set && set == urgent_set)
-        || (bank_write && bank_t'(set) == bank_t'(urgent_set)) || long_fill);
+    return (has_set && set == urgent_set) || (bank_write && bank_t'(set) == bank_t'(urgent_set))
+        || long_fill;
   endfunction
 
+  // Conflict terms without the maintenance valid
+  logic fill_open;
+  logic fill_blocked;
+  logic target_open;
+  logic target_blocked;
+  logic far_open;
+  logic far_blocked;
+  logic core_lines_differ;
+  logic core_open_differ;
+  logic core_open_same;
+  logic core_blocked;
+  logic core_has_set;
+  logic scrub_open;
+  logic scrub_blocked;
+
+  assign core_has_set = !setless(core_op_i.source, core_op_i.op);
+
   always_comb begin
-    fill_clear = op_clear(fill_op_i.source, fill_op_i.op, fill_op_i.set, fill_op_i.addr) &&
-        !urgent_block(fill_op_i.set, 1'b1, fill_op_i.bank_write, !fill_single);
-    target_clear = op_clear(target_op_i.source, target_op_i.op, target_op_i.set, target_op_i.addr)
-        && !urgent_block(target_op_i.set, 1'b1, target_op_i.bank_write, 1'b0);
-    far_clear = op_clear(far_op_i.source, far_op_i.op, far_op_i.set, far_op_i.addr) &&
-        !urgent_block(far_op_i.set, 1'b1, far_op_i.bank_write, 1'b0);
+    fill_open = op_clear(fill_op_i.source, fill_op_i.op, fill_op_i.set, fill_op_i.addr);
+    fill_blocked = urgent_block(fill_op_i.set, 1'b1, fill_op_i.bank_write, !fill_single);
+    target_open = op_clear(target_op_i.source, target_op_i.op, target_op_i.set, target_op_i.addr);
+    target_blocked = urgent_block(target_op_i.set, 1'b1, target_op_i.bank_write, 1'b0);
+    far_open = op_clear(far_op_i.source, far_op_i.op, far_op_i.set, far_op_i.addr);
+    far_blocked = urgent_block(far_op_i.set, 1'b1, far_op_i.bank_write, 1'b0);
     maint_clear = op_clear(maint_op_i.source, maint_op_i.op, maint_op_i.set, maint_op_i.addr);
-    core_clear = (op_clear(core_op_i.source, core_op_i.op, core_op_i.set, core_op_i.addr) ||
-                  setless(core_op_i.source, core_op_i.op)) && !urgent_block(
-        core_op_i.set, !setless(core_op_i.source, core_op_i.op), core_op_i.bank_write, 1'b0);
-    scrub_clear = !set_busy(scrub_set, '0, 1'b0) && !(urgent && scrub_set == urgent_set);
+    core_blocked = urgent_block(core_op_i.set, core_has_set, core_op_i.bank_write, 1'b0);
+    scrub_open = !set_busy(scrub_set, '0, 1'b0);
+    scrub_blocked = (scrub_set == urgent_set);
   end
+
+  // The line compare of the follow check is the latest core term, so the
+  // core conflict check is formed for both of its results
+  function automatic logic core_clear_if(logic lines_differ);
+    logic busy;
+    logic bank_held;
+    busy = (p1_busy && p1_set == core_op_i.set) || (p3_busy && p3_set == core_op_i.set)
+        || (p2_busy && p2_set == core_op_i.set
+        && !(follows(core_op_i.source, core_op_i.op) && p2_lead && lines_differ));
+    bank_held = uses_bank(core_op_i.source, core_op_i.op) && bank_busy(bank_t'(core_op_i.set));
+    return (!busy && !bank_held) || !core_has_set;
+  endfunction
+
+  assign core_lines_differ = (p2_tag != tag_of(core_op_i.addr));
+  assign core_open_differ  = core_clear_if(1'b1);
+  assign core_open_same    = core_clear_if(1'b0);
 
   // --------------------------------------------------------------------------
   // Response credits and data-stage holds
@@ -300,8 +328,6 @@ module kd_l2tag
   // parked acquire holds the write-back credits.
   logic scrub_last_q;
 
-  assign core_offer = core_valid_i && core_clear && !replay;
-
   // A core op that may issue now only as a follower two cycles behind an
   // older op of its set (section 5.2.3) is held in the next two cycles. A
   // fill that may issue in the next cycle as well yields this cycle to it,
@@ -312,17 +338,11 @@ module kd_l2tag
   logic fill_yield;
   logic fill_yield_q;
 
-  logic core_has_set;
-
-  assign core_has_set = !setless(core_op_i.source, core_op_i.op);
-  assign core_follow_slot = core_valid_i && core_clear && one_fits && !data_hold && core_has_set
+  assign core_follow_slot = core_valid_i && one_fits && !data_hold && core_has_set
       && p2_busy && (p2_set == core_op_i.set);
   assign fill_next_clear = !(p2_busy && p2_set == fill_op_i.set) && (fill_op_i.set != core_op_i.set)
       && !(p1_valid_q && p1_op_q.bank_write && bank_t'(p1_set) == bank_t'(fill_op_i.set))
       && (rsp_count_t'(fill_op_i.credits) < credits_q);
-  assign fill_yield = fill_valid_i && fill_clear && fill_fits && core_follow_slot && fill_next_clear
-      && !fill_yield_q && !delayed_valid_i && !urgent && !target_valid_i && !far_valid_i
-      && !maint_valid_i && !scrub_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -334,38 +354,136 @@ module kd_l2tag
     end
   end
 
-  always_comb begin
-    delayed_go = 1'b0;
-    fill_go    = 1'b0;
-    target_go  = 1'b0;
-    far_go     = 1'b0;
-    maint_go   = 1'b0;
-    core_go    = 1'b0;
-    scrub_go   = 1'b0;
+  // Grants for one value of each late term: the core conflict check, the
+  // maintenance valid and the replay. The grants are formed for every value
+  // from the early terms, and the late terms pick among them last.
+  typedef struct packed {
+    logic delayed;
+    logic fill;
+    logic target;
+    logic far_result;
+    logic maint;
+    logic core;
+    logic scrub;
+    logic yield;
+  } grants_t;
+
+  function automatic grants_t arbitrate(logic core_free, logic maint_offer, logic replay_now);
+    logic urgent_now;
+    logic fill_offer;
+    logic yield;
+    logic delayed;
+    logic fill;
+    logic target;
+    logic far_result;
+    logic maint;
+    logic core;
+    logic scrub;
+
+    urgent_now = maint_offer && urgent_held;
+    fill_offer = fill_valid_i && fill_open && !(urgent_now && fill_blocked) && fill_fits
+        && !data_hold;
+    yield = fill_offer && core_free && core_follow_slot && fill_next_clear && !fill_yield_q
+        && !delayed_valid_i && !urgent_now && !target_valid_i && !far_valid_i && !maint_offer
+        && !scrub_valid_i;
+
+    delayed = 1'b0;
+    fill = 1'b0;
+    target = 1'b0;
+    far_result = 1'b0;
+    maint = 1'b0;
+    core = 1'b0;
+    scrub = 1'b0;
     if (init_done_o) begin
       if (delayed_valid_i) begin
-        delayed_go = 1'b1;
-      end else if (urgent && maint_clear && !data_hold) begin
-        maint_go = 1'b1;
-      end else if (fill_valid_i && fill_clear && fill_fits && !data_hold) begin
+        delayed = 1'b1;
+      end else if (urgent_now && maint_clear && !data_hold) begin
+        maint = 1'b1;
+      end else if (fill_offer) begin
         // A replay in the cycle of a yield leaves it empty
-        fill_go = !fill_yield;
-        core_go = fill_yield && !replay;
-      end else if (target_valid_i && target_clear && one_fits && !reserve && !data_hold) begin
-        target_go = 1'b1;
-      end else if (far_valid_i && far_clear && one_fits && !reserve && !data_hold) begin
-        far_go = 1'b1;
-      end else if (maint_valid_i && maint_clear && !wb_hold_i && !data_hold) begin
-        maint_go = 1'b1;
-      end else if (scrub_valid_i && scrub_clear && scrub_urgent_i && !scrub_last_q) begin
-        scrub_go = 1'b1;
-      end else if (core_offer && one_fits && !reserve && !data_hold) begin
-        core_go = 1'b1;
-      end else if (scrub_valid_i && scrub_clear) begin
-        scrub_go = 1'b1;
+        fill = !yield;
+        core = yield && !replay_now;
+      end else if (target_valid_i && target_open && !(urgent_now && target_blocked) && one_fits
+                   && !reserve && !data_hold) begin
+        target = 1'b1;
+      end else if (far_valid_i && far_open && !(urgent_now && far_blocked) && one_fits
+                   && !reserve && !data_hold) begin
+        far_result = 1'b1;
+      end else if (maint_offer && maint_clear && !wb_hold_i && !data_hold) begin
+        maint = 1'b1;
+      end else if (scrub_valid_i && scrub_open && !(urgent_now && scrub_blocked) && scrub_urgent_i
+                   && !scrub_last_q) begin
+        scrub = 1'b1;
+      end else if (core_valid_i && core_free && !(urgent_now && core_blocked) && !replay_now
+                   && one_fits && !reserve && !data_hold) begin
+        core = 1'b1;
+      end else if (scrub_valid_i && scrub_open && !(urgent_now && scrub_blocked)) begin
+        scrub = 1'b1;
       end
     end
+    return {delayed, fill, target, far_result, maint, core, scrub, yield};
+  endfunction
+
+  // Grants by case, indexed by the core conflict check, the maintenance
+  // valid and the replay
+  // verilator lint_off UNUSEDSIGNAL
+  logic [7:0] delayed_of;
+  logic [7:0] target_of;
+  logic [7:0] far_of;
+  logic [7:0] maint_of;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [7:0] fill_of;
+  logic [7:0] core_of;
+  logic [7:0] scrub_of;
+  logic [7:0] yield_of;
+
+  always_comb begin
+    for (int unsigned index = 0; index < 8; index++) begin
+      {delayed_of[index], fill_of[index], target_of[index], far_of[index], maint_of[index],
+       core_of[index], scrub_of[index], yield_of[index]} =
+          arbitrate(index[2], index[1], index[0]);
+    end
   end
+
+  function automatic logic late_pick(logic [7:0] cases);
+    logic open;
+    logic held;
+    open = maint_valid_i ? (replay ? cases[7] : cases[6]) : (replay ? cases[5] : cases[4]);
+    held = maint_valid_i ? (replay ? cases[3] : cases[2]) : (replay ? cases[1] : cases[0]);
+    return core_lines_differ ? (core_open_differ ? open : held) : (core_open_same ? open : held);
+  endfunction
+
+  // The fill grant and the yield do not depend on the replay
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic late_pick_held(logic [7:0] cases);
+    logic open;
+    logic held;
+    open = maint_valid_i ? cases[6] : cases[4];
+    held = maint_valid_i ? cases[2] : cases[0];
+    return core_lines_differ ? (core_open_differ ? open : held) : (core_open_same ? open : held);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Each grant is taken from the cases of only the late terms it depends on.
+  // The delayed advance ranks first and depends on none of them, and the
+  // sources above the core request do not depend on the replay or on the
+  // core conflict check.
+  logic fill_other;
+  logic scrub_other;
+
+  assign delayed_go = delayed_of[0];
+  assign fill_go = late_pick_held(fill_of);
+  assign target_go = maint_valid_i ? target_of[2] : target_of[0];
+  assign far_go = maint_valid_i ? far_of[2] : far_of[0];
+  assign maint_go = maint_valid_i ? maint_of[2] : maint_of[0];
+  assign core_go = late_pick(core_of);
+  assign scrub_go = late_pick(scrub_of);
+  assign fill_yield = late_pick_held(yield_of);
+
+  // Grants as if the core request were held, which name the op issued
+  // whenever the core request does not go
+  assign fill_other = maint_valid_i ? fill_of[2] : fill_of[0];
+  assign scrub_other = maint_valid_i ? scrub_of[2] : scrub_of[0];
 
   assign delayed_ready_o = delayed_go;
   assign fill_ready_o = fill_go;
@@ -376,19 +494,24 @@ module kd_l2tag
   assign scrub_ready_o = scrub_go;
   assign accept = delayed_go || fill_go || target_go || far_go || maint_go || core_go || scrub_go;
 
+  // P1 loads the op of the grant in every cycle, and an op left in P1 with
+  // its valid low is never read. The core grant, the latest select, is
+  // applied last.
+  kd_l2_op_t other_op;
+
   always_comb begin
     unique case (1'b1)
-      delayed_go: p0_op = delayed_op_i;
-      fill_go:    p0_op = fill_op_i;
-      target_go:  p0_op = target_op_i;
-      far_go:     p0_op = far_op_i;
-      maint_go:   p0_op = maint_op_i;
-      scrub_go:   p0_op = scrub_op_i;
-      default:    p0_op = core_op_i;
+      delayed_go: other_op = delayed_op_i;
+      fill_other: other_op = fill_op_i;
+      target_go:  other_op = target_op_i;
+      far_go:     other_op = far_op_i;
+      maint_go:   other_op = maint_op_i;
+      default:    other_op = scrub_op_i;
     endcase
-    if (scrub_go) begin
-      p0_op.set = scrub_set;
+    if (scrub_other) begin
+      other_op.set = scrub_set;
     end
+    p0_op = core_go ? core_op_i : other_op;
   end
 
   assign credits_take = accept ? rsp_count_t'(p0_op.credits) : '0;
@@ -471,9 +594,7 @@ module kd_l2tag
     end else begin
       p1_valid_q <= accept;
       p1_take_q  <= p0_take;
-      if (accept) begin
-        p1_op_q <= p0_op;
-      end
+      p1_op_q    <= p0_op;
     end
   end
 
