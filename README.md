@@ -179,7 +179,9 @@ passed formal sweep730000 to sweep730199, formal mix sweep730000 to
 sweep730039 and reduced sweep740000 to sweep740053. The rows of the merged tree ran on
 the follow pairs together with the registered journal offer, the registered
 answers and credit of `kd_l2rspq` and the ingress issue read formed from
-flop compares.
+flop compares. The last rows ran on the `kd_l2data` response driven from
+flops, the P0 grants of `kd_l2tag` formed for each value of their late terms
+and the testbench with the follow-pair cover points.
 
 | Tree | Build | Seeds | Requests per kernel | Failed | Make target |
 |------|-------|-------|---------------------|--------|-------------|
@@ -196,6 +198,9 @@ flop compares.
 | Merged tree | `top_formal` | sweep750000 to sweep750199 | 1,500 | 0 | `make sweep SWEEP_FIRST=750000 SWEEP_COUNT=200` |
 | Merged tree | `top_reduced` | sweep752000 to sweep752039 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=752000 SWEEP_COUNT=40` |
 | Merged tree | `top_full` | sweep754000 to sweep754023 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_FIRST=754000 SWEEP_COUNT=24` |
+| Registered data response and restructured P0 | `top_formal` | sweep760000 to sweep760199 | 1,500 | 0 | `make sweep SWEEP_FIRST=760000 SWEEP_COUNT=200` |
+| Registered data response and restructured P0 | `top_reduced` | sweep762000 to sweep762039 | 3,000 | 0 | `make sweep SWEEP_BUILD=top_reduced SWEEP_FIRST=762000 SWEEP_COUNT=40` |
+| Registered data response and restructured P0 | `top_full` | sweep764000 to sweep764023 | 600 | 0 | `make sweep SWEEP_BUILD=top_full SWEEP_FIRST=764000 SWEEP_COUNT=24` |
 
 Before the fixes below, 37 of the 200 formal seeds and 8 of 40 reduced
 seeds failed. On the last release reduced sweep79 failed, and on the merge
@@ -257,6 +262,8 @@ operation.
 | This release | `release_bresp_mix` | `top_formal` | sweep730000 to sweep730059 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_FIRST=730000 SWEEP_COUNT=60` |
 | Merged tree | `mix` | `top_formal` | sweep751000 to sweep751059 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_FIRST=751000 SWEEP_COUNT=60` |
 | Merged tree | `release_bresp_mix` | `top_formal` | sweep753000 to sweep753059 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_FIRST=753000 SWEEP_COUNT=60` |
+| Registered data response and restructured P0 | `mix` | `top_formal` | sweep761000 to sweep761059 | 1,500 | 0 | `make sweep SWEEP_TEST=mix SWEEP_FIRST=761000 SWEEP_COUNT=60` |
+| Registered data response and restructured P0 | `release_bresp_mix` | `top_formal` | sweep763000 to sweep763059 | 800 | 0 | `make sweep SWEEP_TEST=release_bresp_mix SWEEP_FIRST=763000 SWEEP_COUNT=60` |
 
 ### Memory judged at the ports
 
