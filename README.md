@@ -1075,6 +1075,12 @@ Weaknesses found and not yet covered:
   formal build counts for the full one too.
 - The error-log tests allow 4 cycles of register polling within the 8-cycle
   bound of the error log.
+- Line coverage is 1 line and branch coverage 1 branch short of 100 %,
+  listed in `dv/coverage_known.txt`. No test sends an invalidate way op to a
+  line that is clean and unlocked when the op reaches P4 (`kd_l2action`), a
+  line written back between the scan and its way op. Earlier runs counted it
+  only in extra evaluations of the combinational block within a cycle, which
+  the restructured P0 of `kd_l2tag` no longer causes.
 - No planted fault has shown that the follow sweep of the slice bench or
   `reduced_follow_pairs` catches a missing forward of the older op's victim
   line to its follower.
