@@ -316,7 +316,7 @@ clean-clone run of `bash .ci/run` given below.
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the use case 2 and 3 tests, at most 517 per core and run under the backpressure and errors of `*_allops_*` | `make test` |
-| RTL lines and branches hit, all builds with counters merged | at least 90 % each | 100 % and 100 % after the excluded lines of `dv/coverage_exclusions.txt` (99.8 % and 99.6 % before) | `make coverage` |
+| RTL lines and branches hit, all builds with counters merged | at least 90 % each | 99.9 % and 99.9 % after the excluded lines of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan hit | every one | 150 of 150 | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most 2 waived | 39 killed and 5 proved equivalent of 44 standing rows, none survived or waived | `make mutants` |
 
@@ -799,88 +799,67 @@ new use of held data.
 
 Layout and synthesis targets not met, and blocks not laid out:
 
-- `kd_l1d` misses setup at clock-tree synthesis. Its third layout, on the
-  design with the registered crossbar request and core ready (36,169 cells
-  after synthesis, 16 macros, laid out whole), had +92.8 ps of WC slack after
-  placement with an ideal clock latency of 140 ps. The clock tree then took
-  263.6 to 359.1 ps to the macros (the worst skew pair of the tree), and the
-  repair started from 718 failing endpoints and a worst WC slack of
-  -231.3 ps on the registered outputs (`xreq_o`, launched from the
-  `xreq_q` flops). The run was stopped there, because the outputs lost
-  the insertion delay above the 140 ps of the virtual clock and not to
-  logic (`xreq_o` had +121.0 ps before the tree). The insertion delay of
-  that tree, measured with the timing repair skipped, is 363.3 to 487.8 ps
-  at WC and 251.6 to 373.6 ps at BC, and is now in its SDC. Against it the
-  worst `xreq_o` path of that tree comes to about +55 ps, but the block has
-  not finished a layout with it. The second layout, before the registered boundary, failed at the
-  same step by 390.9 ps, and the first, of the design before the register
-  files (89,731 cells, cut into four parts), by 246.7 ps.
-- `kd_evict` is cut into three parts. The first failed setup by about 146
-  ps at clock-tree synthesis and was stopped, and the other two have not
-  been laid out.
-- `kd_l2tag`, `kd_l2data` and `kd_mshr` failed their first layout at
-  clock-tree synthesis, against the virtual clock of a block not yet routed
-  (140 ps at WC, 75 ps at BC). `kd_mshr` is laid out at 8 of its 48 entries
-  (Kaduna-L2 Specification, section 1.1). The following table gives the
-  figures at the end of the timing repair of that step, which stopped each
-  run when the hold repair reached the flow's buffer limit.
-
-  | Block | Cells after synthesis | WC setup, failing endpoints | Worst endpoint | Hold after repair | Insertion delay WC / BC |
-  |-------|-----------------------|-----------------------------|----------------|-------------------|-------------------------|
-  | `kd_l2tag` | 26,324 | -385.5 ps, 1,816 | `scrub_done_set_o` | -252.4 ps | 425.5 to 561.5 / 269.1 to 407.3 ps |
-  | `kd_l2data` | 40,692 | -594.4 ps, 1,252 | `rsp_o` | -264.2 ps | 536.8 to 838.2 / 370.3 to 691.9 ps |
-  | `kd_mshr`, 8 entries | 49,788 | -219.0 ps, 2,475 | `far_op_o` | -170.1 ps | 345.9 to 449.3 / 238.6 to 310.6 ps |
-
-  The insertion delays were measured on each block's clock tree built again
-  with the timing repair skipped, and were put in the block SDCs. They are two
-  to five times the 140 ps that the budgets assumed, so the outputs lost the
-  difference at WC and the inputs gained a hold requirement of the same size
-  at BC. The second layout of `kd_mshr`, against the measured delays,
-  passed clock-tree synthesis with -155.5 ps of WC setup left on `info_o`
-  (the entry view that `kd_l2tag` reads in P2) and stopped at global
-  routing with congestion, at the default utilization of 40 %. The second
-  layout of `kd_l2data`, with the clock pin, macro clusters, die and
-  insertion delays of `syn/pnr/common.mk` and its SDC and with the lowered
-  minimum delays, left -237.2 ps of WC setup on `rsp_o` (625 failing
-  endpoints) after the timing repair of clock-tree synthesis. That repair
-  then inserted 2,402 hold buffers, most on the write data of the data
-  macros, which hold their inputs 50 ps past the clock, and detailed
-  placement could not place them all at 60 % utilization. A clock tree built
-  with `-balance_levels` as well spread its macros over 314.4 to 542.3 ps at
-  WC, no less than without it. The target lists have since left the
-  entry view of `kd_mshr` (Kaduna-L2 Specification, section 5.4.1), and no
-  layout of `kd_mshr` has been run on that design.
-- `kd_l2data` now drives `rsp_o` from flops (Kaduna-L2 Specification,
-  section 9.5). Placed with the ideal clock at the latency of its SDC (the
-  `place` step of the flow with `syn/pnr/kd_l2data.mk`, timed at WC with
-  placement parasitics), it has -12.0 ps of WC setup on one endpoint, a bit
-  of `wb_o` whose D2 register sits far from its pin. `rsp_o` keeps +93.8 ps
-  (the `slice_id_i` feedthrough), and the worst path inside the block, from
-  the `kd_atomic` registers into the bank write data, keeps +309.1 ps. No
-  clock tree has been built on this design.
-- The first layout of `kd_l2tag` on the current design (`make pnr
-  PNR_BLOCKS=kd_l2tag`, 27,357 cells after synthesis, 10 macros) stopped at
-  the pin placer on the 190 um die, because its 8,646 pins need a perimeter
-  of 830 um, and the die side is now 211.68 um. On that die it had -138.2 ps
-  of WC setup after clock-tree synthesis (-6,715 ps in all), worst from
-  `rst_ni` into the P2 op register and from the P3 op register into the P4
-  row register. Global routing then stopped with 2,403 overflowing edges,
-  1,281 of them on M6, at a mean usage of 28 %. The congested regions have
-  not been examined, and no second layout has been run. Ops of one set may
-  now issue two cycles apart (Kaduna-L2 Specification, section 5.2.3), which
-  adds a tag compare to P0 and a row select in front of the P2 compare. The
-  first layout of that RTL (30,328 cells after synthesis, on a die of
-  240.30 um) left -175.3 ps of WC setup on 1,600 endpoints after the timing
-  repair of clock-tree synthesis, worst on `core_ready_o`, and its hold
-  repair stopped at the flow's buffer limit after 10,141 buffers with
-  -161.8 ps left on the P1 op register, which takes the offered ops from the
-  input ports.
-- The macro clock pins of `kd_l2data` still spread over 227 ps at WC, against
-  70 ps for its flops, which its flop-to-macro and macro-to-flop paths must
-  absorb.
-- The SDC of `kd_l1d` carries the insertion delays of a tree built before
-  the clock pin and macro cluster settings of `syn/pnr/common.mk`. It must be
-  measured again with `make pnr-clock` before the next layout.
+- `kd_l1d` has not finished a layout. Its fourth layout (`make pnr
+  PNR_BLOCKS=kd_l1d`, 36,169 cells after synthesis, 32 macros, laid out
+  whole), with the insertion delays of its SDC measured again by `make
+  pnr-clock` (258.5 to 512.9 ps WC, 201.7 to 370.7 ps BC), had -30.1 ps of
+  WC setup on 35 endpoints (`xreq_o`) after the timing repair of clock-tree
+  synthesis, and +7.3 ps of setup and +17.0 ps of hold over both corners
+  after the repair of global routing, with 2,549 and 899 hold buffers.
+  Detailed routing was killed by the machine after 62 minutes at 16.7 GB,
+  when test builds started beside it, so the block has no routed database
+  and no sign-off. Its three earlier layouts failed setup at clock-tree
+  synthesis, by 231.3 ps on `xreq_o` against a virtual clock of 140 ps,
+  by 390.9 ps before the registered crossbar boundary and by 246.7 ps before
+  the register files.
+- `kd_evict` is cut into three parts. The second layout of part 0 had
+  -148.8 ps of WC setup on 47 endpoints after the timing repair of
+  clock-tree synthesis, worst at a cut port, with hold repaired by 44
+  buffers, and was stopped in detailed routing to free memory. The first
+  had failed by about 146 ps at the same step. Parts 1 and 2 have not been
+  laid out.
+- `kd_mshr` is laid out at 8 of its 48 entries (Kaduna-L2 Specification,
+  section 1.1). Its third layout, the first of the design whose target lists
+  left the entry view (45,244 cells after synthesis), had -71.9 ps of WC
+  setup on 153 endpoints after the timing repair of clock-tree synthesis,
+  worst into `u_list.refetch_q`, with hold repaired by 2,527 buffers. Global
+  routing then stopped with 112 edges one track over, around the target
+  payload register files where the command inputs cross their read data, at
+  the default utilization of 40 %. With the overflow allowed, the
+  incremental global routing after the repair did not finish in 75 minutes
+  and was stopped. The first layout had failed at clock-tree synthesis by
+  219.0 ps, and the second passed it with -155.5 ps on `info_o` and stopped
+  at global routing with congestion.
+- `kd_l2tag` has not finished a layout of the current RTL. The second layout
+  of the follow-pair RTL (30,328 cells after synthesis, 10 macros, die of
+  240.30 um), before the P0 grants were restructured, had -175.3 ps of WC
+  setup on 1,600 endpoints after the timing repair of clock-tree synthesis,
+  worst on `core_ready_o`, with hold repaired by 2,152 buffers. Global
+  routing then stopped with 1,216 overflowing edges, 724 of them on M6,
+  mostly 15 to 23 um from the left edge, whose 2,287 pins are on M4, at a
+  mean usage of 24 %. The first layout of that RTL had stopped at the hold
+  buffer limit with the earlier form of the minimum delays. The P0 grants
+  are now formed for each value of their late terms and the P1 op register
+  loads in every cycle. The flow's `place` target with
+  `syn/pnr/kd_l2tag.mk` on that RTL, timed at WC with placement parasitics
+  and the ideal clock, gave -257 ps and
+  -12,680 ps in all on 307 endpoints, against -298 ps and -122,643 ps on the
+  RTL before, worst on `scrub_ready_o` (the scrubber's set is formed from its
+  address in P0) and on P1 op register bits, whose select reaches about 940
+  flops across the die. The insertion delay in the SDC of `kd_l2tag`
+  (403 ps WC) is 78 ps short of the midway sink of this tree (481.2 ps WC).
+- `kd_l2data` has not finished a layout. Its third layout, with the response
+  driven from flops (41,421 cells after synthesis, 12 macros), had -49.4 ps
+  of WC setup on one endpoint (`wb_o[403]`) after the timing repair of
+  clock-tree synthesis, and no failing endpoint after the repair of global
+  routing (+2.7 ps of setup and +19.8 ps of hold over both corners), with
+  424 and 445 hold buffers. Detailed routing was killed by the machine after
+  21 minutes at 15.7 GB, when test builds ran beside it, so the block has no
+  routed database and no sign-off. The second layout had left -237.2 ps on
+  `rsp_o` after clock-tree synthesis and could not place its 2,402 hold
+  buffers, and the first had failed at the same step by 594.4 ps.
+- Detailed routing of `kd_l1d` and `kd_l2data` took up to 16.7 GB, so on a
+  machine of 24 GB it must run with no test builds beside it.
 - `make pnr` fails on the blocks that are not clean or not run: `kd_l1d`,
   the three parts of `kd_evict`, `kd_l2tag`, `kd_l2data` and `kd_mshr`.
 - The paths from an input to an output that remain in each block, with
@@ -1075,8 +1054,8 @@ Weaknesses found and not yet covered:
   formal build counts for the full one too.
 - The error-log tests allow 4 cycles of register polling within the 8-cycle
   bound of the error log.
-- Line coverage is 1 line and branch coverage 1 branch short of 100 %,
-  listed in `dv/coverage_known.txt`. No test sends an invalidate way op to a
+- Line coverage is 1 line and branch coverage 1 branch short of 100 %
+  (the target is 90 %). No test sends an invalidate way op to a
   line that is clean and unlocked when the op reaches P4 (`kd_l2action`), a
   line written back between the scan and its way op. Earlier runs counted it
   only in extra evaluations of the combinational block within a cycle, which
