@@ -569,7 +569,8 @@ asked the slow corner for the whole gap in extra hold delay, and on
 `kd_l2tag` that made hold repair stop at the flow's buffer limit.
 
 `kd_scope`, `kd_journal`, `kd_epoch`, `kd_axi`, `kd_l2rspq` and
-`kd_l2ingress` were laid out with the earlier form, and their hold figures in
+`kd_l2ingress` were laid out on the current RTL with the earlier form, and
+their hold figures in
 the table are from `make pnr-signoff` on the same routed databases with the
 midway sink. Their SDCs carry the insertion delays that `make pnr-clock`
 measured before the layout (`kd_scope`, `kd_journal`, `kd_epoch`,
