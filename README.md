@@ -316,7 +316,7 @@ clean-clone run of `bash .ci/run` given below.
 | L1 hits accepted per cycle | 1 | 1 (2,000 in 2,000 cycles) | `make test` (`l1d_directed`) |
 | Core ready after reset | at most 576 cycles | 516 cycles | `make test` (`top_reset`) |
 | Cycles a core request waited on a full outstanding-request counter in `kd_scope` | none set | 0 in `top_uc1` and the use case 2 and 3 tests, at most 517 per core and run under the backpressure and errors of `*_allops_*` | `make test` |
-| RTL lines and branches hit, all builds with counters merged | at least 90 % each | 99.9 % and 99.9 % after the excluded lines of `dv/coverage_exclusions.txt` | `make coverage` |
+| RTL lines and branches hit, all builds with counters merged | at least 90 % each | 2,785 of 2,786 lines and 1,021 of 1,022 branches after the excluded lines of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan hit | every one | 150 of 150 | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most 2 waived | 39 killed and 5 proved equivalent of 44 standing rows, none survived or waived | `make mutants` |
 
@@ -771,24 +771,24 @@ following table gives these seeds.
 
 The following table gives the steps of one `bash .ci/run` on a clean clone
 of this release with an empty HOME and compiler cache, on the eight-core
-machine while a layout ran on three of its cores. It ran on the tree before
-the last commits, which change only this document. Its tests passed (495
-tests and 1 known failure), and so did coverage (100 % of lines and branches
-after the exclusions, 137 of 137 cover points), the mutants (39 killed, 5
-proved equivalent) and the 15 proofs.
+machine with nothing else running. It ran on the tree before the last
+commits, which change only this document. Its tests passed (496 tests and 1
+known failure), and so did coverage (2,785 of 2,786 lines and 1,021 of 1,022
+branches after the exclusions, 150 of 150 cover points), the mutants (39
+killed, 5 proved equivalent) and the 17 proofs.
 
 | Step | Wall | CPU |
 |------|------|-----|
-| `lint` | 54 s | 54 s |
-| `elab` | 110 s | 111 s |
-| `test` (495 tests and 1 known failure) | 616 s | 3,545 s |
-| `coverage` | 2 s | 1 s |
-| `mutants` | 800 s | 2,357 s |
-| `formal`, beside the steps above | 333 s | 911 s |
-| Total | 1,582 s | 6,979 s |
+| `lint` | 39 s | 39 s |
+| `elab` | 95 s | 97 s |
+| `test` (496 tests and 1 known failure) | 523 s | 3,379 s |
+| `coverage` | 2 s | 2 s |
+| `mutants` | 636 s | 1,857 s |
+| `formal`, beside the steps above | 325 s | 924 s |
+| Total | 1,295 s | 6,298 s |
 
-The run took 6,979 CPU seconds (116 minutes), which on a two-core machine
-is about 58 minutes of the 120 allowed.
+The run took 6,298 CPU seconds (105 minutes), which on a two-core machine
+is about 53 minutes of the 120 allowed.
 
 ## Known issues
 
