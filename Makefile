@@ -278,16 +278,16 @@ synth-hier:
 # Layout of the reduced build
 # ----------------------------------------------------------------------------
 
-# One block per unit, smallest first, and the three parts of kd_evict,
-# which is cut for its size. kd_l2tag holds kd_l2action, kd_l2data holds
-# kd_atomic, kd_mshr holds kd_mshr_list and kd_far, and kd_l1d holds
-# kd_l1_mshr and kd_l1_rspbuf. kd_mshr is laid out at 8 of its 48 entries.
+# One block per unit, smallest first. kd_l2tag holds kd_l2action, kd_l2data
+# holds kd_atomic, kd_mshr holds kd_mshr_list and kd_far, and kd_l1d holds
+# kd_l1_mshr and kd_l1_rspbuf. kd_mshr is laid out at 8 of its 48 entries and
+# kd_evict at 16 of its 32.
 # kd_l1d takes several hours, so it runs only when named, and the report
 # counts it as not run otherwise. The slice shell (kd_l2slice) is not a
 # block. It keeps the wiring, the error events, the write-back credit counter
 # and the far response gate, which are left to the layout of kd_top.
 PNR_BLOCKS  ?= kd_epoch kd_scope kd_journal kd_l2rspq kd_l2ingress kd_axi kd_l2tag kd_l2data \
-               kd_mshr kd_evict_p0 kd_evict_p1 kd_evict_p2
+               kd_mshr kd_evict
 PNR_NOT_RUN ?= kd_l1d
 PNR_WORK   ?= build/pnr
 PNR_CORES  ?= 3
@@ -396,9 +396,9 @@ gates:
 # empty GATES_TOP_RESYNTH keeps the netlists that are already there.
 # GATES_TOP_COMPARE runs each unit's RTL beside its netlist and prints the
 # outputs where they differ. A unit with a file in syn/gates is synthesized
-# from it in place of its layout configuration, so kd_mshr keeps the 48
-# entries of the reduced build. kd_mshr stays RTL by default, because its
-# netlist has not finished a run of this test.
+# from it in place of its layout configuration, so kd_mshr and kd_evict keep
+# the 48 and 32 entries of the reduced build. kd_mshr stays RTL by default,
+# because its netlist has not finished a run of this test.
 GATES_TOP_UNITS   ?= kd_scope kd_l1d kd_l2ingress kd_l2tag kd_l2data kd_l2rspq kd_journal \
                      kd_epoch kd_axi kd_evict
 GATES_TOP_TEST    ?= reduced_allops_short

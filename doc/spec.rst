@@ -63,9 +63,12 @@ Specification, section 1.1.
 
 The layout of ``kd_mshr`` adds the define ``KD_LAYOUT_MSHRS`` to the reduced
 build, which sets ``L2_MSHRS`` to 8, because the unit at 48 entries (about
-191,000 cells in the full build) is far past one layout block. Every entry
-is the same logic, so the block keeps every path of the unit, with a smaller
-fan-in on the entry selects and the arbiters.
+191,000 cells in the full build) is far past one layout block. The layout of
+``kd_evict`` adds ``KD_LAYOUT_WBS``, which sets ``WB_ENTRIES`` to 16, the
+largest power of two at which the unit stays below the 40,000 cells of one
+block after synthesis. Every entry of either unit is the same logic, so the
+block keeps every path of the unit, with a smaller fan-in on the entry
+selects and the arbiters. No simulation build sets either define.
 
 1.2 Primitives
 --------------

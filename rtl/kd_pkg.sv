@@ -10,9 +10,9 @@ package kd_pkg;
   // --------------------------------------------------------------------------
 
   // The configuration is chosen by a define, because packed struct widths in
-  // this package follow it. One RTL source serves every build. The layout of
-  // kd_mshr alone sets KD_LAYOUT_MSHRS, because the unit at 48 entries is far
-  // past one layout block.
+  // this package follow it. One RTL source serves every build. The layouts of
+  // kd_mshr and kd_evict alone set KD_LAYOUT_MSHRS and KD_LAYOUT_WBS, because
+  // those units at their reduced-build sizes are past one layout block.
   // verilog_format: off
 `ifdef KD_CFG_FORMAL
   localparam string       CFG_NAME        = "formal";
@@ -44,7 +44,11 @@ package kd_pkg;
   localparam int unsigned L2_MSHRS        = 48;
 `endif
   localparam int unsigned L2_TARGETS      = 8;
+`ifdef KD_LAYOUT_WBS
+  localparam int unsigned WB_ENTRIES      = `KD_LAYOUT_WBS;
+`else
   localparam int unsigned WB_ENTRIES      = 32;
+`endif
   localparam int unsigned JOURNAL_DEPTH   = 1024;
   localparam int unsigned EPOCH_W         = 4;
   localparam int unsigned L1_EPOCH_W      = 4;

@@ -1,11 +1,10 @@
 # ============================================================================
-# kd_evict_p2.mk
-# Layout of part 2 of kd_evict in the reduced build
+# kd_evict.mk
+# kd_evict synthesis at its 32 reduced-build entries
 # ============================================================================
 
 KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
-KD_UNIT = kd_evict
-KD_PART = 2
+export DESIGN_NAME = kd_evict
 
-include $(KD_ROOT)/syn/pnr/part.mk
+include $(KD_ROOT)/syn/pnr/common.mk

@@ -522,11 +522,13 @@ APB path among its 20 worst endpoints.
 
 The layout runs the reduced build (one L1 and one 64 KiB slice) unit by unit
 through the OpenROAD flow for ASAP7, each unit with its own configuration and
-port budget in `syn/pnr`. The port delays are given against a virtual clock
-whose latency is the block's own clock insertion delay (Kaduna-L2
-Specification, section 1.3). A block SDC carries the insertion delays
-measured on its clock tree, by `make pnr-clock` or on a routed layout, and a
-block never measured takes 140 ps at WC and 75 ps at BC.
+port budget in `syn/pnr`. `kd_mshr` is laid out at 8 of its 48 entries and
+`kd_evict` at 16 of its 32 (Kaduna-L2 Specification, section 1.1). The port
+delays are given against a virtual clock whose latency is the block's own
+clock insertion delay (Kaduna-L2 Specification, section 1.3). A block SDC
+carries the insertion delays measured on its clock tree, by `make pnr-clock`
+or on a routed layout, and a block never measured takes 140 ps at WC and
+75 ps at BC.
 `make pnr` first runs `scripts/syn_budget_check.py`, which compares the
 class of every unit input in `kd_l2slice` and `kd_core_group` with the class
 of every unit output that drives it, directly, through a member or bit
@@ -717,9 +719,10 @@ as netlists and `GATES_TOP_TEST` the test, by default `reduced_allops_short`
 acquires, host writes, commands and injected errors). The AXI memory of the
 testbench reads no signal inside `kd_mshr` or `kd_evict`, so every unit can
 run as a netlist, and by default every unit but `kd_mshr` does. The layout
-of `kd_mshr` keeps 8 of its 48 entries, and the wrapper rejects that netlist
-for its narrower ids, so `syn/gates/kd_mshr.mk` synthesizes it with the 48
-entries of the reduced build. An empty `GATES_TOP_UNITS` runs the RTL alone
+of `kd_mshr` keeps 8 of its 48 entries and that of `kd_evict` 16 of its 32,
+and the wrapper rejects those netlists for their narrower ids, so
+`syn/gates/kd_mshr.mk` and `syn/gates/kd_evict.mk` synthesize them at the
+sizes of the reduced build. An empty `GATES_TOP_UNITS` runs the RTL alone
 on the ASAP7 RAM wrappers, which separates a RAM fault from a netlist
 fault. `GATES_TOP_COMPARE=1` also runs the RTL of each unit beside
 its netlist on the same inputs and prints each output that differs at a
@@ -813,12 +816,11 @@ Layout and synthesis targets not met, and blocks not laid out:
   synthesis, by 231.3 ps on `xreq_o` against a virtual clock of 140 ps,
   by 390.9 ps before the registered crossbar boundary and by 246.7 ps before
   the register files.
-- `kd_evict` is cut into three parts. The second layout of part 0 had
-  -148.8 ps of WC setup on 47 endpoints after the timing repair of
-  clock-tree synthesis, worst at a cut port, with hold repaired by 44
-  buffers, and was stopped in detailed routing to free memory. The first
-  had failed by about 146 ps at the same step. Parts 1 and 2 have not been
-  laid out.
+- `kd_evict` has not been laid out at 16 entries (33,148 cells after
+  synthesis, against 56,276 at 32). Cut into three parts at 32 entries,
+  part 0 had -148.8 ps of WC setup after the timing repair of clock-tree
+  synthesis, worst at a cut port, and the budgets between the parts failed
+  by up to 51.9 ps at BC.
 - `kd_mshr` is laid out at 8 of its 48 entries (Kaduna-L2 Specification,
   section 1.1). Its third layout, the first of the design whose target lists
   left the entry view (45,244 cells after synthesis), had -71.9 ps of WC
@@ -862,7 +864,7 @@ Layout and synthesis targets not met, and blocks not laid out:
 - Detailed routing of `kd_l1d` and `kd_l2data` took up to 16.7 GB, so on a
   machine of 24 GB it must run with no test builds beside it.
 - `make pnr` fails on the blocks that are not clean or not run: `kd_l1d`,
-  the three parts of `kd_evict`, `kd_l2tag`, `kd_l2data` and `kd_mshr`.
+  `kd_evict`, `kd_l2tag`, `kd_l2data` and `kd_mshr`.
 - The paths from an input to an output that remain in each block, with
   their budgets, are listed in the Kaduna-L2 Specification, section 9.11.
   A budget is not a layout result, and the input and output buffers of the
