@@ -291,7 +291,6 @@ PNR_BLOCKS  ?= kd_epoch kd_scope kd_journal kd_l2rspq kd_l2ingress kd_axi kd_l2t
 PNR_NOT_RUN ?= kd_l1d
 PNR_WORK   ?= build/pnr
 PNR_CORES  ?= 3
-PNR_RESPLIT ?= 1
 PNR_MAKE    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$block.mk WORK_HOME=$(abspath $(PNR_WORK))/$$block \
               NUM_CORES=$(PNR_CORES)
@@ -299,20 +298,13 @@ PNR_RESULTS = $(abspath $(PNR_WORK))/$$block/results/asap7/$$block/base
 
 .PHONY: pnr pnr-report
 
-# Every block starts afresh, for the reason given at synth. A block named
-# <unit>_p<n> is part n of a unit too large for one run, and part 0 first
-# synthesizes the unit and cuts it into as many parts as syn/pnr holds part
-# files for. An empty PNR_RESPLIT keeps a cut that is already there. A block
-# that fails still lets the others run, and the report then fails on its
-# missing figures.
+# Every block starts afresh, for the reason given at synth. A block that
+# fails still lets the others run, and the report then fails on its missing
+# figures.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	python3 scripts/syn_budget_check.py
 	@for block in $(PNR_BLOCKS); do \
-	  unit=$${block%_p[0-9]*}; \
-	  if [[ $$unit != $$block && ( ( $$block == *_p0 && -n "$(PNR_RESPLIT)" ) || ! -f $(PNR_WORK)/$$unit/split/$$block.v ) ]]; then \
-	    $(MAKE) --no-print-directory pnr-split PNR_UNIT=$$unit || continue; \
-	  fi; \
 	  mkdir -p $(PNR_WORK)/$$block; \
 	  rm -rf $(PNR_WORK)/$$block/{results,logs,reports,objects}; \
 	  echo "pnr: $$block"; \
@@ -321,23 +313,6 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-signoff PNR_BLOCK=$$block; \
 	 done
 	$(MAKE) --no-print-directory pnr-report
-
-# Synthesis of a whole unit and its cut into parts
-.PHONY: pnr-split
-pnr-split:
-	@block=$(PNR_UNIT); \
-	 parts=$$(ls syn/pnr/$(PNR_UNIT)_p[0-9]*.mk | wc -l); \
-	 echo "pnr: synthesis of $(PNR_UNIT) and its cut into $$parts parts"; \
-	 mkdir -p $(PNR_WORK)/$$block; \
-	 rm -rf $(PNR_WORK)/$$block/{results,logs,reports,objects,split}; \
-	 TMPDIR=/tmp $(PNR_MAKE) synth > $(PNR_WORK)/$$block/flow.log 2>&1 || \
-	   { echo "pnr: synthesis of $$block failed, see $(PNR_WORK)/$$block/flow.log"; exit 1; }; \
-	 KD_UNIT=$$block KD_PARTS=$$parts KD_SPLIT_DIR=$(abspath $(PNR_WORK))/$$block/split \
-	 KD_UNIT_ODB=$(PNR_RESULTS)/1_synth.odb KD_UNIT_SDC=$(CURDIR)/syn/pnr/$$block.sdc \
-	 KD_BUDGET_TCL=$(CURDIR)/syn/pnr/budget.tcl \
-	 KD_WC_LIBS="$$($(PNR_MAKE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	   openroad -no_init -no_splash -exit syn/pnr/split.tcl > $(PNR_WORK)/$$block/split.log 2>&1 || \
-	   { echo "pnr: cut of $$block failed, see $(PNR_WORK)/$$block/split.log"; exit 1; }
 
 # Timing of each corner on the routed block
 .PHONY: pnr-signoff
@@ -380,7 +355,7 @@ pnr-clock:
 pnr-report:
 	python3 scripts/pnr_report.py --work $(PNR_WORK) --not-run "$(filter-out $(PNR_BLOCKS),$(PNR_NOT_RUN))" $(PNR_BLOCKS)
 
-# Reset check of the routed netlists, the parts of a cut unit joined again
+# Reset check of the routed netlists
 .PHONY: gates
 gates:
 	@test -n "$(FLOW_HOME)" || { echo "gates: FLOW_HOME is not set" >&2; exit 1; }

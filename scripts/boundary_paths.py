@@ -139,7 +139,7 @@ def main():
 
     units = options.units or sorted(
         name[:-4] for name in os.listdir(PNR)
-        if name.endswith(".sdc") and name.startswith("kd_") and not re.search(r"_p\d+\.sdc$", name))
+        if name.endswith(".sdc") and name.startswith("kd_"))
     files = design_files()
     rows = []
     status = 0

@@ -91,22 +91,10 @@ def synth_sources(work, unit):
 
 
 def block_sources(work, unit):
-    base = lambda block: work / block / "results" / "asap7" / block / "base" / "6_final.v"
-    single = base(unit)
-    if single.is_file():
-        return [single], single
-    wrapper = work / unit / "split" / f"{unit}_split.v"
-    if not wrapper.is_file():
+    netlist = work / unit / "results" / "asap7" / unit / "base" / "6_final.v"
+    if not netlist.is_file():
         fail(f"no routed netlist of {unit}")
-    parts = []
-    index = 0
-    while (work / unit / "split" / f"{unit}_p{index}.v").is_file():
-        netlist = base(f"{unit}_p{index}")
-        if not netlist.is_file():
-            fail(f"no routed netlist of {unit}_p{index}")
-        parts.append(netlist)
-        index += 1
-    return parts + [wrapper], wrapper
+    return [netlist], netlist
 
 
 # ----------------------------------------------------------------------------
@@ -188,15 +176,8 @@ def main():
     parser.add_argument("--macros", required=True, help="folder of the macro models")
     parser.add_argument("--synth", action="store_true",
                         help="take each unit's synthesized netlist from the work folder")
-    parser.add_argument("blocks", nargs="+", help="layout blocks, parts named <unit>_p<n>")
+    parser.add_argument("units", nargs="+", help="units, each laid out as one block")
     args = parser.parse_args()
-
-    # The parts of a cut unit are simulated together under the unit's ports
-    units = []
-    for block in args.blocks:
-        unit = re.sub(r"_p\d+$", "", block)
-        if unit not in units:
-            units.append(unit)
 
     work = pathlib.Path(args.work)
     cells = sorted(pathlib.Path(args.cells).glob("*RVT*.v")) + [pathlib.Path(args.cells) / "empty.v"]
@@ -206,7 +187,7 @@ def main():
 
     failures = []
     print(f"{'unit':<12} {'controls':>8} {'bits':>6} {'unknown':>8}  result")
-    for unit in units:
+    for unit in args.units:
         out = pathlib.Path(args.out) / unit
         out.mkdir(parents=True, exist_ok=True)
         sources, top_file = (synth_sources if args.synth else block_sources)(work, unit)

@@ -110,21 +110,12 @@ set kd_min_required [expr {$kd_corner_gap - $clock_period * 0.01}]
 
 set kd_budgeted {}
 
-# A block cut from a larger unit holds only some of the unit's ports, so its
-# SDC reads the unit's budgets with kd_partial set and skips the others.
-if {![info exists kd_partial]} {
-  set kd_partial 0
-}
-
 proc kd_ports {patterns} {
-  global kd_budgeted kd_partial
+  global kd_budgeted
   set ports {}
   foreach pattern $patterns {
     set found [get_ports -quiet $pattern]
     if {[llength $found] == 0} {
-      if {$kd_partial} {
-        continue
-      }
       error "budget: no port matches '$pattern'"
     }
     foreach port $found {
@@ -143,9 +134,6 @@ proc kd_input {class patterns} {
     set max_delay [expr {$clock_period * ($kd_split_fraction($class) + $kd_wire_fraction)}]
   }
   set ports [kd_ports $patterns]
-  if {[llength $ports] == 0} {
-    return
-  }
   set_input_delay -clock io_clock -max $max_delay $ports
   set_input_delay -clock io_clock -min $kd_min_arrival $ports
 }
@@ -158,9 +146,6 @@ proc kd_output {class patterns} {
     set max_delay [expr {$clock_period * (1.0 - $kd_split_fraction($class))}]
   }
   set ports [kd_ports $patterns]
-  if {[llength $ports] == 0} {
-    return
-  }
   set_output_delay -clock io_clock -max $max_delay $ports
   set_output_delay -clock io_clock -min $kd_min_required $ports
 }
@@ -168,10 +153,7 @@ proc kd_output {class patterns} {
 # Every port but the clock must have a budget, so a port left out of a block
 # SDC stops the flow instead of leaving its paths unchecked.
 proc kd_check_ports {} {
-  global kd_budgeted kd_partial
-  if {$kd_partial} {
-    return
-  }
+  global kd_budgeted
   set missing {}
   foreach port [concat [all_inputs] [all_outputs]] {
     set name [get_full_name $port]
@@ -182,20 +164,4 @@ proc kd_check_ports {} {
   if {[llength $missing] > 0} {
     error "budget: ports without a budget: [lrange $missing 0 20]"
   }
-}
-
-# Ports between the blocks of a cut unit, with the delays that split.tcl took
-# from the unit's timing
-proc kd_cut_input {name max_delay} {
-  global kd_min_arrival
-  set ports [kd_ports [list $name]]
-  set_input_delay -clock io_clock -max $max_delay $ports
-  set_input_delay -clock io_clock -min $kd_min_arrival $ports
-}
-
-proc kd_cut_output {name max_delay} {
-  global kd_min_required
-  set ports [kd_ports [list $name]]
-  set_output_delay -clock io_clock -max $max_delay $ports
-  set_output_delay -clock io_clock -min $kd_min_required $ports
 }
