@@ -52,6 +52,10 @@ export KD_BUDGET_TCL = $(KD_ROOT)/syn/pnr/budget.tcl
 # picoseconds, so hold is repaired to a margin of 20 ps.
 export HOLD_SLACK_MARGIN ?= 20
 
+# Setup is repaired to a margin of 20 ps as well, to cover the shift from the
+# estimated to the extracted parasitics
+export SETUP_SLACK_MARGIN ?= 20
+
 # Both minimum port delays move onto the built clock tree before its timing
 # repair
 export PRE_CTS_TCL = $(KD_ROOT)/syn/pnr/cts_reference.tcl
