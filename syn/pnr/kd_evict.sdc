@@ -3,6 +3,12 @@
 # Port budgets of kd_evict in the reduced slice
 # ============================================================================
 
+# Clock insertion delay, midway between the earliest and latest sink of the
+# kd_evict clock tree before its timing repair (240.2 to 335.5 ps WC,
+# 164.7 to 227.8 ps BC, at 16 entries)
+set kd_insertion_wc 288
+set kd_insertion_bc 196
+
 source $::env(KD_BUDGET_TCL)
 
 # ----------------------------------------------------------------------------
