@@ -7,7 +7,8 @@ KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export DESIGN_NAME = kd_epoch
 
-# 2,480 pins need a perimeter of at least 238 um
-KD_DIE_SIDE = 62.10
+# The pin placer found 2,462 places for the 2,480 pins on a die of 62.10 um,
+# two tracks apart and clear of the clock gap
+KD_DIE_SIDE = 64.26
 
 include $(KD_ROOT)/syn/pnr/common.mk
