@@ -281,14 +281,13 @@ synth-hier:
 # One block per unit, smallest first. kd_l2tag holds kd_l2action, kd_l2data
 # holds kd_atomic, kd_mshr holds kd_mshr_list and kd_far, and kd_l1d holds
 # kd_l1_mshr and kd_l1_rspbuf. kd_mshr is laid out at 8 of its 48 entries and
-# kd_evict at 16 of its 32.
-# kd_l1d takes several hours, so it runs only when named, and the report
-# counts it as not run otherwise. The slice shell (kd_l2slice) is not a
-# block. It keeps the wiring, the error events, the write-back credit counter
-# and the far response gate, which are left to the layout of kd_top.
+# kd_evict at 16 of its 32. The slice shell (kd_l2slice) is not a block. It
+# keeps the wiring, the error events, the write-back credit counter and the
+# far response gate, which are left to the layout of kd_top. The blocks run
+# one after another, because detailed routing of kd_l1d and kd_l2data takes
+# most of the memory of a 24 GB machine.
 PNR_BLOCKS  ?= kd_epoch kd_scope kd_journal kd_l2rspq kd_l2ingress kd_axi kd_l2tag kd_l2data \
-               kd_mshr kd_evict
-PNR_NOT_RUN ?= kd_l1d
+               kd_mshr kd_evict kd_l1d
 PNR_WORK   ?= build/pnr
 PNR_CORES  ?= 3
 PNR_MAKE    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -353,7 +352,7 @@ pnr-clock:
 	 done
 
 pnr-report:
-	python3 scripts/pnr_report.py --work $(PNR_WORK) --not-run "$(filter-out $(PNR_BLOCKS),$(PNR_NOT_RUN))" $(PNR_BLOCKS)
+	python3 scripts/pnr_report.py --work $(PNR_WORK) $(PNR_BLOCKS)
 
 # Reset check of the routed netlists
 .PHONY: gates

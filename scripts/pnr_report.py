@@ -130,7 +130,6 @@ def read_run(logs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", required=True, help="folder holding one run folder per block")
-    parser.add_argument("--not-run", default="", help="blocks that are required but were not run")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
 
@@ -185,10 +184,6 @@ def main():
               f"{slacks[0]:>9.1f} {slacks[1]:>8.1f} {slacks[2]:>9.1f} {slacks[3]:>8.1f} "
               f"{drc:>5} {int(figures['unrouted_nets']):>8} {clocks[0]} {clocks[1]} "
               f"{seconds / 60:>7.1f} {peak_kb / 1048576:>7.2f}  {result}")
-
-    for block in args.not_run.split():
-        print(f"{block:<12}{blank[12:]}  NOT RUN")
-        failures.append(f"{block}: not run")
 
     print()
     print("Slack in ps against the 1,876 ps clock, WC = slow corner, BC = fast corner.")
