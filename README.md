@@ -550,7 +550,7 @@ block that lacks one of them.
 |-------|-------|--------|------|-----------------|-----------------|-----|-------------------------|----------|-------------|-------------|
 | `kd_scope` | 1,239 | 0 | 133.5 um2 (die 4,777.6 um2) | +140.4 / +1.9 ps | +218.8 / +1.9 ps | 0 | 95.2 to 110.4 (15.2) / 54.5 to 65.1 (10.6) ps | 11 min | 3.5 GB | `make pnr PNR_BLOCKS=kd_scope` |
 | `kd_journal` | 2,442 | 8 | 2,564.5 um2 (die 6,900.0 um2) | +64.0 / +53.8 ps | +178.0 / +3.3 ps | 0 | 129.6 to 177.8 (48.1) / 73.5 to 116.6 (43.1) ps | 25 min | 4.4 GB | `make pnr PNR_BLOCKS=kd_journal` |
-| `kd_epoch` | 515 | 0 | 63.6 um2 (die 3,856.4 um2) | +81.2 / +48.7 ps | +243.8 / +24.6 ps | 0 | 67.8 to 79.7 (11.9) / 39.5 to 47.5 (8.1) ps | 12 min | 2.3 GB | `make pnr PNR_BLOCKS=kd_epoch` |
+| `kd_epoch` | 512 | 0 | 63.3 um2 (die 4,129.3 um2) | +83.7 / +32.8 ps | +252.8 / +22.5 ps | 0 | 67.0 to 78.6 (11.7) / 38.9 to 42.8 (3.9) ps | 12 min | 1.7 GB | `make pnr PNR_BLOCKS=kd_epoch` |
 | `kd_axi` | 18,471 | 4 | 3,567.0 um2 (die 8,327.7 um2) | +39.8 / +80.5 ps | +303.6 / +8.5 ps | 0 | 178.3 to 240.2 (61.9) / 108.0 to 174.1 (66.2) ps | 32 min | 6.7 GB | `make pnr PNR_BLOCKS=kd_axi` |
 | `kd_l2ingress` | 6,304 | 15 | 2,291.8 um2 (die 9,079.4 um2) | +7.0 / +70.9 ps | +187.9 / +43.5 ps | 0 | 131.6 to 229.8 (98.2) / 76.8 to 130.3 (53.5) ps | 23 min | 4.7 GB | `make pnr PNR_BLOCKS=kd_l2ingress` |
 | `kd_l2rspq` | 4,755 | 12 | 1,832.7 um2 (die 4,592.8 um2) | +33.1 / +94.0 ps | +177.3 / +35.5 ps | 0 | 113.8 to 188.2 (74.4) / 65.7 to 107.7 (42.0) ps | 17 min | 2.9 GB | `make pnr PNR_BLOCKS=kd_l2rspq` |
@@ -570,15 +570,16 @@ at its own latency. The earlier form, the lowered delays at both corners,
 asked the slow corner for the whole gap in extra hold delay, and on
 `kd_l2tag` that made hold repair stop at the flow's buffer limit.
 
-`kd_scope`, `kd_journal`, `kd_epoch`, `kd_axi`, `kd_l2rspq` and
-`kd_l2ingress` were laid out on the current RTL with the earlier form, and
-their hold figures in
+`kd_scope`, `kd_journal`, `kd_axi`, `kd_l2rspq` and `kd_l2ingress` were
+laid out on the current RTL with the earlier form, and their hold figures in
 the table are from `make pnr-signoff` on the same routed databases with the
 midway sink. Their SDCs carry the insertion delays that `make pnr-clock`
-measured before the layout (`kd_scope`, `kd_journal`, `kd_epoch`,
-`kd_l2ingress`) or those of the routed trees of the layout before (`kd_axi`,
-`kd_l2rspq`). `kd_epoch` was laid out with `ack_ready_i` budgeted `mid`,
-later than its SDC now gives it. `kd_scope` is repaired to a hold margin of
+measured before the layout (`kd_scope`, `kd_journal`, `kd_l2ingress`) or
+those of the routed trees of the layout before (`kd_axi`, `kd_l2rspq`).
+`kd_epoch` was laid out again with the midway sink on a die of 64.26 um,
+because the pin placer found places for only 2,462 of its 2,480 pins on the
+die of 62.10 um. None of the six was laid out with the setup repair margin
+of 20 ps that `syn/pnr/common.mk` now sets for every block. `kd_scope` is repaired to a hold margin of
 5 ps, because its 700-bit core request passes to the L1 on wires and the
 margin of 20 ps would buffer every bit.
 
@@ -803,19 +804,19 @@ new use of held data.
 
 Layout and synthesis targets not met, and blocks not laid out:
 
-- `kd_l1d` has not finished a layout. Its fourth layout (`make pnr
-  PNR_BLOCKS=kd_l1d`, 36,169 cells after synthesis, 32 macros, laid out
-  whole), with the insertion delays of its SDC measured again by `make
-  pnr-clock` (258.5 to 512.9 ps WC, 201.7 to 370.7 ps BC), had -30.1 ps of
-  WC setup on 35 endpoints (`xreq_o`) after the timing repair of clock-tree
-  synthesis, and +7.3 ps of setup and +17.0 ps of hold over both corners
-  after the repair of global routing, with 2,549 and 899 hold buffers.
-  Detailed routing was killed by the machine after 62 minutes at 16.7 GB,
-  when test builds started beside it, so the block has no routed database
-  and no sign-off. Its three earlier layouts failed setup at clock-tree
-  synthesis, by 231.3 ps on `xreq_o` against a virtual clock of 140 ps,
-  by 390.9 ps before the registered crossbar boundary and by 246.7 ps before
-  the register files.
+- `kd_l1d` has not finished a layout. Its fifth layout (36,169 cells after
+  synthesis, 32 macros, laid out whole, with the setup repair margin of
+  20 ps) had -30.1 ps of WC setup on 73 endpoints (`xreq_o`) after the
+  timing repair of clock-tree synthesis, with 2,549 hold buffers, and
+  +12.1 ps of setup and +20.0 ps of hold after the repair of global routing,
+  with 900 more hold buffers. Its detailed routing was not run, because
+  detailed routing of `kd_l2data` held the memory of the machine at the
+  time. The fourth layout, without the setup margin, had reached +7.3 ps and
+  +17.0 ps at the same step, and its detailed routing was killed by the
+  machine after 62 minutes at 16.7 GB. The three layouts before failed setup
+  at clock-tree synthesis, by 231.3 ps on `xreq_o` against a virtual clock
+  of 140 ps, by 390.9 ps before the registered crossbar boundary and by
+  246.7 ps before the register files.
 - `kd_evict` has not been laid out at 16 entries (33,148 cells after
   synthesis, against 56,276 at 32). Cut into three parts at 32 entries,
   part 0 had -148.8 ps of WC setup after the timing repair of clock-tree
@@ -832,7 +833,8 @@ Layout and synthesis targets not met, and blocks not laid out:
   incremental global routing after the repair did not finish in 75 minutes
   and was stopped. The first layout had failed at clock-tree synthesis by
   219.0 ps, and the second passed it with -155.5 ps on `info_o` and stopped
-  at global routing with congestion.
+  at global routing with congestion. It has not been laid out with the
+  setup repair margin of 20 ps.
 - `kd_l2tag` has not finished a layout of the current RTL. The second layout
   of the follow-pair RTL (30,328 cells after synthesis, 10 macros, die of
   240.30 um), before the P0 grants were restructured, had -175.3 ps of WC
@@ -851,18 +853,23 @@ Layout and synthesis targets not met, and blocks not laid out:
   address in P0) and on P1 op register bits, whose select reaches about 940
   flops across the die. The insertion delay in the SDC of `kd_l2tag`
   (403 ps WC) is 78 ps short of the midway sink of this tree (481.2 ps WC).
-- `kd_l2data` has not finished a layout. Its third layout, with the response
-  driven from flops (41,421 cells after synthesis, 12 macros), had -49.4 ps
-  of WC setup on one endpoint (`wb_o[403]`) after the timing repair of
-  clock-tree synthesis, and no failing endpoint after the repair of global
-  routing (+2.7 ps of setup and +19.8 ps of hold over both corners), with
-  424 and 445 hold buffers. Detailed routing was killed by the machine after
-  21 minutes at 15.7 GB, when test builds ran beside it, so the block has no
-  routed database and no sign-off. The second layout had left -237.2 ps on
-  `rsp_o` after clock-tree synthesis and could not place its 2,402 hold
-  buffers, and the first had failed at the same step by 594.4 ps.
-- Detailed routing of `kd_l1d` and `kd_l2data` took up to 16.7 GB, so on a
-  machine of 24 GB it must run with no test builds beside it.
+  It has not been laid out with the setup repair margin of 20 ps.
+- `kd_l2data` has not finished a layout. Its fourth layout (41,421 cells
+  after synthesis, 12 macros, with the setup repair margin of 20 ps) had
+  -49.4 ps of WC setup on one endpoint (`wb_o[403]`) after the timing repair
+  of clock-tree synthesis, with 2,306 hold buffers, and +2.4 ps of setup
+  and +11.1 ps of hold after the repair of global routing, with 501 more.
+  Detailed routing left 2,647 violations after its first pass (987
+  end-of-line keep-out violations on M2, most of the rest spacing and
+  shorts on M2 and M3), took 21.9 GB with three threads, and was stopped
+  after two hours in its second pass, with 2,483 left, to free the machine.
+  A plain `make pnr` of the earlier tree ran it to the end and failed
+  sign-off with negative slack. The third layout had reached +2.7 ps and +19.8 ps
+  after global routing, and the two before failed setup at clock-tree
+  synthesis by 237.2 ps and 594.4 ps on `rsp_o`.
+- Detailed routing of `kd_l1d` and `kd_l2data` takes 17 to 22 GB with
+  three threads, so on a machine of 24 GB it must run alone, and `make pnr`
+  runs the blocks one after another.
 - `make pnr` fails on the blocks that are not clean or not run: `kd_l1d`,
   `kd_evict`, `kd_l2tag`, `kd_l2data` and `kd_mshr`.
 - The paths from an input to an output that remain in each block, with
