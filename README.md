@@ -775,24 +775,28 @@ following table gives these seeds.
 
 The following table gives the steps of one `bash .ci/run` on a clean clone
 of this release with an empty HOME and compiler cache, on the eight-core
-machine with nothing else running. It ran on the tree before the last
-commits, which change only this document. Its tests passed (496 tests and 1
-known failure), and so did coverage (2,785 of 2,786 lines and 1,021 of 1,022
-branches after the exclusions, 150 of 150 cover points), the mutants (39
-killed, 5 proved equivalent) and the 17 proofs.
+machine. A detailed routing run of two threads ran beside it for its first
+16 minutes, until the machine killed that run for memory, so the wall and
+step CPU figures are higher than on an idle machine. It ran on the tree
+before the last commit, which changes only this document. Its tests passed
+(496 tests and 1 known failure), and so did coverage (2,785 of 2,786 lines
+and 1,021 of 1,022 branches after the exclusions, 150 of 150 cover points),
+the mutants (39 killed, 5 proved equivalent) and the 17 proofs.
 
 | Step | Wall | CPU |
 |------|------|-----|
-| `lint` | 39 s | 39 s |
-| `elab` | 95 s | 97 s |
-| `test` (496 tests and 1 known failure) | 523 s | 3,379 s |
-| `coverage` | 2 s | 2 s |
-| `mutants` | 636 s | 1,857 s |
-| `formal`, beside the steps above | 325 s | 924 s |
-| Total | 1,295 s | 6,298 s |
+| `lint` | 51 s | 51 s |
+| `elab` | 138 s | 138 s |
+| `test` (496 tests and 1 known failure) | 955 s | 4,732 s |
+| `coverage` | 3 s | 3 s |
+| `mutants` | 877 s | 2,615 s |
+| `formal`, beside the steps above | 743 s | 1,771 s |
+| Total | 2,024 s | 9,310 s |
 
-The run took 6,298 CPU seconds (105 minutes), which on a two-core machine
-is about 53 minutes of the 120 allowed.
+The step figures add up the CPU time that each step reports. The whole run,
+measured by `/usr/bin/time` around `bash .ci/run`, took 7,543 CPU seconds
+(126 minutes), which on a two-core machine is about 63 minutes of the 120
+allowed.
 
 ## Known issues
 
@@ -817,11 +821,20 @@ Layout and synthesis targets not met, and blocks not laid out:
   at clock-tree synthesis, by 231.3 ps on `xreq_o` against a virtual clock
   of 140 ps, by 390.9 ps before the registered crossbar boundary and by
   246.7 ps before the register files.
-- `kd_evict` has not been laid out at 16 entries (33,148 cells after
-  synthesis, against 56,276 at 32). Cut into three parts at 32 entries,
-  part 0 had -148.8 ps of WC setup after the timing repair of clock-tree
-  synthesis, worst at a cut port, and the budgets between the parts failed
-  by up to 51.9 ps at BC.
+- `kd_evict` has not finished a layout at 16 of its 32 entries (33,148
+  cells after synthesis, against 56,276 at 32). Its first layout at that
+  size met setup and hold after clock-tree synthesis (+17.7 ps of setup,
+  61 hold buffers) and after global routing (+22.9 ps of setup, +20.1 ps of
+  hold). Detailed routing left 9,609 violations after its first pass (4,020
+  of them end-of-line keep-outs on M2) and 1,403 after its second, and was
+  killed by the machine in its third pass at 12.3 GB, when test builds ran
+  beside it. A second layout at a utilization of 30 % and a placement
+  density of 0.45 had -91.8 ps of WC setup on 614 endpoints (`wr_req_o`)
+  after the timing repair of clock-tree synthesis, against the insertion
+  delays of the smaller die in its SDC, and was stopped. Cut into three
+  parts at 32 entries, part 0 had -148.8 ps of WC setup after the timing
+  repair of clock-tree synthesis, worst at a cut port, and the budgets
+  between the parts failed by up to 51.9 ps at BC.
 - `kd_mshr` is laid out at 8 of its 48 entries (Kaduna-L2 Specification,
   section 1.1). Its third layout, the first of the design whose target lists
   left the entry view (45,244 cells after synthesis), had -71.9 ps of WC
